@@ -1,0 +1,743 @@
+Sigtuna-AE interface specification
+==================================
+
+Sigtuna-AE takes the 64 channel energies of one bunch crossing on eight input
+lanes, calibrates and quantizes them, runs a 64-32-16 INT8 encoder and emits
+one frame per crossing on two to four output lanes at the fixed latency L. A
+crossing lasts ten cycles of the single clock. Everything at the ports is
+specified here, with the numbers that verification needs. The 64/16 build is
+described, and the 48/12 and 32/8 builds differ only where stated.
+
+Ports
+-----
+
+All ports are synchronous to the rising edge of ``clk``. N is the number of
+input lanes (channels / 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``lane_data``
+     - in
+     - N x 16
+     - One word per lane per cycle
+   * - ``lane_valid``
+     - in
+     - N
+     - Low marks the lane's word of that cycle as lost
+   * - ``fc_valid``, ``fc_cmd``
+     - in
+     - 1, 2
+     - Fast command, one per cycle while ``fc_valid`` is high
+   * - ``s_axi_*``
+     - in/out
+     - 32-bit address and data
+     - AXI4-Lite target, all five channels; ``awprot`` and ``arprot`` are ignored
+   * - ``out_data``
+     - out
+     - 4 x 16
+     - Output lanes
+   * - ``out_valid``
+     - out
+     - 4
+     - High on each used output lane during a frame
+   * - ``out_sof``, ``out_eof``
+     - out
+     - 1, 1
+     - High in the first and the last cycle of a frame
+   * - ``trig_valid``, ``trig_bits``, ``trig_bx``
+     - out
+     - 1, 2, 12
+     - Trigger decision of one crossing
+
+Reset
+-----
+
+``rst_n`` asserts the internal reset at once. The internal reset releases on the
+second rising edge of ``clk`` after ``rst_n`` rises, so the earliest transfer
+that any port can accept is at the third rising edge. While the internal reset
+is asserted, every READY and VALID output is low, ``out_valid``, ``out_sof``,
+``out_eof`` and ``trig_valid`` are low, and lane words and fast commands are
+ignored. There is one clock domain, and ``rst_n`` resets all of it.
+
+Reset returns every register to its reset value, puts every lane in word hunt,
+starts the schedule at phase 0 of BX 0 with the orbit counter at 0, makes bank
+0 the active bank, and clears both weight banks. The banks are cleared by an
+init engine that writes zero words (whose check bits are also zero) to every
+word in 10 cycles after the release. Weight-bank accesses that arrive before it
+finishes are accepted and answered after it. Other registers can be accessed
+from the first cycle. After a reset the link behaves as after a link-reset: the
+alignment runs once every enabled lane has locked.
+
+Input lanes
+-----------
+
+Each lane carries ten 16-bit words per crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - Header: bits 15:12 alignment pattern ``0xA``, bits 11:0 the sender's BX
+   * - 1 to 8
+     - Energies of channels ``8*lane + 0`` to ``8*lane + 7``, unsigned
+   * - 9
+     - CRC-16 over words 0 to 8
+
+Every CRC in this block is CRC-16 with polynomial 0x1021, initial value 0xFFFF,
+words fed most significant bit first, no reflection and no final XOR.
+
+Word lock
+~~~~~~~~~
+
+A lane in hunt tests one candidate header position at a time. A frame is good
+when its pattern and CRC are correct, no word of it was lost, and its BX is one
+higher than the previous frame's, with ``ORBIT_LEN-1`` followed by 0
+(``ORBIT_LEN`` is 3564). The first frame at a candidate position counts as good
+on pattern and CRC alone. A bad frame in hunt moves the candidate one word
+later. The lane locks after ``LOCK_GOOD`` consecutive good frames and returns to
+hunt after ``LOCK_BAD`` consecutive bad frames, counting one lock loss. A word
+slip therefore costs a lane ``LOCK_BAD`` frames and a relock at the new
+position.
+
+Alignment
+~~~~~~~~~
+
+Alignment decides when each crossing is read out of the deskew buffer. It runs
+after reset and after a link-reset once every enabled lane is locked, and at
+each resync with the lanes that are enabled and locked at that time.
+
+1. The target crossing B is the BX of the first good frame seen on any
+   participating lane, plus five.
+2. Each participating lane's CRC word of its frame with BX B is timed. The
+   latest of them is the crossing's last input word.
+3. The schedule is moved so that this word falls at phase 9 of the period of
+   crossing B (see Schedule). Lanes that have not delivered frame B within 50
+   cycles of the first one are left out of the measurement.
+
+Each lane's offset is the number of cycles by which its CRC word of frame B
+came before the latest one. A lane is in the window when its offset is at most
+40. Offsets and window results stay readable until the next alignment.
+
+Lane verdicts
+~~~~~~~~~~~~~
+
+A locked lane's frame with BX b is accepted when its header arrives in the
+period of crossing c with ``(b - c) mod ORBIT_LEN`` at most 4. A frame is used
+for crossing b when it was accepted and it is good. For each crossing, an
+enabled lane whose frame for that BX was not used (the lane is unlocked, the
+frame was out of the window, had a bad CRC, a lost word or never came)
+contributes zero energies and sets its bit in the lane error mask. A disabled
+lane contributes zeros and leaves its bit clear. Lane error mask bits above
+N-1 are zero.
+
+Schedule and latency
+--------------------
+
+The block runs a schedule of periods. A period normally lasts ten cycles,
+phases 0 to 9, and belongs to one crossing. After an alignment, phase 9 of the
+period of crossing b is the cycle in which the latest lane's CRC word of b
+arrives. The last word of crossing b's frame leaves exactly **L = 76** cycles
+after phase 9 of its period, in every mode, lane count and data pattern. The
+frame occupies the ten cycles ending there. Every period produces exactly one
+frame, frames leave in period order, and consecutive frames are ten cycles
+apart except across a moved schedule.
+
+Moving the schedule
+~~~~~~~~~~~~~~~~~~~
+
+An alignment asks for the schedule of a given crossing and phase. The current
+period always ends normally. The next period starts when the requested schedule
+reaches phase 0, so the gap between two periods grows by 0 to 9 cycles and is
+never shortened. The new period takes the crossing number of the requested
+schedule. If that number is more than one above the previous period's, the
+crossings in between are skipped: they have no frame, and the skip counter
+counts them. A schedule that is requested earlier than the current one by d
+cycles (1 to 9) therefore skips one crossing. A move that changes the BX
+sequence sets the realign flag in the first frame after it. Frames whose
+crossings were already being processed at the move are sent at their normal
+time.
+
+Fast commands
+~~~~~~~~~~~~~
+
+Commands take effect at the start of the next period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``fc_cmd``
+     - Command
+     - Effect
+   * - 0
+     - orbit-zero
+     - The next period is BX 0. If the counter would not have been 0, the
+       orbit-zero miss counter counts one and the frame carries the realign
+       flag.
+   * - 1
+     - resync
+     - Clears the orbit counter and the deskew buffer and repeats the alignment
+       with the locked lanes. Weights and registers are untouched, and frames
+       keep flowing.
+   * - 2
+     - link-reset
+     - Every lane returns to hunt, the deskew buffer is cleared, and the
+       alignment runs again once every enabled lane has locked.
+   * - 3
+     - bank-swap
+     - Arms a weight-bank swap, as a write of 1 to ``SWAP`` does.
+
+The orbit counter counts periods that start with BX 0 and is 32 bits wide.
+
+Processing
+----------
+
+Calibration and quantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each energy is calibrated with its channel's pedestal P (16 bits) and gain G
+(12 bits, 256 is unity)::
+
+   E = min(65535, (max(raw - P, 0) * G + 128) >> 8)
+
+The module sum S (22 bits) is the sum of the calibrated energies of all lanes
+without an error. The shared exponent is::
+
+   e = clamp(bitlen(S) - 7 - QOFFSET, 0, 15),   bitlen(0) = 0
+
+and each activation is ``a = min(127, rhe(E / 2^e))``, where ``rhe`` rounds half
+to even. The saturation flag of the crossing is set when any activation was
+limited to 127.
+
+Encoder
+~~~~~~~
+
+With activations a[i] (i below the channel count), weights W1[j][i] and
+W2[k][h], all signed INT8::
+
+   acc1[j] = sum_i W1[j][i] * a[i]          j = 0..31
+   h[j]    = rq(acc1[j], layer-one bias word j)
+   acc2[k] = sum_h W2[k][h] * h[h]          k = 0..latent-1, h = 0..31
+   z[k]    = rq(acc2[k], layer-two bias word k)
+
+The sums are exact. A bias word holds a signed 24-bit bias B, an unsigned
+16-bit multiplier M, a 5-bit shift R and a ReLU enable. Requantization is::
+
+   t     = sat24(acc + B)                      signed 24-bit saturation
+   t     = (relu and t < 0) ? 0 : t
+   rq    = sat8(rhe(t * M / 2^R))              result in -128..127
+
+where ``rhe`` rounds the exact quotient half to even.
+
+The score is ``sum_k z[k]^2`` over the latent values (20 bits). The high
+trigger bit is set when the score is at least ``THR_HI``. A crossing passes the
+low threshold when its score is at least ``THR_LO``, and its low trigger bit is
+set when it passes and it is selected. Selection does not depend on the data: a
+counter counts encoder-mode crossings modulo ``PRESCALE`` and selects the
+crossing on which it reads 0 (``PRESCALE`` 0 and 1 select every crossing). The
+counter starts at 0 after reset. ``CNT_HI`` and ``CNT_LO`` count the crossings
+that set the high bit and that pass the low threshold. In bypass modes the
+trigger bits are zero and the counters and the selection counter do not move.
+
+Bypass formats
+~~~~~~~~~~~~~~
+
+In zero-suppression mode a channel is a hit when its calibrated energy is
+greater than ``ZS_THR``. In top-12 mode the twelve largest calibrated energies
+are kept in descending order, equal energies ordered by lower channel first.
+
+Weight store
+------------
+
+Each bank holds 40 slices of 72-bit Hsiao SECDED words (64 data bits in bits
+63:0, check bits in 71:64). The check matrix has, for data bit d, the column
+number d of this list: all 56 three-of-eight check-bit combinations in
+lexicographic order (first {0,1,2}, then {0,1,3}, ...), then the eight
+five-bit columns {i, i+1, i+2, i+3, i+4} mod 8 for i = 0..7. Check bit r is
+the parity of the data bits whose column contains r. A zero word has zero check
+bits.
+
+Weight slice ``s = 4*r + g`` (row r 0..7, column group g 0..3) holds ten words.
+Byte k (bits 8k+7:8k) of word w is:
+
+* for w below channels/8: ``W1[8g + k][8w + r]``
+* for w = 8 + c (c = 0, 1) and g < 2: ``W2[8g + k][16c + r]``
+* for w = 8 + c and g >= 2: ``W2[8(g-2) + k][16c + 8 + r]``
+
+Bias slice ``32 + l`` (l = 0..7) holds six words. Word w below 4 is the bias
+word of layer-one output ``8w + l``, and words 4 and 5 are those of layer-two
+output ``8(w-4) + l``. A bias word has the bias in bits 23:0, the multiplier in
+39:24, the shift in 44:40 and the ReLU enable in bit 45. Bits 63:46 are stored
+and ignored.
+
+A word is mapped when the build uses it: weight words below channels/8, weight
+words 8 and 9 of groups whose first output is below the latent count, bias
+words 0 to 3, and bias words 4 and 5 whose output is below the latent count.
+Other word addresses answer DECERR.
+
+Every word the array reads is corrected on the way. A single-bit error is
+written back corrected and counted once in the bank's correction counter. An
+uncorrectable word is counted in the bank's uncorrectable counter at every
+read, is not written back, and sets the weight flag of the crossing that read
+it. Every 64th crossing reads every mapped word of the active bank, whatever
+the activations. A background scrubber reads one word of the shadow bank every
+``SCRUB`` cycles (both banks in bypass modes), with the same correction and
+counting. With the reset value of ``SCRUB`` a pass takes under 100 crossings.
+
+Bank swap
+~~~~~~~~~
+
+Bank 0 is active after reset. A swap is armed by the bank-swap command or by a
+write of 1 to ``SWAP``. An armed swap takes effect at the next natural orbit
+wrap: its cutoff is phase 9 of a period with BX ``ORBIT_LEN-1`` that was
+reached by counting, and the crossing of the following period is the first to
+use the new bank. A swap armed after the cutoff waits for the next wrap. The old
+bank is draining until the last crossing before the swap has finished its layer
+two and requantization, and then becomes the shadow bank.
+
+Slow-control access
+~~~~~~~~~~~~~~~~~~~
+
+Bank words are accessed as 32-bit halves: bank 0 at 0x8000 and bank 1 at
+0xA000, plus ``slice*0x80 + word*8 + half*4`` (half 0 is bits 31:0).
+
+* A read returns the corrected half with OKAY. An uncorrectable word returns
+  its raw half with SLVERR and counts as a detection.
+* A write merges its byte strobes into the corrected word, re-encodes it and
+  writes it back. A single-bit error found on the way is counted once.
+* A write to the active or to the draining bank ends in SLVERR and changes
+  nothing.
+* A write with partial strobes to an uncorrectable word ends in SLVERR and
+  changes nothing. A write with all strobes to one half of an uncorrectable word
+  is held in a staging register and answered OKAY, and the word stays
+  uncorrectable. When the other half of the same word is then written with all
+  strobes, the word is written from the two halves with new check bits. A
+  staged half is dropped when a full-strobe half of another uncorrectable word
+  is staged.
+* Reads of the active bank in encoder mode are answered from the array's own
+  corrected read of that word, which is forced if the operand would skip it.
+
+Output frames
+-------------
+
+The output lane count n (2, 3 or 4) and the mode are sampled when a crossing is
+read out of the deskew buffer and apply to its whole frame. A frame has 10n
+words. Word i is sent in frame cycle ``i / n`` on lane ``i mod n``, so the
+header is on lane 0 in the first cycle and the CRC on lane n-1 in the last.
+``out_valid`` is high on lanes 0 to n-1 for the ten cycles of the frame, and
+lanes n to 3 are idle with ``out_valid`` low and ``out_data`` zero. Between
+frames every lane is idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - 15:12, 11:0
+     - Sync pattern ``0x5``, BX
+   * - 1
+     - 15:8
+     - Lane error mask
+   * - 1
+     - 7:6, 5:4
+     - Mode, n - 2
+   * - 1
+     - 3, 2, 1, 0
+     - Weight uncorrectable, truncation, saturation, realign
+   * - 2 to 10n-2
+     -
+     - Payload of the mode, zero-padded
+   * - 10n-1
+     -
+     - CRC-16 over words 0 to 10n-2
+
+Encoder payload, in every lane count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 2 to 9
+     - Latent pairs: word 2+k holds z[2k+1] in bits 15:8 and z[2k] in 7:0;
+       values at or above the latent count are zero
+   * - 10
+     - Score bits 15:0
+   * - 11
+     - Bits 15:14 trigger (high, low), 13:10 exponent, 3:0 score bits 19:16
+   * - 12
+     - Module sum bits 15:0
+   * - 13
+     - Module sum bits 21:16 in bits 5:0
+
+Zero-suppression payload: word 2 holds the hit count, words 3 to 6 the hit map
+(word 3 bit k is channel k, word 4 bit k channel 16+k, and so on), and words 7
+onward the energies of the hits in channel order. A frame holds at most
+10n - 8 energies (12, 22 or 32). When there are more hits, the rest are cut and
+the truncation flag is set.
+
+Top-12 payload: words 2 to 13 hold the twelve energies in descending order, and
+words 14 to 18 hold their channel numbers, six bits each, entry k in bits
+6k+5:6k of the 80-bit value formed by words 18 (most significant) down to 14.
+
+The weight uncorrectable flag is set when an uncorrectable weight or bias word
+was read for the crossing. It is zero in bypass modes.
+
+Trigger port
+~~~~~~~~~~~~
+
+For every frame, ``trig_valid`` is high for one cycle together with the frame's
+first word, with ``trig_bits`` (bit 1 high, bit 0 low) and ``trig_bx`` equal to
+the frame's bits and BX.
+
+Register map
+------------
+
+The low 16 address bits are decoded. All registers are 32 bits wide and word
+aligned. RW registers honour the byte strobes. A write to a read-only register
+ends in SLVERR and changes nothing. A counter is cleared by any write to it
+(OKAY), and a clear wins over a count in the same cycle. Counters saturate at
+0xFFFFFFFF. Addresses inside a region that hold no register answer DECERR.
+
+.. list-table:: Regions
+   :header-rows: 1
+
+   * - Base
+     - Size
+     - Region
+   * - 0x0000
+     - 0x400
+     - Global
+   * - 0x0400
+     - 0x400
+     - Upset counters
+   * - 0x0800
+     - 0x400
+     - Timing
+   * - 0x1000
+     - 0x400
+     - Link
+   * - 0x1400
+     - 0x400
+     - Calibration
+   * - 0x1800
+     - 0x400
+     - Trigger and bypass
+   * - 0x2000
+     - 0x400
+     - Weight store control
+   * - 0x8000, 0xA000
+     - 0x2000 each
+     - Weight banks 0 and 1
+
+.. list-table:: Global
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x53414531
+     -
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - 31:24 version (1), 23:16 accumulator width, 15:8 latent, 7:0 channels
+   * - 0x008
+     - MODE
+     - RW
+     - 0
+     - 1:0 mode: 0 encoder, 1 zero suppression, 2 top-12. A write of 3 ends in
+       SLVERR and changes nothing.
+   * - 0x00C
+     - OUT_LANES
+     - RW
+     - 2
+     - 2:0 output lanes, 2 to 4. Other values end in SLVERR and change nothing.
+   * - 0x010
+     - LANE_EN
+     - RW
+     - all lanes
+     - 7:0 input lane enables. Bits at or above N read 0.
+   * - 0x014
+     - CLK_EN
+     - RW
+     - 0x1F
+     - Clock enables of calibration, deskew, encoder, trigger and bypass (bits
+       0 to 4). The encoder and trigger are also gated in bypass modes and the
+       bypass unit in encoder mode, once the last crossing of the other mode
+       has left them.
+   * - 0x018
+     - SWAP
+     - RW
+     - 0
+     - A write with bit 0 set arms a bank swap. Reads return 0.
+   * - 0x01C
+     - STATUS
+     - RO
+     - 0
+     - 0 weight init done, 1 aligned, 2 swap pending, 3 active bank
+   * - 0x020
+     - SCRATCH
+     - RW
+     - 0
+     - 31:0 free for software
+
+Upset counters (0x0400 + 4u, counters) count the cycles in which a voter of unit
+u saw its copies disagree: 0 global, 1 timing, 2 link, 3 calibration, 4
+deskew, 5 quantization, 6 encoder, 7 weight store, 8 requantization, 9
+trigger, 10 bypass, 11 formatter, 12 slow-control decoder.
+
+.. list-table:: Timing (0x0800)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - BX
+     - RO
+     - 11:0 BX of the current period
+   * - 0x004
+     - ORBIT
+     - RO
+     - 31:0 orbit counter
+   * - 0x008
+     - STATUS
+     - RO
+     - 3:0 phase, 4 swap pending
+   * - 0x00C
+     - OZ_MISS
+     - counter
+     - Orbit-zero commands that found the counter elsewhere
+   * - 0x010
+     - ALIGNS
+     - counter
+     - Schedule moves
+   * - 0x014
+     - SKIPS
+     - counter
+     - Crossings skipped by moves
+
+.. list-table:: Link (0x1000)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - LOCK_GOOD
+     - RW
+     - 4
+     - 3:0 good frames to lock (0 acts as 1)
+   * - 0x004
+     - LOCK_BAD
+     - RW
+     - 4
+     - 3:0 bad frames to unlock (0 acts as 1)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - 7:0 locked lanes, 15:8 lanes in the window, 16 aligned
+   * - 0x100 + 0x20l
+     - L_STATUS
+     - RO
+     - 0
+     - 0 locked, 1 in the window
+   * - 0x104 + 0x20l
+     - CRC_ERR
+     - counter
+     - 0
+     - Frames of the locked lane with a bad CRC or a lost word
+   * - 0x108 + 0x20l
+     - LOCK_LOSS
+     - counter
+     - 0
+     - Returns from lock to hunt, other than by link-reset
+   * - 0x10C + 0x20l
+     - ALIGN_ERR
+     - counter
+     - 0
+     - Good frames of the locked lane outside the window
+   * - 0x110 + 0x20l
+     - OFFSET
+     - RO
+     - 0
+     - 7:0 offset at the last alignment, in cycles
+
+.. list-table:: Calibration (0x1400)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000 + 4ch
+     - PED
+     - RW
+     - 0
+     - 15:0 pedestal of channel ch
+   * - 0x100 + 4ch
+     - GAIN
+     - RW
+     - 256
+     - 11:0 gain of channel ch
+   * - 0x200
+     - QOFFSET
+     - RW
+     - 0
+     - 3:0 exponent offset
+
+.. list-table:: Trigger and bypass (0x1800)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - THR_HI
+     - RW
+     - 0xFFFFF
+     - 19:0
+   * - 0x004
+     - THR_LO
+     - RW
+     - 0xFFFFF
+     - 19:0
+   * - 0x008
+     - PRESCALE
+     - RW
+     - 1
+     - 15:0
+   * - 0x00C
+     - CNT_HI
+     - counter
+     - 0
+     -
+   * - 0x010
+     - CNT_LO
+     - counter
+     - 0
+     -
+   * - 0x014
+     - ZS_THR
+     - RW
+     - 0
+     - 15:0 zero-suppression threshold
+
+.. list-table:: Weight store control (0x2000)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - STATUS
+     - RO
+     - 0
+     - 0 active bank, 1 swap pending, 2 draining, 3 init done
+   * - 0x004
+     - SCRUB
+     - RW
+     - 2
+     - 15:0 cycles per scrubbed word (0 acts as 1)
+   * - 0x008, 0x00C
+     - CORR0, CORR1
+     - counter
+     - 0
+     - Corrected words of bank 0 and 1
+   * - 0x010, 0x014
+     - DED0, DED1
+     - counter
+     - 0
+     - Uncorrectable detections of bank 0 and 1
+
+Slow control
+------------
+
+The target follows the ordered-response AXI4-Lite contract.
+
+* AW and W may arrive in either order and on different cycles. Each has one
+  holding register and is not accepted again while it is occupied.
+* Reads and writes have separate order queues of four. ARREADY is low while the
+  read queue is full, and AWREADY and WREADY are low while the write queue is
+  full.
+* Responses return in acceptance order, writes in the order their address and
+  data pairs completed. RVALID, RDATA and RRESP, and BVALID and BRESP, stay
+  stable while the master's READY is low.
+* An address with any of bits 31:16 set, or outside every region, completes
+  with DECERR in its place in the queue.
+* Reads and writes are independent. A read and a write of the same address that
+  are outstanding together may be served in either order.
+* Reset clears both queues and any half-captured write.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Register write and a hardware update of the same counter in one cycle
+     - The clear wins and the count of that cycle is lost.
+   * - MODE or OUT_LANES written while crossings are in flight
+     - Each crossing uses the values sampled when it was read out of the deskew
+       buffer.
+   * - A write to the shadow bank and a swap
+     - A write that reached the weight store before the cutoff completes in the
+       shadow bank before the swap. One that reaches it at the cutoff or later
+       is checked against the new roles and ends in SLVERR.
+   * - A scrub correction and a slow-control access of the same word
+     - They are served in order. The upset is corrected and counted once, and
+       the write merges into the corrected word.
+   * - A read of the active bank just before a swap or a change to bypass
+     - It is answered with the word of the bank it addressed, from the array's
+       read or, once the array stops reading that bank, from the scrub path.
+   * - Weight accesses during a resync or link-reset
+     - Unaffected.
+   * - Bank-swap command and a SWAP write in the same period
+     - One swap.
+   * - Two fast commands in one period
+     - Both take effect at the next period start. A link-reset includes what a
+       resync does.
+   * - Weight-bank access during the init after reset
+     - Accepted and answered when the init ends.
+
+Radiation tolerance
+-------------------
+
+Configuration registers and control state are triplicated and voted every
+cycle, and a disagreement is repaired in the next cycle and counted in the
+unit's upset counter. Weight words carry SECDED. An upset in the datapath
+corrupts at most the crossing that holds it.
