@@ -1,0 +1,3 @@
+--error-limit=200
+-Werror
+-Wextra
