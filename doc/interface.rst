@@ -107,12 +107,15 @@ Word lock
 A lane in hunt tests one candidate header position at a time. A frame is good
 when its pattern and CRC are correct, no word of it was lost, and its BX is one
 higher than the previous frame's, with ``ORBIT_LEN-1`` followed by 0
-(``ORBIT_LEN`` is 3564). The first frame at a candidate position counts as good
-on pattern and CRC alone. A bad frame in hunt moves the candidate one word
+(``ORBIT_LEN`` is 3564). The previous frame's BX is the header BX of the last
+frame with a good pattern and CRC and no lost word, or one more than the
+previous reference after a frame without them. The first frame at a candidate
+position counts as good on pattern and CRC alone. A bad frame in hunt moves the candidate one word
 later. The lane locks after ``LOCK_GOOD`` consecutive good frames and returns to
-hunt after ``LOCK_BAD`` consecutive bad frames, counting one lock loss. A word
-slip therefore costs a lane ``LOCK_BAD`` frames and a relock at the new
-position.
+hunt after ``LOCK_BAD`` consecutive bad frames, counting one lock loss. Hunt
+resumes at the current word position. A word slip therefore costs a lane
+``LOCK_BAD`` frames and a relock at the new position. A link-reset drops the
+frame in flight without counting it.
 
 Alignment
 ~~~~~~~~~
@@ -127,11 +130,16 @@ each resync with the lanes that are enabled and locked at that time.
    latest of them is the crossing's last input word.
 3. The schedule is moved so that this word falls at phase 9 of the period of
    crossing B (see Schedule). Lanes that have not delivered frame B within 50
-   cycles of the first one are left out of the measurement.
+   cycles of the first one are left out of the measurement. If no lane
+   delivers frame B within 100 cycles, the measurement starts again.
 
+A resync that finds no enabled lane locked waits, as after a link-reset, for
+every enabled lane to lock.
 Each lane's offset is the number of cycles by which its CRC word of frame B
 came before the latest one. A lane is in the window when its offset is at most
-40. Offsets and window results stay readable until the next alignment.
+40. Offsets and window results stay readable until the next alignment. A lane
+left out of an alignment reads offset 255 and out of the window, and before the
+first alignment every lane reads offset 0.
 
 Lane verdicts
 ~~~~~~~~~~~~~
@@ -163,10 +171,12 @@ Moving the schedule
 An alignment asks for the schedule of a given crossing and phase. The current
 period always ends normally. The next period starts when the requested schedule
 reaches phase 0, so the gap between two periods grows by 0 to 9 cycles and is
-never shortened. The new period takes the crossing number of the requested
+never shortened. In the added cycles the phase reads 9 with ``run`` and
+``last`` low. A new request during the added cycles replaces the pending one. The new period takes the crossing number of the requested
 schedule. If that number is more than one above the previous period's, the
 crossings in between are skipped: they have no frame, and the skip counter
-counts them. A schedule that is requested earlier than the current one by d
+counts them, ``(new - previous - 1) mod ORBIT_LEN``. A move backwards, or the
+first alignment after reset, can therefore add up to 3562. A schedule that is requested earlier than the current one by d
 cycles (1 to 9) therefore skips one crossing. A move that changes the BX
 sequence sets the realign flag in the first frame after it. Frames whose
 crossings were already being processed at the move are sent at their normal
@@ -195,8 +205,9 @@ Commands take effect at the start of the next period.
        keep flowing.
    * - 2
      - link-reset
-     - Every lane returns to hunt, the deskew buffer is cleared, and the
-       alignment runs again once every enabled lane has locked.
+     - Every lane returns to hunt, the orbit counter and the deskew buffer are
+       cleared, and the alignment runs again once every enabled lane has
+       locked.
    * - 3
      - bank-swap
      - Arms a weight-bank swap, as a write of 1 to ``SWAP`` does.
@@ -221,7 +232,7 @@ without an error. The shared exponent is::
 
 and each activation is ``a = min(127, rhe(E / 2^e))``, where ``rhe`` rounds half
 to even. The saturation flag of the crossing is set when any activation was
-limited to 127.
+limited to 127. It is zero in bypass modes.
 
 Encoder
 ~~~~~~~
@@ -249,7 +260,8 @@ low threshold when its score is at least ``THR_LO``, and its low trigger bit is
 set when it passes and it is selected. Selection does not depend on the data: a
 counter counts encoder-mode crossings modulo ``PRESCALE`` and selects the
 crossing on which it reads 0 (``PRESCALE`` 0 and 1 select every crossing). The
-counter starts at 0 after reset. ``CNT_HI`` and ``CNT_LO`` count the crossings
+counter starts at 0 after reset. When ``PRESCALE`` is lowered to a value at or
+below the running count, the count returns to 0 at the next crossing. ``CNT_HI`` and ``CNT_LO`` count the crossings
 that set the high bit and that pass the low threshold. In bypass modes the
 trigger bits are zero and the counters and the selection counter do not move.
 
@@ -304,8 +316,12 @@ Bank swap
 Bank 0 is active after reset. A swap is armed by the bank-swap command or by a
 write of 1 to ``SWAP``. An armed swap takes effect at the next natural orbit
 wrap: its cutoff is phase 9 of a period with BX ``ORBIT_LEN-1`` that was
-reached by counting, and the crossing of the following period is the first to
-use the new bank. A swap armed after the cutoff waits for the next wrap. The old
+reached by counting, with no fast command or schedule move taking effect at
+the next period start, and the crossing of the following period is the first
+to use the new bank. A swap armed after the cutoff waits for the next wrap. A
+bank-swap command takes effect, like every command, at the next period start,
+so a command that arrives in the period of the cutoff is folded into that
+swap. The old
 bank is draining until the last crossing before the swap has finished its layer
 two and requantization, and then becomes the shadow bank.
 
@@ -386,7 +402,8 @@ Encoder payload, in every lane count:
    * - 13
      - Module sum bits 21:16 in bits 5:0
 
-Zero-suppression payload: word 2 holds the hit count, words 3 to 6 the hit map
+Zero-suppression payload: word 2 holds the number of hits (0 to 64, including
+any that were cut), words 3 to 6 the hit map
 (word 3 bit k is channel k, word 4 bit k channel 16+k, and so on), and words 7
 onward the energies of the hits in channel order. A frame holds at most
 10n - 8 energies (12, 22 or 32). When there are more hits, the rest are cut and
@@ -404,13 +421,13 @@ Trigger port
 
 For every frame, ``trig_valid`` is high for one cycle together with the frame's
 first word, with ``trig_bits`` (bit 1 high, bit 0 low) and ``trig_bx`` equal to
-the frame's bits and BX.
+the frame's bits and BX. Both are zero while ``trig_valid`` is low.
 
 Register map
 ------------
 
 The low 16 address bits are decoded. All registers are 32 bits wide and word
-aligned. RW registers honour the byte strobes. A write to a read-only register
+aligned, and an address with bit 1 or 0 set answers DECERR. RW registers honour the byte strobes. A write to a read-only register
 ends in SLVERR and changes nothing. A counter is cleared by any write to it
 (OKAY), and a clear wins over a count in the same cycle. Counters saturate at
 0xFFFFFFFF. Addresses inside a region that hold no register answer DECERR.
@@ -583,7 +600,8 @@ trigger, 10 bypass, 11 formatter, 12 slow-control decoder.
      - ALIGN_ERR
      - counter
      - 0
-     - Good frames of the locked lane outside the window
+     - Frames of the locked lane with a good pattern and CRC and no lost word
+       that fall outside the window
    * - 0x110 + 0x20l
      - OFFSET
      - RO
@@ -696,7 +714,7 @@ The target follows the ordered-response AXI4-Lite contract.
   data pairs completed. RVALID, RDATA and RRESP, and BVALID and BRESP, stay
   stable while the master's READY is low.
 * An address with any of bits 31:16 set, or outside every region, completes
-  with DECERR in its place in the queue.
+  with DECERR in its place in the queue. A DECERR read returns zero data.
 * Reads and writes are independent. A read and a write of the same address that
   are outstanding together may be served in either order.
 * Reset clears both queues and any half-captured write.

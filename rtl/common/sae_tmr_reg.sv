@@ -22,7 +22,7 @@ module sae_tmr_reg #(
   logic mismatch;
   T     next;
 
-  assign voted    = (copy0 & copy1) | (copy0 & copy2) | (copy1 & copy2);
+  assign voted    = T'((copy0 & copy1) | (copy0 & copy2) | (copy1 & copy2));
   assign mismatch = (copy0 != copy1) || (copy0 != copy2);
   assign next     = we ? d : voted;
 

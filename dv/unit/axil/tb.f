@@ -1,0 +1,1 @@
+dv/unit/axil/tb_axil.sv

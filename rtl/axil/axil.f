@@ -1,0 +1,2 @@
+rtl/axil/sae_axil_queue.sv
+rtl/axil/sae_axil_decoder.sv
