@@ -1,0 +1,2 @@
+dv/unit/control/tb_control_models.sv
+dv/unit/control/tb_control.sv

@@ -1,0 +1,1279 @@
+// Unit testbench of the timing unit, trigger and clock controller
+module tb_control
+  import sae_pkg::*;
+  import tb_control_models::*;
+#(
+  parameter int unsigned CHANNELS = 64,
+  parameter int unsigned LATENT   = 16
+);
+
+  localparam sae_cfg_t    CFG       = sae_build(CHANNELS, LATENT);
+  localparam logic [31:0] ALL_LANES = (1 << (CHANNELS / 8)) - 1;
+  localparam int unsigned L         = CFG.orbit_len;
+  localparam int unsigned DRAIN     = CFG.latency + 40;
+  localparam longint      WATCHDOG  = 3_000_000;
+  localparam int          N_CHILD   = 3;
+  localparam int          GLOBAL    = 0;
+  localparam int          TIMING    = 1;
+  localparam int          TRIGGER   = 2;
+
+  // ---------------------------------------------------------------------------
+  // Clock, resets and the units
+  // ---------------------------------------------------------------------------
+
+  logic       clk = 1'b0;
+  logic       rst_n = 1'b0;
+  logic [2:0] rst_tmr_n;
+  logic       rst_core_n;
+
+  always #1 clk = ~clk;
+
+  for (genvar i = 0; i < 3; i++) begin : g_reset
+    sae_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_sync_n (rst_tmr_n[i])
+    );
+  end
+
+  assign rst_core_n = (rst_tmr_n[0] & rst_tmr_n[1]) | (rst_tmr_n[0] & rst_tmr_n[2]) |
+                      (rst_tmr_n[1] & rst_tmr_n[2]);
+
+  logic [N_CHILD-1:0] rd_req_valid = '0;
+  logic [N_CHILD-1:0] rd_req_ready;
+  sae_rd_req_t        rd_req [N_CHILD];
+  logic [N_CHILD-1:0] rd_rsp_valid;
+  logic [N_CHILD-1:0] rd_rsp_ready = '1;
+  sae_rd_rsp_t        rd_rsp [N_CHILD];
+  logic [N_CHILD-1:0] wr_req_valid = '0;
+  logic [N_CHILD-1:0] wr_req_ready;
+  sae_wr_req_t        wr_req [N_CHILD];
+  logic [N_CHILD-1:0] wr_rsp_valid;
+  logic [N_CHILD-1:0] wr_rsp_ready = '1;
+  sae_wr_rsp_t        wr_rsp [N_CHILD];
+
+  logic               fc_valid = 1'b0;
+  logic [1:0]         fc_cmd = '0;
+  logic               align_req = 1'b0;
+  bx_t                align_bx = '0;
+  logic [PHASE_W-1:0] align_phase = '0;
+  logic               init_done = 1'b0;
+  logic               aligned = 1'b0;
+  logic               active_bank = 1'b0;
+  logic [N_UNITS-1:0] extra_upset = '0;
+  sae_q_beat_t        q_beat = '0;
+
+  sae_sched_t           sched;
+  logic                 link_reset;
+  logic                 resync;
+  logic                 swap_req;
+  logic                 swap_pending;
+  logic                 swap_cutoff;
+  logic                 swap_go;
+  seq_t                 swap_seq;
+  sae_mode_e            cfg_mode;
+  logic [2:0]           cfg_out_lanes;
+  logic [MAX_LANES-1:0] cfg_lane_en;
+  sae_clk_en_t          clk_en;
+  sae_enc_result_t      enc_result;
+  logic [ENERGY_W-1:0]  zs_threshold;
+  logic                 timing_upset;
+  logic                 trigger_upset;
+  logic                 global_upset;
+  logic [N_UNITS-1:0]   unit_upset;
+
+  always_comb begin
+    unit_upset = extra_upset;
+    unit_upset[UNIT_GLOBAL]  = global_upset;
+    unit_upset[UNIT_TIMING]  = timing_upset;
+    unit_upset[UNIT_TRIGGER] = trigger_upset;
+  end
+
+  sae_clock_ctrl #(
+    .CFG (CFG)
+  ) u_clock_ctrl (
+    .clk           (clk),
+    .rst_n         (rst_core_n),
+    .rst_tmr_n     (rst_tmr_n),
+    .rd_req_valid  (rd_req_valid[GLOBAL]),
+    .rd_req_ready  (rd_req_ready[GLOBAL]),
+    .rd_req        (rd_req[GLOBAL]),
+    .rd_rsp_valid  (rd_rsp_valid[GLOBAL]),
+    .rd_rsp_ready  (rd_rsp_ready[GLOBAL]),
+    .rd_rsp        (rd_rsp[GLOBAL]),
+    .wr_req_valid  (wr_req_valid[GLOBAL]),
+    .wr_req_ready  (wr_req_ready[GLOBAL]),
+    .wr_req        (wr_req[GLOBAL]),
+    .wr_rsp_valid  (wr_rsp_valid[GLOBAL]),
+    .wr_rsp_ready  (wr_rsp_ready[GLOBAL]),
+    .wr_rsp        (wr_rsp[GLOBAL]),
+    .unit_upset    (unit_upset),
+    .init_done     (init_done),
+    .aligned       (aligned),
+    .swap_pending  (swap_pending),
+    .active_bank   (active_bank),
+    .sched         (sched),
+    .cfg_mode      (cfg_mode),
+    .cfg_out_lanes (cfg_out_lanes),
+    .cfg_lane_en   (cfg_lane_en),
+    .swap_req      (swap_req),
+    .clk_en        (clk_en),
+    .upset         (global_upset)
+  );
+
+  sae_timing #(
+    .CFG (CFG)
+  ) u_timing (
+    .clk          (clk),
+    .rst_n        (rst_core_n),
+    .rst_tmr_n    (rst_tmr_n),
+    .rd_req_valid (rd_req_valid[TIMING]),
+    .rd_req_ready (rd_req_ready[TIMING]),
+    .rd_req       (rd_req[TIMING]),
+    .rd_rsp_valid (rd_rsp_valid[TIMING]),
+    .rd_rsp_ready (rd_rsp_ready[TIMING]),
+    .rd_rsp       (rd_rsp[TIMING]),
+    .wr_req_valid (wr_req_valid[TIMING]),
+    .wr_req_ready (wr_req_ready[TIMING]),
+    .wr_req       (wr_req[TIMING]),
+    .wr_rsp_valid (wr_rsp_valid[TIMING]),
+    .wr_rsp_ready (wr_rsp_ready[TIMING]),
+    .wr_rsp       (wr_rsp[TIMING]),
+    .fc_valid     (fc_valid),
+    .fc_cmd       (fc_cmd),
+    .align_req    (align_req),
+    .align_bx     (align_bx),
+    .align_phase  (align_phase),
+    .swap_req     (swap_req),
+    .sched        (sched),
+    .link_reset   (link_reset),
+    .resync       (resync),
+    .swap_pending (swap_pending),
+    .swap_cutoff  (swap_cutoff),
+    .swap_go      (swap_go),
+    .swap_seq     (swap_seq),
+    .upset        (timing_upset)
+  );
+
+  sae_trigger #(
+    .CFG (CFG)
+  ) u_trigger (
+    .clk          (clk),
+    .rst_n        (rst_core_n),
+    .rst_tmr_n    (rst_tmr_n),
+    .rd_req_valid (rd_req_valid[TRIGGER]),
+    .rd_req_ready (rd_req_ready[TRIGGER]),
+    .rd_req       (rd_req[TRIGGER]),
+    .rd_rsp_valid (rd_rsp_valid[TRIGGER]),
+    .rd_rsp_ready (rd_rsp_ready[TRIGGER]),
+    .rd_rsp       (rd_rsp[TRIGGER]),
+    .wr_req_valid (wr_req_valid[TRIGGER]),
+    .wr_req_ready (wr_req_ready[TRIGGER]),
+    .wr_req       (wr_req[TRIGGER]),
+    .wr_rsp_valid (wr_rsp_valid[TRIGGER]),
+    .wr_rsp_ready (wr_rsp_ready[TRIGGER]),
+    .wr_rsp       (wr_rsp[TRIGGER]),
+    .clk_en       (clk_en.trigger),
+    .q_beat       (q_beat),
+    .enc_result   (enc_result),
+    .zs_threshold (zs_threshold),
+    .upset        (trigger_upset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checking
+  // ---------------------------------------------------------------------------
+
+  int     errors = 0;
+  longint now = -1;
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("ERROR at cycle %0d: %s", now, message);
+    end
+  endtask
+
+  typedef struct {
+    logic [31:0] data;
+    sae_resp_e   resp;
+  } expected_t;
+
+  timing_model  tm;
+  trigger_model tr;
+  global_model  gm;
+  expected_t    expect_rd [N_CHILD][$];
+  expected_t    expect_wr [N_CHILD][$];
+  longint       rd_handshake [N_CHILD];
+  longint       wr_handshake [N_CHILD];
+
+  // Observed schedule events, for the directed checks
+  longint       last_start = -1;
+  longint       run_low = 0;
+  int           last_stretch = 0;
+  int           previous_period_bx = 0;
+  int           cutoff_count = 0;
+  int           go_count = 0;
+  longint       cutoff_cycle = -1;
+  longint       go_cycle = -1;
+  int           cutoff_bx = -1;
+  int           go_bx = -1;
+  int           go_seq = -1;
+  int           realign_count = 0;
+  int           result_count = 0;
+  longint       result_cycle = -1;
+  longint       upset_seen = -1;
+  bit           replaced = 1'b0;
+
+  initial begin
+    tm = new(L);
+    tr = new(CFG.n_latent);
+    gm = new(CFG);
+  end
+
+  function automatic void model_read(int child, csr_addr_t addr, output logic [31:0] data,
+                                     output sae_resp_e resp);
+    data = '0;
+    resp = RESP_OKAY;
+    if (child == GLOBAL) begin
+      gm.read(addr, {active_bank, tm.armed || tm.committed, aligned, init_done}, data, resp);
+    end else if (child == TIMING) begin
+      case (addr)
+        16'h0800: data = 32'(tm.bx);
+        16'h0804: data = tm.orbit[31:0];
+        16'h0808: data = {27'd0, tm.armed || tm.committed, 4'(tm.phase)};
+        16'h080C: data = tm.oz_miss[31:0];
+        16'h0810: data = tm.aligns[31:0];
+        16'h0814: data = tm.skips[31:0];
+        default:  resp = RESP_DECERR;
+      endcase
+    end else begin
+      case (addr)
+        16'h1800: data = 32'(tr.thr_hi);
+        16'h1804: data = 32'(tr.thr_lo);
+        16'h1808: data = 32'(tr.prescale);
+        16'h180C: data = tr.cnt_hi[31:0];
+        16'h1810: data = tr.cnt_lo[31:0];
+        16'h1814: data = 32'(tr.zs_thr);
+        default:  resp = RESP_DECERR;
+      endcase
+    end
+  endfunction
+
+  function automatic sae_resp_e model_write(int child, csr_addr_t addr, logic [31:0] data,
+                                            logic [3:0] strb);
+    if (child == GLOBAL) return gm.write(addr, data, strb);
+    if (child == TIMING) begin
+      case (addr)
+        16'h0800, 16'h0804, 16'h0808: return RESP_SLVERR;
+        16'h080C: tm.counter_clear(0);
+        16'h0810: tm.counter_clear(1);
+        16'h0814: tm.counter_clear(2);
+        default:  return RESP_DECERR;
+      endcase
+      return RESP_OKAY;
+    end
+    case (addr)
+      16'h1800: tr.thr_hi = int'(merge_strobes(32'(tr.thr_hi), data, strb) & 32'hFFFFF);
+      16'h1804: tr.thr_lo = int'(merge_strobes(32'(tr.thr_lo), data, strb) & 32'hFFFFF);
+      16'h1808: tr.prescale = int'(merge_strobes(32'(tr.prescale), data, strb) & 32'hFFFF);
+      16'h1814: tr.zs_thr = int'(merge_strobes(32'(tr.zs_thr), data, strb) & 32'hFFFF);
+      16'h180C: tr.cnt_hi = 0;
+      16'h1810: tr.cnt_lo = 0;
+      default:  return RESP_DECERR;
+    endcase
+    return RESP_OKAY;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_core_n) begin
+      now = -1;
+    end else begin
+      expected_t e;
+      logic [4:0] enables;
+      now++;
+      if (now > WATCHDOG) begin
+        $display("ERROR: watchdog expired");
+        $display("RESULT: FAIL");
+        $fatal(1, "watchdog");
+      end
+
+      // Schedule
+      tm.decide(now, fc_valid, fc_cmd, align_req, int'(align_bx), int'(align_phase));
+      check(sched.run == tm.run, $sformatf("run %0d, expected %0d", sched.run, tm.run));
+      check(!tm.run || sched.phase == 4'(tm.phase),
+            $sformatf("phase %0d, expected %0d", sched.phase, tm.phase));
+      check(sched.last == tm.last(), "last");
+      check(sched.realign == (tm.last() && tm.realign), "realign flag");
+      check(sched.bx == 12'(tm.bx), $sformatf("bx %0d, expected %0d", sched.bx, tm.bx));
+      check(sched.seq == 3'(tm.seq), "seq");
+      check(sched.orbit == tm.orbit[31:0],
+            $sformatf("orbit %0d, expected %0d", sched.orbit, tm.orbit));
+      check(resync == tm.resync_out, "resync pulse");
+      check(link_reset == tm.link_reset_out, "link_reset pulse");
+      check(swap_pending == (tm.armed || tm.committed), "swap_pending");
+      check(swap_cutoff == tm.cutoff, "swap_cutoff");
+      check(swap_go == tm.go, "swap_go");
+      check(!swap_go || swap_seq == 3'(tm.seq), "swap_seq");
+
+      // Directed observations
+      if (sched.run && sched.phase == 0) begin
+        if (last_start >= 0) begin
+          check(now - last_start >= PERIOD, "shortened period");
+          check(now - last_start <= 2 * PERIOD - 1 || replaced, "period too long");
+        end
+        last_stretch = int'(run_low);
+        run_low = 0;
+        last_start = now;
+        replaced = 1'b0;
+      end
+      if (!sched.run && align_req) replaced = 1'b1;
+      if (!sched.run) run_low++;
+      if (sched.last) previous_period_bx = int'(sched.bx);
+      if (sched.realign) realign_count++;
+      if (swap_cutoff) begin
+        cutoff_count++;
+        cutoff_cycle = now;
+        cutoff_bx = int'(sched.bx);
+      end
+      if (swap_go) begin
+        go_count++;
+        go_cycle = now;
+        go_bx = int'(sched.bx);
+        go_seq = int'(swap_seq);
+      end
+
+      // Global outputs
+      enables = gm.enables();
+      check(clk_en == enables, $sformatf("clk_en %b, expected %b", clk_en, enables));
+      check(cfg_mode == sae_mode_e'(gm.mode), "cfg_mode");
+      check(cfg_out_lanes == 3'(gm.out_lanes), "cfg_out_lanes");
+      check(cfg_lane_en == 8'(gm.lane_en), "cfg_lane_en");
+      check(swap_req == gm.swap_req, "swap_req");
+
+      // Trigger result
+      if (tr.pending.size() != 0 && tr.pending[0].due == now) begin
+        result_t r;
+        r = tr.pending.pop_front();
+        check(enc_result.valid, "missing trigger result");
+        check(enc_result.seq == 3'(r.seq), "result seq");
+        check(enc_result.latent == r.latent, "result latent");
+        check(enc_result.score == 20'(r.score),
+              $sformatf("score %0d, expected %0d", enc_result.score, r.score));
+        check(enc_result.trig == {r.hi, r.lo},
+              $sformatf("trig %b, expected %b", enc_result.trig, {r.hi, r.lo}));
+        check(enc_result.ded == r.ded, "result ded");
+        if (r.hi) tr.cnt_hi = saturate_add(tr.cnt_hi, 1);
+        if (r.lo_pass) tr.cnt_lo = saturate_add(tr.cnt_lo, 1);
+        result_count++;
+        result_cycle = now;
+      end else begin
+        check(!enc_result.valid, "unexpected trigger result");
+      end
+      check(zs_threshold == 16'(tr.zs_thr), "zs_threshold");
+
+      // Responses leaving this cycle
+      for (int c = 0; c < N_CHILD; c++) begin
+        if (rd_rsp_valid[c] && rd_rsp_ready[c]) begin
+          if (expect_rd[c].size() == 0) check(0, "unexpected read response");
+          else begin
+            e = expect_rd[c].pop_front();
+            check(rd_rsp[c].data == e.data && rd_rsp[c].resp == e.resp,
+                  $sformatf("child %0d read %h/%s, expected %h/%s", c, rd_rsp[c].data,
+                            rd_rsp[c].resp.name(), e.data, e.resp.name()));
+          end
+        end
+        if (wr_rsp_valid[c] && wr_rsp_ready[c]) begin
+          if (expect_wr[c].size() == 0) check(0, "unexpected write response");
+          else begin
+            e = expect_wr[c].pop_front();
+            check(wr_rsp[c].resp == e.resp,
+                  $sformatf("child %0d write %s, expected %s", c, wr_rsp[c].resp.name(),
+                            e.resp.name()));
+          end
+        end
+      end
+
+      // Reads see the state before this edge
+      for (int c = 0; c < N_CHILD; c++) begin
+        if (rd_req_valid[c] && rd_req_ready[c]) begin
+          model_read(c, rd_req[c].addr, e.data, e.resp);
+          expect_rd[c].push_back(e);
+          rd_handshake[c] = now;
+        end
+      end
+
+      // Counts of this edge, then clears and writes, which win
+      tm.apply_counter_steps();
+      for (int u = 0; u < N_UNITS; u++) begin
+        if (unit_upset[u]) gm.upset_count[u] = saturate_add(gm.upset_count[u], 1);
+        if (unit_upset[u] && u == UNIT_DECODER) upset_seen = now;
+      end
+      for (int c = 0; c < N_CHILD; c++) begin
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          e.data = '0;
+          e.resp = model_write(c, wr_req[c].addr, wr_req[c].data, wr_req[c].strb);
+          expect_wr[c].push_back(e);
+          wr_handshake[c] = now;
+        end
+      end
+
+      // Trigger beats
+      if (q_beat.valid && q_beat.encode && q_beat.layer2 && enables[1]) begin
+        tr.beat(now, int'(q_beat.index), int'(q_beat.seq), q_beat.value, q_beat.ded);
+      end
+
+      tm.advance(now, gm.swap_req);
+      gm.swap_req = gm.swap_req_next;
+      gm.swap_req_next = 0;
+      gm.advance_idle();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers, all driven at the falling edge
+  // ---------------------------------------------------------------------------
+
+  task automatic csr_read(int child, csr_addr_t addr, output logic [31:0] data,
+                          output sae_resp_e resp);
+    @(negedge clk);
+    rd_req_valid[child] = 1'b1;
+    rd_req[child].addr  = addr;
+    do @(posedge clk); while (!rd_req_ready[child]);
+    @(negedge clk);
+    rd_req_valid[child] = 1'b0;
+    while (!rd_rsp_valid[child]) @(negedge clk);
+    data = rd_rsp[child].data;
+    resp = rd_rsp[child].resp;
+  endtask
+
+  task automatic csr_write(int child, csr_addr_t addr, logic [31:0] data, logic [3:0] strb,
+                           output sae_resp_e resp);
+    @(negedge clk);
+    wr_req_valid[child] = 1'b1;
+    wr_req[child].addr  = addr;
+    wr_req[child].data  = data;
+    wr_req[child].strb  = strb;
+    do @(posedge clk); while (!wr_req_ready[child]);
+    @(negedge clk);
+    wr_req_valid[child] = 1'b0;
+    while (!wr_rsp_valid[child]) @(negedge clk);
+    resp = wr_rsp[child].resp;
+  endtask
+
+  // Read and compare with a value of the test itself
+  task automatic read_expect(int child, csr_addr_t addr, logic [31:0] value, string what);
+    logic [31:0] data;
+    sae_resp_e   resp;
+    csr_read(child, addr, data, resp);
+    check(resp == RESP_OKAY && data == value,
+          $sformatf("%s read %h, expected %h", what, data, value));
+  endtask
+
+  task automatic write(int child, csr_addr_t addr, logic [31:0] data);
+    sae_resp_e resp;
+    csr_write(child, addr, data, 4'hF, resp);
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Falling edge of the next cycle that is in the given phase
+  task automatic wait_phase(int phase);
+    do @(negedge clk); while (!(sched.run && sched.phase == 4'(phase)));
+  endtask
+
+  task automatic wait_bx_phase(int bx, int phase);
+    do @(negedge clk);
+    while (!(sched.run && sched.phase == 4'(phase) && sched.bx == 12'(bx)));
+  endtask
+
+  task automatic command(sae_fc_e cmd);
+    fc_valid = 1'b1;
+    fc_cmd   = cmd;
+    @(negedge clk);
+    fc_valid = 1'b0;
+  endtask
+
+  // Ask for the schedule shifted by delta cycles (positive is later)
+  task automatic request_shift(int delta);
+    int position;
+    position = (int'(sched.bx) * PERIOD + int'(sched.phase) - delta + 16 * L * PERIOD) %
+               (L * PERIOD);
+    align_req   = 1'b1;
+    align_bx    = 12'(position / PERIOD);
+    align_phase = 4'(position % PERIOD);
+    @(negedge clk);
+    align_req = 1'b0;
+  endtask
+
+  task automatic request_position(int bx, int phase);
+    align_req   = 1'b1;
+    align_bx    = 12'(bx);
+    align_phase = 4'(phase);
+    @(negedge clk);
+    align_req = 1'b0;
+  endtask
+
+  task automatic send_crossing(int seq, logic [15:0][7:0] latent, bit ded0, bit ded1);
+    q_beat        = '0;
+    q_beat.valid  = 1'b1;
+    q_beat.encode = 1'b1;
+    q_beat.layer2 = 1'b1;
+    q_beat.first  = 1'b1;
+    q_beat.index  = 2'd0;
+    q_beat.seq    = 3'(seq);
+    q_beat.ded    = ded0;
+    q_beat.value  = latent[7:0];
+    @(negedge clk);
+    q_beat.first  = 1'b0;
+    q_beat.index  = 2'd1;
+    q_beat.ded    = ded1;
+    q_beat.value  = latent[15:8];
+    @(negedge clk);
+    q_beat = '0;
+  endtask
+
+  function automatic logic [15:0][7:0] random_latent(int spread);
+    logic [15:0][7:0] latent;
+    for (int k = 0; k < 16; k++) latent[k] = 8'($urandom_range(2 * spread, 0) - spread);
+    return latent;
+  endfunction
+
+  function automatic int score_of(logic [15:0][7:0] latent);
+    int score;
+    score = 0;
+    for (int k = 0; k < int'(LATENT); k++) begin
+      score += int'($signed(latent[k])) * int'($signed(latent[k]));
+    end
+    return score;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] rd_data;
+  sae_resp_e   rd_resp;
+  sae_resp_e   wr_resp;
+
+  // Move the schedule so that the next period is the given BX
+  task automatic jump_to(int bx, bit strict = 1'b1);
+    wait_phase(5);
+    request_position((bx - 1 + L) % L, 5);
+    wait_phase(0);
+    check(!strict || sched.bx == 12'(bx), $sformatf("jump to %0d landed at %0d", bx, sched.bx));
+  endtask
+
+  task automatic wait_swap_go(int limit);
+    int start;
+    start = go_count;
+    for (int i = 0; i < limit && go_count == start; i++) @(negedge clk);
+    check(go_count == start + 1, "swap_go did not come");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and the first cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset();
+    logic [31:0] id;
+    logic [31:0] bx;
+    logic [31:0] thr;
+    sae_resp_e   r0;
+    sae_resp_e   r1;
+    sae_resp_e   r2;
+    sae_resp_e   r3;
+    rst_n = 1'b0;
+    cycles(4);
+    fork
+      csr_read(GLOBAL, REGION_GLOBAL + REG_ID, id, r0);
+      csr_read(TIMING, REGION_TIMING + REG_TM_BX, bx, r1);
+      csr_read(TRIGGER, REGION_TRIG + REG_TR_THR_HI, thr, r2);
+      csr_write(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'hCAFE_F00D, 4'hF, r3);
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    check(rd_handshake[GLOBAL] == 0 && rd_handshake[TIMING] == 0 &&
+          rd_handshake[TRIGGER] == 0 && wr_handshake[GLOBAL] == 0,
+          "requests not taken in the first cycle after reset");
+    check(id == SAE_ID_VALUE && r0 == RESP_OKAY, "ID after reset");
+    check(bx == 0 && r1 == RESP_OKAY, "BX after reset");
+    check(thr == 32'hFFFFF && r2 == RESP_OKAY, "THR_HI after reset");
+    check(r3 == RESP_OKAY, "SCRATCH write after reset");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'hCAFE_F00D, "SCRATCH");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register maps
+  // ---------------------------------------------------------------------------
+
+  task automatic test_registers();
+    csr_addr_t holes[$];
+
+    // Reset values and read-only registers
+    read_expect(GLOBAL, REGION_GLOBAL + REG_BUILD, {8'd1, 8'd24, 8'(LATENT), 8'(CHANNELS)}, "BUILD");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_MODE, 0, "MODE");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 2, "OUT_LANES");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_LANE_EN, ALL_LANES, "LANE_EN");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F, "CLK_EN");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_SWAP, 0, "SWAP");
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 1, "PRESCALE");
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_ZS_THR, 0, "ZS_THR");
+    foreach (gm.upset_count[u]) csr_read(GLOBAL, REGION_UPSET + 16'(4 * u), rd_data, rd_resp);
+    for (int a = 0; a <= 'h20; a += 4) csr_write(GLOBAL, 16'(a), 32'h0, 4'h0, wr_resp);
+    for (int a = 0; a <= 'h14; a += 4) csr_read(TIMING, REGION_TIMING + 16'(a), rd_data, rd_resp);
+
+    // Status inputs
+    init_done = 1'b1;
+    read_expect(GLOBAL, REGION_GLOBAL + REG_STATUS, 32'h1, "STATUS init");
+    aligned = 1'b1;
+    active_bank = 1'b1;
+    read_expect(GLOBAL, REGION_GLOBAL + REG_STATUS, 32'hB, "STATUS");
+    active_bank = 1'b0;
+
+    // Byte strobes
+    csr_write(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'h1234_5678, 4'hF, wr_resp);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'hAABB_CCDD, 4'b0101, wr_resp);
+    read_expect(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'h12BB_56DD, "SCRATCH strobes");
+    csr_write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'h000A_BCDE, 4'b0011, wr_resp);
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'hFBCDE, "THR_HI strobes");
+    csr_write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 32'hFFFF_FFFF, 4'hF, wr_resp);
+    csr_write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 32'h0003_0102, 4'b0010, wr_resp);
+    csr_write(TRIGGER, REGION_TRIG + REG_TR_ZS_THR, 32'h0001_1234, 4'hF, wr_resp);
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_ZS_THR, 32'h1234, "ZS_THR");
+
+    // Legal and illegal values
+    csr_write(GLOBAL, REGION_GLOBAL + REG_MODE, 3, 4'hF, wr_resp);
+    check(wr_resp == RESP_SLVERR, "MODE 3 accepted");
+    csr_write(GLOBAL, REGION_GLOBAL + REG_MODE, 3, 4'h0, wr_resp);
+    check(wr_resp == RESP_OKAY, "MODE write without strobes");
+    for (int n = 0; n < 8; n++) csr_write(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, n, 4'hF, wr_resp);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 32'h0000_0103, 4'hF, wr_resp);
+    check(wr_resp == RESP_OKAY, "OUT_LANES 3 with upper bits");
+    read_expect(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 3, "OUT_LANES");
+    csr_write(GLOBAL, REGION_GLOBAL + REG_LANE_EN, 32'hFFFF_FF5A, 4'hF, wr_resp);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'hFFFF_FFEA, 4'hF, wr_resp);
+    cycles(3);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F, 4'hF, wr_resp);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_LANE_EN, 32'hFF, 4'hF, wr_resp);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 2, 4'hF, wr_resp);
+
+    // Read-only writes and holes
+    csr_write(GLOBAL, REGION_GLOBAL + REG_ID, 0, 4'hF, wr_resp);
+    check(wr_resp == RESP_SLVERR, "ID write");
+    csr_write(TIMING, REGION_TIMING + REG_TM_ORBIT, 0, 4'hF, wr_resp);
+    check(wr_resp == RESP_SLVERR, "ORBIT write");
+    holes = '{16'h0024, 16'h0002, 16'h03FC, 16'h0434, 16'h0402, 16'h07FC};
+    foreach (holes[i]) begin
+      csr_read(GLOBAL, holes[i], rd_data, rd_resp);
+      check(rd_resp == RESP_DECERR, $sformatf("read of hole %h", holes[i]));
+      csr_write(GLOBAL, holes[i], 0, 4'hF, wr_resp);
+      check(wr_resp == RESP_DECERR, $sformatf("write of hole %h", holes[i]));
+    end
+    holes = '{16'h0818, 16'h0BFC, 16'h0801};
+    foreach (holes[i]) begin
+      csr_read(TIMING, holes[i], rd_data, rd_resp);
+      csr_write(TIMING, holes[i], 0, 4'hF, wr_resp);
+    end
+    holes = '{16'h1818, 16'h1BFC, 16'h1806};
+    foreach (holes[i]) begin
+      csr_read(TRIGGER, holes[i], rd_data, rd_resp);
+      csr_write(TRIGGER, holes[i], 0, 4'hF, wr_resp);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Fast commands
+  // ---------------------------------------------------------------------------
+
+  task automatic test_fast_commands();
+    sae_fc_e commands[3] = '{FC_RESYNC, FC_LINK_RESET, FC_ORBIT_ZERO};
+    longint  orbit_before;
+    foreach (commands[c]) begin
+      for (int p = 0; p < PERIOD; p++) begin
+        // Leave the orbit counter above zero so that a clear shows
+        if (commands[c] != FC_ORBIT_ZERO) begin
+          wait_phase(3);
+          command(FC_ORBIT_ZERO);
+          wait_phase(0);
+          check(sched.orbit != 0, "orbit counter did not move");
+        end
+        wait_phase(p);
+        orbit_before = longint'(sched.orbit);
+        command(commands[c]);
+        if (p != PERIOD - 1) wait_phase(0);
+        case (commands[c])
+          FC_RESYNC: begin
+            check(resync && !link_reset, "resync pulse missing at period start");
+            check(sched.orbit == 0, "orbit not cleared by resync");
+          end
+          FC_LINK_RESET: begin
+            check(resync && link_reset, "link-reset pulses missing at period start");
+            check(sched.orbit == 0, "orbit not cleared by link-reset");
+          end
+          default: begin
+            check(sched.bx == 0, "orbit-zero did not give BX 0");
+            check(sched.orbit == 32'(orbit_before + 1), "orbit-zero did not count an orbit");
+          end
+        endcase
+        @(negedge clk);
+        check(!resync && !link_reset, "pulse longer than one cycle");
+        cycles($urandom_range(15, 0));
+      end
+    end
+
+    // Two commands in one period
+    wait_phase(1);
+    command(FC_RESYNC);
+    wait_phase(6);
+    command(FC_ORBIT_ZERO);
+    wait_phase(0);
+    check(resync && sched.bx == 0 && sched.orbit == 0, "resync with orbit-zero");
+    wait_phase(3);
+    command(FC_LINK_RESET);
+    command(FC_RESYNC);
+    wait_phase(0);
+    check(resync && link_reset, "link-reset with resync");
+  endtask
+
+  task automatic test_orbit_zero();
+    int realigns;
+
+    // Mismatch
+    jump_to(100);
+    wait_phase(4);
+    command(FC_ORBIT_ZERO);
+    wait_phase(0);
+    check(sched.bx == 0, "orbit-zero BX");
+    wait_phase(PERIOD - 1);
+    check(sched.realign, "realign flag after an orbit-zero miss");
+    read_expect(TIMING, REGION_TIMING + REG_TM_OZ_MISS, 32'(tm.oz_miss), "OZ_MISS");
+
+    // Counter already at the wrap
+    jump_to(L - 3);
+    wait_bx_phase(L - 1, 7);
+    realigns = realign_count;
+    command(FC_ORBIT_ZERO);
+    wait_phase(0);
+    check(sched.bx == 0, "orbit-zero at the wrap");
+    cycles(PERIOD);
+    check(realign_count == realigns, "realign flag without a miss");
+    csr_read(TIMING, REGION_TIMING + REG_TM_OZ_MISS, rd_data, rd_resp);
+  endtask
+
+  task automatic test_orbit_wrap();
+    logic [31:0] orbit;
+    jump_to(L - 4);
+    orbit = sched.orbit;
+    wait_bx_phase(0, 0);
+    check(sched.orbit == orbit + 1, "orbit counter at the wrap");
+    read_expect(TIMING, REGION_TIMING + REG_TM_ORBIT, orbit + 1, "ORBIT");
+
+    // One whole orbit by counting
+    wait_bx_phase(L - 1, 9);
+    wait_bx_phase(0, 0);
+    check(sched.orbit == orbit + 2, "orbit counter after a full orbit");
+    read_expect(TIMING, REGION_TIMING + REG_TM_ORBIT, orbit + 2, "ORBIT");
+    csr_read(TIMING, REGION_TIMING + REG_TM_BX, rd_data, rd_resp);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Moving the schedule
+  // ---------------------------------------------------------------------------
+
+  task automatic test_alignment();
+    int bx_before;
+    int expect_bx;
+    logic [31:0] aligns;
+    logic [31:0] skips;
+
+    write(TIMING, REGION_TIMING + REG_TM_ALIGNS, 0);
+    write(TIMING, REGION_TIMING + REG_TM_SKIPS, 0);
+    for (int d = -9; d <= 9; d++) begin
+      int p;
+      p = $urandom_range(PERIOD - 1, 0);
+      csr_read(TIMING, REGION_TIMING + REG_TM_ALIGNS, aligns, rd_resp);
+      csr_read(TIMING, REGION_TIMING + REG_TM_SKIPS, skips, rd_resp);
+      wait_phase(p);
+      bx_before = int'(sched.bx);
+      request_shift(d);
+      wait_phase(0);
+      @(negedge clk);
+      if (d > 0) begin
+        expect_bx = (bx_before + 1) % L;
+        check(last_stretch == d, $sformatf("later by %0d: stretch %0d", d, last_stretch));
+      end else if (d < 0) begin
+        expect_bx = (bx_before + 2) % L;
+        check(last_stretch == PERIOD + d,
+              $sformatf("earlier by %0d: stretch %0d", -d, last_stretch));
+      end else begin
+        expect_bx = (bx_before + 1) % L;
+        check(last_stretch == 0, "identical request stretched the period");
+      end
+      check(sched.bx == 12'(expect_bx), $sformatf("shift %0d: BX %0d, expected %0d", d,
+                                                  sched.bx, expect_bx));
+      wait_phase(PERIOD - 1);
+      check(sched.realign == (d < 0), $sformatf("shift %0d: realign %0d", d, sched.realign));
+      read_expect(TIMING, REGION_TIMING + REG_TM_ALIGNS, aligns + (d != 0), "ALIGNS");
+      read_expect(TIMING, REGION_TIMING + REG_TM_SKIPS, skips + (d < 0), "SKIPS");
+    end
+
+    // A request while the period is stretched replaces the first
+    wait_phase(8);
+    request_shift(7);
+    cycles(3);
+    check(!sched.run, "no stretch");
+    request_shift(-3);
+    wait_phase(0);
+    cycles(30);
+
+    // Two requests in one period, and a jump across many crossings
+    wait_phase(2);
+    request_shift(4);
+    cycles(2);
+    request_shift(2);
+    cycles(30);
+    jump_to(2000);
+    jump_to(10);
+
+    // Clearing one counter leaves the others
+    write(TIMING, REGION_TIMING + REG_TM_OZ_MISS, 0);
+    write(TIMING, REGION_TIMING + REG_TM_BX, 0);
+    csr_read(TIMING, REGION_TIMING + REG_TM_SKIPS, rd_data, rd_resp);
+    check(rd_data > 1000, "SKIPS lost its count");
+    csr_read(TIMING, REGION_TIMING + REG_TM_ALIGNS, rd_data, rd_resp);
+    check(rd_data != 0, "ALIGNS lost its count");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bank swap
+  // ---------------------------------------------------------------------------
+
+  task automatic test_swap();
+    int cutoffs;
+    int seq_zero;
+
+    // Register arm well before the cutoff
+    jump_to(L - 8);
+    cutoffs = cutoff_count;
+    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    @(negedge clk);
+    check(swap_pending, "SWAP write did not arm");
+    csr_read(TIMING, REGION_TIMING + REG_TM_STATUS, rd_data, rd_resp);
+    check(rd_data[4], "timing STATUS without the pending swap");
+    wait_bx_phase(0, 0);
+    seq_zero = int'(sched.seq);
+    check(cutoff_count == cutoffs + 1 && cutoff_bx == L - 1, "cutoff at the wrap");
+    wait_swap_go(30);
+    check(go_bx == 0 && go_seq == seq_zero && go_cycle == cutoff_cycle + PERIOD,
+          "swap_go at the end of the first period of the orbit");
+    @(negedge clk);
+    check(!swap_pending, "swap still pending after swap_go");
+
+    // Register arm between the cutoff and swap_go waits for the next orbit
+    jump_to(L - 6);
+    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    wait_bx_phase(0, 1);
+    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 32'hFFFF_FFFF);
+    wait_swap_go(30);
+    @(negedge clk);
+    check(swap_pending, "late arm was lost");
+    jump_to(L - 5);
+    cutoffs = cutoff_count;
+    wait_swap_go(100);
+    check(cutoff_count == cutoffs + 1, "late arm did not swap at the next wrap");
+    @(negedge clk);
+    check(!swap_pending, "pending after the second swap");
+
+    // A SWAP write without bit 0 does nothing
+    csr_write(GLOBAL, REGION_GLOBAL + REG_SWAP, 32'hFFFF_FFFE, 4'hF, wr_resp);
+    csr_write(GLOBAL, REGION_GLOBAL + REG_SWAP, 32'h1, 4'hE, wr_resp);
+    cycles(3);
+    check(!swap_pending, "SWAP write without bit 0 armed");
+
+    // Command arm before the cutoff
+    jump_to(L - 6);
+    wait_bx_phase(L - 2, 3);
+    command(FC_BANK_SWAP);
+    cutoffs = cutoff_count;
+    wait_swap_go(40);
+    check(cutoff_count == cutoffs + 1, "command arm before the cutoff");
+
+    // Command in the cutoff period arms after the cutoff
+    jump_to(L - 4);
+    wait_bx_phase(L - 1, 3);
+    command(FC_BANK_SWAP);
+    cutoffs = cutoff_count;
+    wait_bx_phase(0, 5);
+    check(cutoff_count == cutoffs && swap_pending, "command in the cutoff period");
+    jump_to(L - 3);
+    wait_swap_go(60);
+    check(cutoff_count == cutoffs + 1, "command arm did not swap at the next wrap");
+
+    // Command and SWAP write in the cutoff period give one swap
+    jump_to(L - 5);
+    wait_bx_phase(L - 1, 0);
+    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    command(FC_BANK_SWAP);
+    cutoffs = cutoff_count;
+    wait_swap_go(40);
+    check(cutoff_count == cutoffs + 1, "merged arm");
+    @(negedge clk);
+    check(!swap_pending, "command and write gave two swaps");
+
+    // Orbit-zero at the wrap is no natural wrap
+    jump_to(L - 5);
+    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    wait_bx_phase(L - 1, 8);
+    cutoffs = cutoff_count;
+    command(FC_ORBIT_ZERO);
+    cycles(3 * PERIOD);
+    check(cutoff_count == cutoffs && swap_pending, "swap at an orbit-zero realignment");
+
+    // Orbit-zero in mid orbit, then the natural wrap
+    wait_phase(4);
+    command(FC_ORBIT_ZERO);
+    cycles(3 * PERIOD);
+    check(cutoff_count == cutoffs && swap_pending, "swap at a mid-orbit orbit-zero");
+
+    // Resync at the wrap
+    jump_to(L - 3);
+    wait_bx_phase(L - 1, 2);
+    command(FC_RESYNC);
+    cycles(3 * PERIOD);
+    check(cutoff_count == cutoffs && swap_pending, "swap at a resync");
+
+    // Wrap reached by a move
+    jump_to(L - 1);
+    cycles(3 * PERIOD);
+    check(cutoff_count == cutoffs && swap_pending, "swap after a move to the last BX");
+
+    // Move due at the wrap
+    jump_to(L - 3);
+    wait_bx_phase(L - 1, 4);
+    request_shift(3);
+    cycles(3 * PERIOD);
+    check(cutoff_count == cutoffs && swap_pending, "swap with a move at the wrap");
+
+    jump_to(L - 3);
+    wait_swap_go(60);
+    check(cutoff_count == cutoffs + 1, "natural wrap after the special cases");
+    @(negedge clk);
+    check(!swap_pending, "pending after the last swap");
+
+    // Bank-swap command in every phase
+    for (int p = 0; p < PERIOD; p++) begin
+      wait_phase(p);
+      command(FC_BANK_SWAP);
+    end
+    jump_to(L - 2);
+    cutoffs = cutoff_count;
+    wait_swap_go(60);
+    @(negedge clk);
+    check(cutoff_count == cutoffs + 1 && !swap_pending, "commands in every phase");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Trigger
+  // ---------------------------------------------------------------------------
+
+  task automatic test_trigger();
+    logic [15:0][7:0] latent;
+    int score;
+    int seq;
+    int prescales[4] = '{0, 1, 2, 7};
+    logic [31:0] count;
+
+    seq = 0;
+    write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 1);
+
+    // Thresholds at and around the score
+    repeat (6) begin
+      latent = random_latent(90);
+      score = score_of(latent);
+      for (int delta = -1; delta <= 1; delta++) begin
+        write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'(score + delta));
+        write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 32'(score - delta));
+        cycles(2);
+        send_crossing(seq++, latent, $urandom_range(1, 0) == 1, 1'b0);
+        cycles(2);
+        check(enc_result.valid, "result not three cycles after the second beat");
+        check(enc_result.trig[1] == (score >= score + delta), "high bit at the threshold");
+        cycles(4);
+      end
+    end
+
+    csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, rd_data, rd_resp);
+    csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, rd_data, rd_resp);
+
+    // Largest and smallest scores
+    for (int k = 0; k < 16; k++) latent[k] = 8'h80;
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'h40000);
+    cycles(2);
+    send_crossing(seq++, latent, 1'b0, 1'b1);
+    cycles(8);
+    latent = '0;
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 0);
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 0);
+    cycles(2);
+    send_crossing(seq++, latent, 1'b0, 1'b0);
+    cycles(8);
+
+    // Prescaler with passing and failing data
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'hFFFFF);
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 60000);
+    foreach (prescales[i]) begin
+      write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, prescales[i]);
+      cycles(2);
+      repeat (24) begin
+        send_crossing(seq++, random_latent(85), 1'b0, 1'b0);
+        cycles($urandom_range(9, 0));
+      end
+      cycles(6);
+    end
+
+    // Back-to-back crossings
+    repeat (8) send_crossing(seq++, random_latent(85), 1'b0, 1'b0);
+    cycles(6);
+
+    // Bypass beats are ignored
+    q_beat        = '0;
+    q_beat.valid  = 1'b1;
+    q_beat.layer2 = 1'b1;
+    @(negedge clk);
+    q_beat.index  = 2'd1;
+    @(negedge clk);
+    q_beat = '0;
+    cycles(6);
+
+    // Counter clears racing a count
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 0);
+    write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 0);
+    cycles(2);
+    send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+    cycles(6);
+    fork
+      send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+      begin
+        cycles(3);
+        csr_write(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0, 4'h0, wr_resp);
+      end
+    join
+    cycles(4);
+    check(wr_handshake[TRIGGER] == result_cycle, "CNT_HI clear did not meet the count");
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0, "CNT_HI after the race");
+    fork
+      send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+      begin
+        cycles(3);
+        write(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, 32'h1234);
+      end
+    join
+    cycles(4);
+    check(wr_handshake[TRIGGER] == result_cycle, "CNT_LO clear did not meet the count");
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, 0, "CNT_LO after the race");
+    send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+    cycles(6);
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 2, "CNT_HI after the race and two counts");
+
+    // Saturation
+    @(negedge clk);
+    force u_trigger.u_cnt_hi.u_count.copy0 = 32'hFFFF_FFFD;
+    force u_trigger.u_cnt_hi.u_count.copy1 = 32'hFFFF_FFFD;
+    force u_trigger.u_cnt_hi.u_count.copy2 = 32'hFFFF_FFFD;
+    release u_trigger.u_cnt_hi.u_count.copy0;
+    release u_trigger.u_cnt_hi.u_count.copy1;
+    release u_trigger.u_cnt_hi.u_count.copy2;
+    tr.cnt_hi = 64'hFFFF_FFFD;
+    repeat (4) begin
+      send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+      cycles(5);
+      csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, count, rd_resp);
+    end
+    check(count == 32'hFFFF_FFFF, "CNT_HI did not saturate");
+    write(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0);
+    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0, "CNT_HI after clear");
+    write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Mode changes and clock enables
+  // ---------------------------------------------------------------------------
+
+  task automatic test_clock_enables();
+    int on_cycles;
+
+    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ZERO_SUP);
+    check(clk_en.bypass && clk_en.encoder, "enables right after the change to bypass");
+    on_cycles = 0;
+    while (clk_en.encoder) begin
+      on_cycles++;
+      @(negedge clk);
+    end
+    check(on_cycles == DRAIN, $sformatf("encoder drain %0d cycles", on_cycles));
+    check(!clk_en.trigger, "trigger still clocked after the drain");
+
+    // Trigger gated in bypass
+    send_crossing(0, random_latent(50), 1'b0, 1'b0);
+    cycles(6);
+
+    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_TOP12);
+    cycles(10);
+    write(GLOBAL, REGION_GLOBAL + REG_MODE, 3);
+    check(cfg_mode == MODE_TOP12, "MODE 3 changed the mode");
+    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ENCODER);
+    check(clk_en.encoder && clk_en.trigger && clk_en.bypass, "enables after the change back");
+    on_cycles = 0;
+    while (clk_en.bypass) begin
+      on_cycles++;
+      @(negedge clk);
+    end
+    check(on_cycles == DRAIN, $sformatf("bypass drain %0d cycles", on_cycles));
+
+    // A short visit to bypass
+    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ZERO_SUP);
+    cycles(20);
+    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ENCODER);
+    cycles(DRAIN + 10);
+
+    // Register enables
+    for (int b = 0; b < 5; b++) begin
+      write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F ^ (1 << b));
+      cycles(3);
+    end
+    write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F);
+    send_crossing(1, random_latent(50), 1'b0, 1'b0);
+    cycles(6);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
+  task automatic test_upsets();
+    logic [31:0] flipped;
+    @(negedge clk);
+    flipped = ~u_timing.u_orbit.copy0;
+    force u_timing.u_orbit.copy1 = flipped;
+    release u_timing.u_orbit.copy1;
+    @(negedge clk);
+    check(!timing_upset && u_timing.u_orbit.copy1 == u_timing.u_orbit.copy0,
+          "timing copy not repaired");
+    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_TIMING, 1, "timing upset count");
+
+    force u_trigger.u_thr_hi.copy2 = 20'h12345;
+    release u_trigger.u_thr_hi.copy2;
+    @(negedge clk);
+    check(!trigger_upset && u_trigger.u_thr_hi.copy2 == u_trigger.u_thr_hi.copy0,
+          "trigger copy not repaired");
+    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_TRIGGER, 1, "trigger upset count");
+
+    force u_clock_ctrl.u_scratch.copy0 = 32'h0BAD_0BAD;
+    release u_clock_ctrl.u_scratch.copy0;
+    @(negedge clk);
+    check(u_clock_ctrl.u_scratch.copy0 == u_clock_ctrl.u_scratch.copy1,
+          "global copy not repaired");
+    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_GLOBAL, 1, "global upset count");
+
+    // Upsets of other units, and a clear racing a count
+    extra_upset[UNIT_LINK] = 1'b1;
+    cycles(7);
+    extra_upset[UNIT_LINK] = 1'b0;
+    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_LINK, 7, "link upset count");
+    fork
+      write(GLOBAL, REGION_UPSET + 4 * UNIT_DECODER, 0);
+      begin
+        @(negedge clk);
+        extra_upset[UNIT_DECODER] = 1'b1;
+        @(negedge clk);
+        extra_upset[UNIT_DECODER] = 1'b0;
+      end
+    join
+    check(wr_handshake[GLOBAL] == upset_seen, "decoder upset did not meet the clear");
+    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_DECODER, 0, "decoder count after the race");
+    for (int u = 0; u < N_UNITS; u++) csr_read(GLOBAL, REGION_UPSET + 16'(4 * u), rd_data, rd_resp);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+
+  // Commands, moves and swap arms at random, checked cycle by cycle by the model
+  task automatic test_random_schedule(int steps);
+    for (int i = 0; i < steps; i++) begin
+      case ($urandom_range(9, 0))
+        0, 1: begin
+          fc_valid = 1'b1;
+          fc_cmd   = 2'($urandom_range(3, 0));
+          @(negedge clk);
+          fc_valid = 1'b0;
+        end
+        2: request_shift(int'($urandom_range(18, 0)) - 9);
+        3: request_position($urandom_range(L - 1, 0), $urandom_range(PERIOD - 1, 0));
+        4: write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+        5: jump_to(L - 1 - $urandom_range(3, 0), 1'b0);
+        6: csr_read(TIMING, REGION_TIMING + 16'(4 * $urandom_range(5, 0)), rd_data, rd_resp);
+        default: cycles($urandom_range(25, 1));
+      endcase
+    end
+    cycles(3 * PERIOD);
+  endtask
+
+  // Crossings at random spacing with random thresholds and prescale
+  task automatic test_random_trigger(int crossings);
+    int seq;
+    seq = 0;
+    repeat (crossings / 16) begin
+      write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, $urandom_range(120000, 0));
+      write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, $urandom_range(60000, 0));
+      write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, $urandom_range(9, 0));
+      cycles(3);
+      repeat (16) begin
+        send_crossing(seq++, random_latent($urandom_range(127, 1)), $urandom_range(3, 0) == 0,
+                      $urandom_range(3, 0) == 0);
+        cycles($urandom_range(12, 0));
+      end
+      cycles(4);
+      csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, rd_data, rd_resp);
+      csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, rd_data, rd_resp);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    void'($urandom(32'd20261));
+    test_reset();
+    test_registers();
+    test_fast_commands();
+    test_orbit_zero();
+    test_orbit_wrap();
+    test_alignment();
+    test_swap();
+    test_trigger();
+    test_clock_enables();
+    test_upsets();
+    test_random_schedule(3000);
+    test_random_trigger(400);
+    cycles(20);
+    for (int c = 0; c < N_CHILD; c++) begin
+      check(expect_rd[c].size() == 0 && expect_wr[c].size() == 0, "responses missing");
+    end
+    check(tr.pending.size() == 0, "trigger results missing");
+    $display("cycles %0d, trigger results %0d, swaps %0d", now, result_count, go_count);
+    if (errors == 0) begin
+      $display("RESULT: PASS");
+      $finish;
+    end else begin
+      $display("RESULT: FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,498 @@
+// Trigger unit. It collects the two layer-two beats of each encoder crossing,
+// squares and sums the latent values into the score and compares it with the
+// high and low thresholds. Passes of the low threshold are prescaled by a
+// data-independent selection counter. The result leaves three cycles after the
+// second beat, and two rate counters count the passing crossings.
+module sae_trigger
+  import sae_pkg::*;
+#(
+  parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
+  parameter type      rd_req_t = sae_rd_req_t,
+  parameter type      rd_rsp_t = sae_rd_rsp_t,
+  parameter type      wr_req_t = sae_wr_req_t,
+  parameter type      wr_rsp_t = sae_wr_rsp_t
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic [2:0]          rst_tmr_n,
+
+  input  logic                rd_req_valid,
+  output logic                rd_req_ready,
+  input  rd_req_t             rd_req,
+  output logic                rd_rsp_valid,
+  input  logic                rd_rsp_ready,
+  output rd_rsp_t             rd_rsp,
+  input  logic                wr_req_valid,
+  output logic                wr_req_ready,
+  input  wr_req_t             wr_req,
+  output logic                wr_rsp_valid,
+  input  logic                wr_rsp_ready,
+  output wr_rsp_t             wr_rsp,
+
+  input  logic                clk_en,
+  input  sae_q_beat_t         q_beat,
+  output sae_enc_result_t     enc_result,
+  output logic [ENERGY_W-1:0] zs_threshold,
+  output logic                upset
+);
+
+  localparam int unsigned HALF = 8;  // latent values per beat
+  localparam int unsigned SQUARE_W = 2 * ACT_W;
+  localparam int unsigned PARTIAL_W = SQUARE_W + 3;
+  localparam int unsigned PRESCALE_W = 16;
+
+  localparam logic [SCORE_W-1:0] THR_RESET = '1;
+  localparam logic [PRESCALE_W-1:0] PRESCALE_RESET = PRESCALE_W'(1);
+
+  typedef logic [SCORE_W-1:0] score_t;
+  typedef logic [PRESCALE_W-1:0] prescale_t;
+  typedef logic [ENERGY_W-1:0] zs_t;
+  typedef logic [PARTIAL_W-1:0] partial_t;
+  typedef logic [HALF-1:0][ACT_W-1:0] half_t;
+
+  // Control tags of the pipeline stages
+  typedef struct packed {
+    logic valid;
+    logic second;  // beat of latent 8 to 15
+    seq_t seq;
+  } stage_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+  } result_tag_t;
+
+  // Values at or above the latent count are forced to zero
+  function automatic half_t latent_mask(logic second);
+    half_t mask;
+    for (int l = 0; l < HALF; l++) begin
+      mask[l] = ((second ? HALF : 0) + l < CFG.n_latent) ? '1 : '0;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [SQUARE_W-1:0] square_of(logic [ACT_W-1:0] value);
+    logic signed [2*ACT_W-1:0] product;
+    product = $signed(value) * $signed(value);
+    return product;
+  endfunction
+
+  function automatic csr_data_t merge(csr_data_t current, csr_data_t data, logic [3:0] strb);
+    csr_data_t merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strb[b] ? data[8*b+:8] : current[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  logic       gclk;
+  logic [9:0] tmr_upset;
+
+  sae_clock_gate u_clock_gate (
+    .clk  (clk),
+    .en   (clk_en),
+    .gclk (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------
+
+  score_t    thr_hi;
+  score_t    thr_lo;
+  prescale_t prescale;
+  zs_t       zs_thr;
+  logic      thr_hi_we;
+  logic      thr_lo_we;
+  logic      prescale_we;
+  logic      zs_thr_we;
+  csr_data_t write_value;
+
+  sae_tmr_reg #(
+    .T     (score_t),
+    .RESET (THR_RESET)
+  ) u_thr_hi (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (thr_hi_we),
+    .d         (SCORE_W'(write_value)),
+    .q         (thr_hi),
+    .upset     (tmr_upset[0])
+  );
+
+  sae_tmr_reg #(
+    .T     (score_t),
+    .RESET (THR_RESET)
+  ) u_thr_lo (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (thr_lo_we),
+    .d         (SCORE_W'(write_value)),
+    .q         (thr_lo),
+    .upset     (tmr_upset[1])
+  );
+
+  sae_tmr_reg #(
+    .T     (prescale_t),
+    .RESET (PRESCALE_RESET)
+  ) u_prescale (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (prescale_we),
+    .d         (PRESCALE_W'(write_value)),
+    .q         (prescale),
+    .upset     (tmr_upset[2])
+  );
+
+  sae_tmr_reg #(
+    .T     (zs_t),
+    .RESET ('0)
+  ) u_zs_thr (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (zs_thr_we),
+    .d         (ENERGY_W'(write_value)),
+    .q         (zs_thr),
+    .upset     (tmr_upset[3])
+  );
+
+  assign zs_threshold = zs_thr;
+
+  // ---------------------------------------------------------------------------
+  // Square stage
+  // ---------------------------------------------------------------------------
+
+  logic       accept;
+  stage_tag_t square_tag;
+  stage_tag_t square_tag_next;
+  half_t      square_value;
+  logic       square_ded;
+  logic [HALF-1:0][SQUARE_W-1:0] square;
+  half_t      beat_mask;
+
+  assign accept = clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 &&
+                  q_beat.index[1] == 1'b0;
+
+  assign square_tag_next.valid  = accept;
+  assign square_tag_next.second = q_beat.index[0];
+  assign square_tag_next.seq    = q_beat.seq;
+
+  assign beat_mask = latent_mask(q_beat.index[0]);
+
+  sae_tmr_reg #(
+    .T     (stage_tag_t),
+    .RESET ('0)
+  ) u_square_tag (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (accept || square_tag.valid),
+    .d         (square_tag_next),
+    .q         (square_tag),
+    .upset     (tmr_upset[4])
+  );
+
+  always_ff @(posedge gclk) begin
+    if (accept) begin
+      for (int l = 0; l < HALF; l++) begin
+        square_value[l] <= q_beat.value[l] & beat_mask[l];
+        square[l]       <= (beat_mask[l] == '0) ? '0 : square_of(q_beat.value[l]);
+      end
+      square_ded <= q_beat.ded;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sum stage
+  // ---------------------------------------------------------------------------
+
+  stage_tag_t sum_tag;
+  half_t      sum_value;
+  logic       sum_ded;
+  partial_t   sum_partial;
+  partial_t   square_sum;
+
+  always_comb begin
+    square_sum = '0;
+    for (int l = 0; l < HALF; l++) square_sum = square_sum + PARTIAL_W'(square[l]);
+  end
+
+  sae_tmr_reg #(
+    .T     (stage_tag_t),
+    .RESET ('0)
+  ) u_sum_tag (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (square_tag.valid || sum_tag.valid),
+    .d         (square_tag),
+    .q         (sum_tag),
+    .upset     (tmr_upset[5])
+  );
+
+  always_ff @(posedge gclk) begin
+    if (square_tag.valid) begin
+      sum_value   <= square_value;
+      sum_ded     <= square_ded;
+      sum_partial <= square_sum;
+    end
+  end
+
+  // First half waits for the second
+  result_tag_t hold_tag;
+  result_tag_t hold_tag_next;
+  half_t       hold_value;
+  logic        hold_ded;
+  partial_t    hold_partial;
+  logic        hold_load;
+  logic        hold_match;
+
+  assign hold_load          = sum_tag.valid && !sum_tag.second;
+  assign hold_tag_next.valid = hold_load;
+  assign hold_tag_next.seq   = sum_tag.seq;
+  assign hold_match         = hold_tag.valid && hold_tag.seq == sum_tag.seq;
+
+  sae_tmr_reg #(
+    .T     (result_tag_t),
+    .RESET ('0)
+  ) u_hold_tag (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (hold_load || (sum_tag.valid && sum_tag.second)),
+    .d         (hold_tag_next),
+    .q         (hold_tag),
+    .upset     (tmr_upset[6])
+  );
+
+  always_ff @(posedge gclk) begin
+    if (hold_load) begin
+      hold_value   <= sum_value;
+      hold_ded     <= sum_ded;
+      hold_partial <= sum_partial;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Score, thresholds and selection
+  // ---------------------------------------------------------------------------
+
+  logic        complete;
+  result_tag_t result_tag;
+  result_tag_t result_tag_next;
+  score_t      score;
+  prescale_t   select_count;
+  prescale_t   select_next;
+  prescale_t   select_step;
+  logic        selected;
+  logic        result_hi;
+  logic        result_lo_pass;
+  logic        result_lo;
+  half_t       result_low_half;
+  half_t       result_high_half;
+  score_t      result_score;
+  logic        result_ded;
+
+  assign complete = sum_tag.valid && sum_tag.second;
+
+  // A second beat without its first counts the missing half as zero
+  assign score = SCORE_W'(sum_partial) + (hold_match ? SCORE_W'(hold_partial) : '0);
+
+  assign result_tag_next.valid = complete;
+  assign result_tag_next.seq   = sum_tag.seq;
+
+  sae_tmr_reg #(
+    .T     (result_tag_t),
+    .RESET ('0)
+  ) u_result_tag (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (complete || result_tag.valid),
+    .d         (result_tag_next),
+    .q         (result_tag),
+    .upset     (tmr_upset[7])
+  );
+
+  // Prescale 0 and 1 both keep the counter at 0
+  assign selected    = select_count == '0;
+  assign select_step = select_count + 1'b1;
+  assign select_next = (select_step >= prescale) ? '0 : select_step;
+
+  sae_tmr_reg #(
+    .T     (prescale_t),
+    .RESET ('0)
+  ) u_select (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (complete),
+    .d         (select_next),
+    .q         (select_count),
+    .upset     (tmr_upset[8])
+  );
+
+  always_ff @(posedge gclk) begin
+    if (complete) begin
+      result_score     <= score;
+      result_hi        <= score >= thr_hi;
+      result_lo_pass   <= score >= thr_lo;
+      result_lo        <= score >= thr_lo && selected;
+      result_low_half  <= hold_match ? hold_value : '0;
+      result_high_half <= sum_value;
+      result_ded       <= sum_ded || (hold_match && hold_ded);
+    end
+  end
+
+  assign enc_result.valid  = result_tag.valid;
+  assign enc_result.seq    = result_tag.seq;
+  assign enc_result.latent = {result_high_half, result_low_half};
+  assign enc_result.score  = result_score;
+  assign enc_result.trig   = {result_hi, result_lo};
+  assign enc_result.ded    = result_ded;
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+
+  logic       reg_rd_en;
+  csr_addr_t  reg_rd_addr;
+  csr_data_t  reg_rd_data;
+  sae_resp_e  reg_rd_resp;
+  logic       reg_wr_en;
+  csr_addr_t  reg_wr_addr;
+  csr_data_t  reg_wr_data;
+  logic [3:0] reg_wr_strb;
+  sae_resp_e  reg_wr_resp;
+  logic       csr_upset;
+  logic       cnt_hi_clear;
+  logic       cnt_lo_clear;
+  csr_data_t  cnt_hi;
+  csr_data_t  cnt_lo;
+  csr_data_t  write_current;
+
+  sae_csr_slave #(
+    .rd_req_t (rd_req_t),
+    .rd_rsp_t (rd_rsp_t),
+    .wr_req_t (wr_req_t),
+    .wr_rsp_t (wr_rsp_t)
+  ) u_csr (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rst_tmr_n    (rst_tmr_n),
+    .rd_req_valid (rd_req_valid),
+    .rd_req_ready (rd_req_ready),
+    .rd_req       (rd_req),
+    .rd_rsp_valid (rd_rsp_valid),
+    .rd_rsp_ready (rd_rsp_ready),
+    .rd_rsp       (rd_rsp),
+    .wr_req_valid (wr_req_valid),
+    .wr_req_ready (wr_req_ready),
+    .wr_req       (wr_req),
+    .wr_rsp_valid (wr_rsp_valid),
+    .wr_rsp_ready (wr_rsp_ready),
+    .wr_rsp       (wr_rsp),
+    .reg_rd_en    (reg_rd_en),
+    .reg_rd_addr  (reg_rd_addr),
+    .reg_rd_data  (reg_rd_data),
+    .reg_rd_resp  (reg_rd_resp),
+    .reg_wr_en    (reg_wr_en),
+    .reg_wr_addr  (reg_wr_addr),
+    .reg_wr_data  (reg_wr_data),
+    .reg_wr_strb  (reg_wr_strb),
+    .reg_wr_resp  (reg_wr_resp),
+    .upset        (csr_upset)
+  );
+
+  always_comb begin
+    reg_rd_data = '0;
+    reg_rd_resp = RESP_OKAY;
+    case (reg_rd_addr)
+      REGION_TRIG + REG_TR_THR_HI:   reg_rd_data = CSR_DATA_W'(thr_hi);
+      REGION_TRIG + REG_TR_THR_LO:   reg_rd_data = CSR_DATA_W'(thr_lo);
+      REGION_TRIG + REG_TR_PRESCALE: reg_rd_data = CSR_DATA_W'(prescale);
+      REGION_TRIG + REG_TR_CNT_HI:   reg_rd_data = cnt_hi;
+      REGION_TRIG + REG_TR_CNT_LO:   reg_rd_data = cnt_lo;
+      REGION_TRIG + REG_TR_ZS_THR:   reg_rd_data = CSR_DATA_W'(zs_thr);
+      default:                       reg_rd_resp = RESP_DECERR;
+    endcase
+  end
+
+  always_comb begin
+    write_current = '0;
+    thr_hi_we     = 1'b0;
+    thr_lo_we     = 1'b0;
+    prescale_we   = 1'b0;
+    zs_thr_we     = 1'b0;
+    cnt_hi_clear  = 1'b0;
+    cnt_lo_clear  = 1'b0;
+    reg_wr_resp   = RESP_OKAY;
+    case (reg_wr_addr)
+      REGION_TRIG + REG_TR_THR_HI: begin
+        write_current = CSR_DATA_W'(thr_hi);
+        thr_hi_we     = reg_wr_en;
+      end
+      REGION_TRIG + REG_TR_THR_LO: begin
+        write_current = CSR_DATA_W'(thr_lo);
+        thr_lo_we     = reg_wr_en;
+      end
+      REGION_TRIG + REG_TR_PRESCALE: begin
+        write_current = CSR_DATA_W'(prescale);
+        prescale_we   = reg_wr_en;
+      end
+      REGION_TRIG + REG_TR_ZS_THR: begin
+        write_current = CSR_DATA_W'(zs_thr);
+        zs_thr_we     = reg_wr_en;
+      end
+      REGION_TRIG + REG_TR_CNT_HI: cnt_hi_clear = reg_wr_en;
+      REGION_TRIG + REG_TR_CNT_LO: cnt_lo_clear = reg_wr_en;
+      default:                     reg_wr_resp = RESP_DECERR;
+    endcase
+  end
+
+  assign write_value = merge(write_current, reg_wr_data, reg_wr_strb);
+
+  // Rate counters follow the registered result
+  sae_control_counter #(
+    .STEP_W(1)
+  ) u_cnt_hi (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .clear     (cnt_hi_clear),
+    .step      (result_tag.valid && result_hi),
+    .value     (cnt_hi),
+    .upset     (tmr_upset[9])
+  );
+
+  logic cnt_lo_upset;
+
+  sae_control_counter #(
+    .STEP_W(1)
+  ) u_cnt_lo (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .clear     (cnt_lo_clear),
+    .step      (result_tag.valid && result_lo_pass),
+    .value     (cnt_lo),
+    .upset     (cnt_lo_upset)
+  );
+
+  assign upset = |tmr_upset || cnt_lo_upset || csr_upset;
+
+  // Unused fields
+  logic unused_bits;
+  assign unused_bits = ^{reg_rd_en, q_beat.first, write_value[CSR_DATA_W-1:SCORE_W]};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_result_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+    enc_result.valid |=> !enc_result.valid);
+  a_halves_paired: assert property (@(posedge clk) disable iff (!rst_n)
+    complete && hold_tag.valid |-> hold_match);
+  a_beat_index: assert property (@(posedge clk) disable iff (!rst_n)
+    clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 |-> q_beat.index < 2'd2);
+  a_select_all: assert property (@(posedge clk) disable iff (!rst_n)
+    complete && prescale <= 1 |=> select_count == '0);
+`endif
+  // verilog_format: on
+
+endmodule
