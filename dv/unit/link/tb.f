@@ -1,0 +1,2 @@
+dv/unit/link/tb_link_pkg.sv
+dv/unit/link/tb_link.sv

@@ -1,0 +1,4 @@
+rtl/link/sae_link_lane.sv
+rtl/link/sae_link_align.sv
+rtl/link/sae_link_regs.sv
+rtl/link/sae_link_rx.sv
