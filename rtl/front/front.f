@@ -1,0 +1,3 @@
+rtl/front/sae_calib.sv
+rtl/front/sae_deskew.sv
+rtl/front/sae_quant.sv
