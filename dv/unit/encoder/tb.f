@@ -1,0 +1,2 @@
+dv/unit/encoder/tb_encoder_model.sv
+dv/unit/encoder/tb_encoder.sv

@@ -1,0 +1,138 @@
+// Encoder array of Sigtuna-AE. The sequencer issues layer one of a crossing on
+// its act beats and layer two of the crossing two periods back in cycles 8 and
+// 9 of the period, the array multiplies and accumulates, and the final sums
+// leave as acc beats. Hidden values return from requantization into a double
+// buffer in time for layer two.
+module sae_encoder
+  import sae_pkg::*;
+  import sae_encoder_pkg::*;
+#(
+    parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic          [          2:0]             rst_tmr_n,
+    input  logic                                      clk_en,
+    input  sae_act_beat_t                             act_beat,
+    input  sae_q_beat_t                               hidden_beat,
+    output sae_wt_rd_t                                wt_rd,
+    input  logic          [WT_SLICES-1:0][DATA_W-1:0] wt_data,
+    input  logic                                      wt_ded,
+    output sae_acc_beat_t                             acc_beat,
+    output logic                                      upset
+);
+
+  // Hidden buffer
+  logic                       hidden_buffer;
+  logic                       hidden_cycle;
+  logic [ROWS-1:0][ACT_W-1:0] hidden_low;
+  logic [ROWS-1:0][ACT_W-1:0] hidden_high;
+  logic [ROWS-1:0]            hidden_low_nonzero;
+  logic [ROWS-1:0]            hidden_high_nonzero;
+  logic                       hidden_ded;
+
+  sae_encoder_hidden u_hidden (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clk_en         (clk_en),
+      .hidden_beat    (hidden_beat),
+      .rd_buffer      (hidden_buffer),
+      .rd_cycle       (hidden_cycle),
+      .rd_low         (hidden_low),
+      .rd_high        (hidden_high),
+      .rd_low_nonzero (hidden_low_nonzero),
+      .rd_high_nonzero(hidden_high_nonzero),
+      .rd_ded         (hidden_ded)
+  );
+
+  // Sequencer
+  sae_mac_tag_t  issue_tag;
+  sae_operands_t issue_operands;
+  logic          issue_ded;
+  logic          seq_upset;
+
+  sae_encoder_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_tmr_n          (rst_tmr_n),
+      .clk_en             (clk_en),
+      .act_beat           (act_beat),
+      .hidden_buffer      (hidden_buffer),
+      .hidden_cycle       (hidden_cycle),
+      .hidden_low         (hidden_low),
+      .hidden_high        (hidden_high),
+      .hidden_low_nonzero (hidden_low_nonzero),
+      .hidden_high_nonzero(hidden_high_nonzero),
+      .hidden_ded         (hidden_ded),
+      .wt_rd              (wt_rd),
+      .issue_tag          (issue_tag),
+      .issue_operands     (issue_operands),
+      .issue_ded          (issue_ded),
+      .upset              (seq_upset)
+  );
+
+  // MAC array
+  logic                               final_valid;
+  logic                               final_layer2;
+  seq_t                               final_seq;
+  logic [COLS-1:0][CFG.acc_width-1:0] total;
+  logic                               total_ded;
+  logic                               array_upset;
+
+  sae_encoder_array #(
+      .CFG(CFG)
+  ) u_array (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rst_tmr_n     (rst_tmr_n),
+      .clk_en        (clk_en),
+      .issue_tag     (issue_tag),
+      .issue_operands(issue_operands),
+      .issue_ded     (issue_ded),
+      .wt_data       (wt_data),
+      .wt_ded        (wt_ded),
+      .final_valid   (final_valid),
+      .final_layer2  (final_layer2),
+      .final_seq     (final_seq),
+      .total         (total),
+      .total_ded     (total_ded),
+      .upset         (array_upset)
+  );
+
+  // Acc beats
+  logic out_upset;
+
+  sae_encoder_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_tmr_n   (rst_tmr_n),
+      .clk_en      (clk_en),
+      .final_valid (final_valid),
+      .final_layer2(final_layer2),
+      .final_seq   (final_seq),
+      .total       (total),
+      .total_ded   (total_ded),
+      .acc_beat    (acc_beat),
+      .upset       (out_upset)
+  );
+
+  assign upset = seq_upset || array_upset || out_upset;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.acc_width == $bits(acc_beat.acc[0]))
+    else $fatal(1, "acc_width must match the acc beat");
+  end
+
+  // A crossing's hidden values never arrive while its buffer is being read
+  a_hidden_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2 && wt_rd.layer2
+    |-> hidden_beat.seq[0] != hidden_buffer);
+`endif
+
+endmodule
