@@ -1,0 +1,495 @@
+// Output formatter. Each period books a frame in a triplicated table, due a
+// fixed time after its last input word. When a booking comes due we assemble
+// the whole frame from the records held under its seq, then shift it out n
+// words per cycle and run the CRC over the same words, so the CRC word is
+// ready for the final frame cycle.
+module sae_formatter
+  import sae_pkg::*;
+#(
+    parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic            [          2:0]       rst_tmr_n,
+    input  sae_sched_t                            sched,
+    input  sae_xing_info_t                        xing_info,
+    input  sae_enc_result_t                       enc_result,
+    input  sae_byp_result_t                       byp_result,
+    output logic            [OUT_LANES-1:0][15:0] out_data,
+    output logic            [OUT_LANES-1:0]       out_valid,
+    output logic                                  out_sof,
+    output logic                                  out_eof,
+    output logic                                  trig_valid,
+    output logic            [          1:0]       trig_bits,
+    output logic            [     BX_W-1:0]       trig_bx,
+    output logic                                  upset
+);
+
+  localparam int unsigned SLOTS = 1 << SEQ_W;
+  localparam int unsigned FRAME_WORDS = OUT_LANES * PERIOD;
+  localparam int unsigned LAST_CYCLE = PERIOD - 1;
+  localparam int unsigned TIME_W = 7;
+  localparam int unsigned PAYLOAD_WORD = 2;
+  localparam int unsigned ZS_OVERHEAD = 8;  // header, count, map and CRC words
+  localparam int unsigned ENC_SCORE = 10;  // encoder payload words
+  localparam int unsigned ENC_TRIG = 11;
+  localparam int unsigned ENC_SUM_LO = 12;
+  localparam int unsigned ENC_SUM_HI = 13;
+  localparam int unsigned LATENT_PAIRS = MAX_LATENT / 2;
+  localparam int unsigned BYP_LO_WORDS = BYP_WORDS / 2;
+  localparam int unsigned BYP_HI_WORDS = BYP_WORDS - BYP_LO_WORDS;
+
+  // A booking falls due two cycles before the frame is assembled: one to read
+  // the record buffers and one to assemble. The first feed cycle and the output
+  // register account for the rest of the latency.
+  localparam int unsigned BOOKING_LEAD = CFG.latency - PERIOD - 2;
+
+  typedef logic [TIME_W-1:0] time_t;
+
+  typedef struct packed {
+    logic  valid;
+    time_t due;
+  } booking_t;
+  typedef booking_t [SLOTS-1:0] booking_table_t;
+
+  typedef struct packed {
+    logic       info;
+    logic       enc;
+    logic       byp;
+    sae_mode_e  mode;
+    logic [2:0] n_out;
+  } records_t;
+  typedef records_t [SLOTS-1:0] records_table_t;
+
+  typedef struct packed {
+    logic     valid;
+    records_t records;
+  } assembly_t;
+
+  typedef struct packed {
+    logic       active;
+    logic [3:0] cycle;
+    logic [2:0] lanes;
+  } frame_ctl_t;
+
+  typedef struct packed {
+    logic [OUT_LANES-1:0] valid;
+    logic                 sof;
+    logic                 eof;
+    logic                 trig;
+  } marker_t;
+
+  typedef struct packed {
+    bx_t                  bx;
+    logic [MAX_LANES-1:0] lane_err;
+    logic                 realign;
+    logic [EXP_W-1:0]     exponent;
+    logic [SUM_W-1:0]     module_sum;
+    logic                 saturated;
+  } info_data_t;
+
+  typedef struct packed {
+    logic [MAX_LATENT-1:0][ACT_W-1:0] latent;
+    logic [SCORE_W-1:0]               score;
+    logic [1:0]                       trig;
+    logic                             ded;
+  } enc_data_t;
+
+  typedef struct packed {
+    logic [6:0]                 hits;
+    logic [BYP_WORDS-1:0][15:0] payload;
+  } byp_data_t;
+
+  // Triplicated state
+  time_t                                  now_q;
+  booking_table_t                         booking_q;
+  booking_table_t                         booking_d;
+  records_table_t                         records_q;
+  records_table_t                         records_d;
+  assembly_t                              assembly_q;
+  assembly_t                              assembly_d;
+  frame_ctl_t                             frame_q;
+  frame_ctl_t                             frame_d;
+  marker_t                                marker_q;
+  marker_t                                marker_d;
+  logic           [            5:0]       tmr_upset;
+
+  // Frame datapath
+  logic           [FRAME_WORDS-1:0][15:0] frame_buf;
+  logic           [FRAME_WORDS-1:0][15:0] frame_words;
+  logic           [           15:0]       crc_q;
+  logic           [            1:0]       trig_bits_q;
+  bx_t                                    trig_bx_q;
+
+  // Booking due now
+  logic           [      SLOTS-1:0]       due_now;
+  logic                                   read;
+  seq_t                                   read_seq;
+
+  always_comb begin
+    due_now  = '0;
+    read_seq = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      due_now[s] = booking_q[s].valid && booking_q[s].due == now_q;
+      if (due_now[s]) read_seq = seq_t'(s);
+    end
+    read = |due_now;
+  end
+
+  // Record buffers, read when the booking falls due
+  info_data_t info_read;
+  enc_data_t  enc_read;
+  byp_data_t  byp_read;
+
+  sae_regfile #(
+      .WORDS(SLOTS),
+      .WIDTH($bits(info_data_t))
+  ) u_info_buf (
+      .clk(clk),
+      .wr_en(xing_info.valid),
+      .wr_addr(xing_info.tag.seq),
+      .wr_data({
+        xing_info.tag.bx,
+        xing_info.tag.lane_err,
+        xing_info.tag.realign,
+        xing_info.exponent,
+        xing_info.module_sum,
+        xing_info.saturated
+      }),
+      .rd_en(read),
+      .rd_addr(read_seq),
+      .rd_data(info_read)
+  );
+
+  sae_regfile #(
+      .WORDS(SLOTS),
+      .WIDTH($bits(enc_data_t))
+  ) u_enc_buf (
+      .clk    (clk),
+      .wr_en  (enc_result.valid),
+      .wr_addr(enc_result.seq),
+      .wr_data({enc_result.latent, enc_result.score, enc_result.trig, enc_result.ded}),
+      .rd_en  (read),
+      .rd_addr(read_seq),
+      .rd_data(enc_read)
+  );
+
+  // The bypass buffer is split in two to keep each register file under 4096 bits
+  sae_regfile #(
+      .WORDS(SLOTS),
+      .WIDTH(7 + 16 * BYP_LO_WORDS)
+  ) u_byp_buf_lo (
+      .clk    (clk),
+      .wr_en  (byp_result.valid),
+      .wr_addr(byp_result.seq),
+      .wr_data({byp_result.hits, byp_result.payload[BYP_LO_WORDS-1:0]}),
+      .rd_en  (read),
+      .rd_addr(read_seq),
+      .rd_data({byp_read.hits, byp_read.payload[BYP_LO_WORDS-1:0]})
+  );
+
+  sae_regfile #(
+      .WORDS(SLOTS),
+      .WIDTH(16 * BYP_HI_WORDS)
+  ) u_byp_buf_hi (
+      .clk    (clk),
+      .wr_en  (byp_result.valid),
+      .wr_addr(byp_result.seq),
+      .wr_data(byp_result.payload[BYP_WORDS-1:BYP_LO_WORDS]),
+      .rd_en  (read),
+      .rd_addr(read_seq),
+      .rd_data(byp_read.payload[BYP_WORDS-1:BYP_LO_WORDS])
+  );
+
+  // Records of the crossing being assembled. A missing record reads as zero.
+  logic             fire;
+  records_t         records;
+  info_data_t       info;
+  enc_data_t        enc;
+  byp_data_t        byp;
+  logic       [2:0] lanes;
+
+  assign fire    = assembly_q.valid;
+  assign records = assembly_q.records;
+  assign info    = records.info ? info_read : '0;
+
+  // A missing or odd lane count falls back to two lanes, which is what a zero
+  // n - 2 field in word 1 says anyway.
+  always_comb begin
+    case (records.n_out)
+      3'd3:    lanes = 3'd3;
+      3'd4:    lanes = 3'd4;
+      default: lanes = 3'd2;
+    endcase
+  end
+
+  always_comb begin
+    enc = '0;
+    if (records.enc && records.mode == MODE_ENCODER) enc = enc_read;
+    for (int k = 0; k < MAX_LATENT; k++) begin
+      if (k >= int'(CFG.n_latent)) enc.latent[k] = '0;
+    end
+  end
+
+  assign byp = (records.byp && records.mode != MODE_ENCODER) ? byp_read : '0;
+
+  // Frame assembly
+  logic [6:0] zs_capacity;
+  logic [6:0] payload_end;
+  logic       truncated;
+
+  assign zs_capacity = 7'(PERIOD * lanes - ZS_OVERHEAD);
+  assign payload_end = 7'(PERIOD * lanes - 2);
+  assign truncated   = records.mode == MODE_ZERO_SUP && byp.hits > zs_capacity;
+
+  always_comb begin
+    frame_words = '0;
+    frame_words[0] = {FRAME_SYNC, info.bx};
+    frame_words[1] = {
+      info.lane_err,
+      records.mode,
+      2'(lanes - 3'd2),
+      enc.ded,
+      truncated,
+      info.saturated,
+      info.realign
+    };
+
+    if (records.mode == MODE_ENCODER) begin
+      for (int k = 0; k < LATENT_PAIRS; k++) begin
+        frame_words[PAYLOAD_WORD+k] = {enc.latent[2*k+1], enc.latent[2*k]};
+      end
+      frame_words[ENC_SCORE]  = enc.score[15:0];
+      frame_words[ENC_TRIG]   = {enc.trig, info.exponent, 6'd0, enc.score[SCORE_W-1:16]};
+      frame_words[ENC_SUM_LO] = info.module_sum[15:0];
+      frame_words[ENC_SUM_HI] = 16'(info.module_sum[SUM_W-1:16]);
+    end else begin
+      for (int w = PAYLOAD_WORD; w < BYP_WORDS + PAYLOAD_WORD; w++) begin
+        if (w <= int'(payload_end)) frame_words[w] = byp.payload[w-PAYLOAD_WORD];
+      end
+    end
+  end
+
+  // Feed and CRC
+  logic [OUT_LANES-1:0][15:0] feed_words;
+  logic [          2:0]       crc_count;
+  logic [         15:0]       crc_seed;
+  logic [         15:0]       crc_next;
+  logic                       final_cycle;
+
+  assign feed_words  = frame_buf[OUT_LANES-1:0];
+  assign final_cycle = frame_q.cycle == 4'(LAST_CYCLE);
+  assign crc_count   = final_cycle ? frame_q.lanes - 3'd1 : frame_q.lanes;
+  assign crc_seed    = frame_q.cycle == '0 ? CRC_INIT : crc_q;
+
+  sae_crc16 #(
+      .WORDS(OUT_LANES)
+  ) u_crc16 (
+      .crc_in (crc_seed),
+      .data   (feed_words),
+      .count  (crc_count),
+      .crc_out(crc_next)
+  );
+
+  // Frame buffer
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      frame_buf   <= frame_words;
+      trig_bits_q <= enc.trig;
+      trig_bx_q   <= info.bx;
+    end else if (frame_q.active) begin
+      case (frame_q.lanes)
+        3'd3:    frame_buf <= frame_buf >> (3 * 16);
+        3'd4:    frame_buf <= frame_buf >> (4 * 16);
+        default: frame_buf <= frame_buf >> (2 * 16);
+      endcase
+    end
+
+    if (frame_q.active) crc_q <= crc_next;
+  end
+
+  // Output lanes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_data  <= '0;
+      trig_bits <= '0;
+      trig_bx   <= '0;
+    end else begin
+      for (int l = 0; l < OUT_LANES; l++) begin
+        if (!frame_q.active || l >= int'(frame_q.lanes)) out_data[l] <= '0;
+        else if (final_cycle && l == int'(frame_q.lanes) - 1) out_data[l] <= crc_next;
+        else out_data[l] <= feed_words[l];
+      end
+      trig_bits <= (frame_q.active && frame_q.cycle == '0) ? trig_bits_q : '0;
+      trig_bx   <= (frame_q.active && frame_q.cycle == '0) ? trig_bx_q : '0;
+    end
+  end
+
+  // Control next state. Records that come after their frame's read are too late
+  // and are dropped, so the clear wins over a same-cycle write.
+  always_comb begin
+    booking_d = booking_q;
+    records_d = records_q;
+
+    if (sched.last) booking_d[sched.seq] = '{valid: 1'b1, due: now_q + time_t'(BOOKING_LEAD)};
+
+    if (xing_info.valid) begin
+      records_d[xing_info.tag.seq].info  = 1'b1;
+      records_d[xing_info.tag.seq].mode  = xing_info.tag.mode;
+      records_d[xing_info.tag.seq].n_out = xing_info.tag.n_out;
+    end
+    if (enc_result.valid) records_d[enc_result.seq].enc = 1'b1;
+    if (byp_result.valid) records_d[byp_result.seq].byp = 1'b1;
+
+    if (read) begin
+      booking_d[read_seq].valid = 1'b0;
+      records_d[read_seq]       = '0;
+    end
+  end
+
+  always_comb begin
+    assembly_d = '0;
+    if (read) begin
+      assembly_d.valid   = 1'b1;
+      assembly_d.records = records_q[read_seq];
+      if (!records_q[read_seq].info) begin
+        assembly_d.records.mode  = MODE_ENCODER;
+        assembly_d.records.n_out = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    frame_d = frame_q;
+    if (fire) begin
+      frame_d = '{active: 1'b1, cycle: '0, lanes: lanes};
+    end else if (frame_q.active) begin
+      frame_d.cycle = frame_q.cycle + 4'd1;
+      if (final_cycle) frame_d.active = 1'b0;
+    end
+  end
+
+  always_comb begin
+    marker_d = '0;
+    if (frame_q.active) begin
+      for (int l = 0; l < OUT_LANES; l++) marker_d.valid[l] = l < int'(frame_q.lanes);
+      marker_d.sof  = frame_q.cycle == '0;
+      marker_d.eof  = final_cycle;
+      marker_d.trig = frame_q.cycle == '0;
+    end
+  end
+
+  // Triplicated registers
+  sae_tmr_reg #(
+      .T(time_t)
+  ) u_now (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (1'b1),
+      .d        (now_q + time_t'(1)),
+      .q        (now_q),
+      .upset    (tmr_upset[0])
+  );
+
+  sae_tmr_reg #(
+      .T(booking_table_t)
+  ) u_booking (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (booking_d != booking_q),
+      .d        (booking_d),
+      .q        (booking_q),
+      .upset    (tmr_upset[1])
+  );
+
+  sae_tmr_reg #(
+      .T(records_table_t)
+  ) u_records (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (records_d != records_q),
+      .d        (records_d),
+      .q        (records_q),
+      .upset    (tmr_upset[2])
+  );
+
+  sae_tmr_reg #(
+      .T(assembly_t)
+  ) u_assembly (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (assembly_d != assembly_q),
+      .d        (assembly_d),
+      .q        (assembly_q),
+      .upset    (tmr_upset[3])
+  );
+
+  sae_tmr_reg #(
+      .T(frame_ctl_t)
+  ) u_frame (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (frame_d != frame_q),
+      .d        (frame_d),
+      .q        (frame_q),
+      .upset    (tmr_upset[4])
+  );
+
+  sae_tmr_reg #(
+      .T(marker_t)
+  ) u_marker (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (marker_d != marker_q),
+      .d        (marker_d),
+      .q        (marker_q),
+      .upset    (tmr_upset[5])
+  );
+
+  assign out_valid  = marker_q.valid;
+  assign out_sof    = marker_q.sof;
+  assign out_eof    = marker_q.eof;
+  assign trig_valid = marker_q.trig;
+  assign upset      = |tmr_upset;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.bx, sched.orbit};
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.latency > PERIOD + 2 && BOOKING_LEAD < (1 << TIME_W))
+    else $fatal(1, "latency %0d out of range", CFG.latency);
+  end
+
+  // A period never books over a frame still pending
+  a_booking_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sched.last |-> !booking_q[sched.seq].valid);
+
+  // One booking falls due at a time
+  a_one_due :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(due_now));
+
+  // Records come at most once per crossing
+  a_info_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xing_info.valid |-> !records_q[xing_info.tag.seq].info);
+  a_enc_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_result.valid |-> !records_q[enc_result.seq].enc);
+  a_byp_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    byp_result.valid |-> !records_q[byp_result.seq].byp);
+
+  // A frame starts only once the previous one is on its final cycle
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !frame_q.active || final_cycle);
+
+  // Markers follow the frame
+  a_markers :
+  assert property (@(posedge clk) disable iff (!rst_n) out_sof |-> out_valid[0] && trig_valid);
+  a_idle_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !out_valid[OUT_LANES-1] |-> out_data[OUT_LANES-1] == '0);
+`endif
+
+endmodule
