@@ -98,11 +98,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--full", action="store_true")
-    parser.add_argument("--only", default="", help="substring of the run names to keep")
+    parser.add_argument("--only", default="", help="run name, or a substring of the names to keep")
     opts = parser.parse_args()
 
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
-    runs = [r for r in unit_runs() + top_runs(opts.full) if opts.only in r["name"]]
+    runs = unit_runs() + top_runs(opts.full)
+    exact = [r for r in runs if r["name"] == opts.only]
+    runs = exact or [r for r in runs if opts.only in r["name"]]
     known = {}
     for line in read_lines(os.path.join(ROOT, "dv", "known_issues.txt")):
         name, _, reason = line.partition(" ")
