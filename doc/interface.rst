@@ -304,8 +304,10 @@ Other word addresses answer DECERR.
 Every word the array reads is corrected on the way. A single-bit error is
 written back corrected and counted once in the bank's correction counter. An
 uncorrectable word is counted in the bank's uncorrectable counter at every
-read, is not written back, and sets the weight flag of the crossing that read
-it. Every 64th crossing reads every mapped word of the active bank, whatever
+read (the array's, the scrubber's, and the read of a slow-control access), is
+not written back, and sets the weight flag of the crossing whose operand asked
+for the read. Reads forced by the refresh or by a slow-control capture do not
+set the flag. Every 64th crossing reads every mapped word of the active bank, whatever
 the activations. A background scrubber reads one word of the shadow bank every
 ``SCRUB`` cycles (both banks in bypass modes), with the same correction and
 counting. With the reset value of ``SCRUB`` a pass takes under 100 crossings.
@@ -733,9 +735,9 @@ Where requests meet
      - Each crossing uses the values sampled when it was read out of the deskew
        buffer.
    * - A write to the shadow bank and a swap
-     - A write that reached the weight store before the cutoff completes in the
-       shadow bank before the swap. One that reaches it at the cutoff or later
-       is checked against the new roles and ends in SLVERR.
+     - A write accepted by the weight store before the cutoff cycle completes
+       in the shadow bank before the swap. One accepted in the cutoff cycle or
+       later is checked against the new roles and ends in SLVERR.
    * - A scrub correction and a slow-control access of the same word
      - They are served in order. The upset is corrected and counted once, and
        the write merges into the corrected word.

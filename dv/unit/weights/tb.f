@@ -1,0 +1,1 @@
+dv/unit/weights/tb_weights.sv

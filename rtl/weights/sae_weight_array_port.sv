@@ -1,0 +1,423 @@
+// Array read port. Every cycle each enabled slice reads one word of the bank
+// its read class is on, and its own decoder corrects it on the way to the
+// array, two cycles after the request. Corrected single errors are written
+// back from a codeword register one cycle later and counted. Every 64th
+// crossing forces the reads of all mapped words, and slow-control captures
+// force the reads they wait for.
+module sae_weight_array_port
+  import sae_pkg::*;
+  import sae_weight_pkg::*;
+#(
+    parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
+
+    input logic                           array_on,
+    input sae_wt_rd_t                     wt_rd,
+    input sae_bias_rd_t                   bias_rd,
+    input logic                           wt_bank,
+    input logic                           bias_bank,
+    input logic         [  WT_SLICES-1:0] capture_wt,
+    input logic         [BIAS_SLICES-1:0] capture_bias,
+
+    // Bank ports
+    output logic       [ BANKS-1:0][SLICES-1:0] rd_en,
+    output word_t                               rd_wt_word,
+    output bias_word_t                          rd_bias_word,
+    input  codeword_t  [ BANKS-1:0][SLICES-1:0] rd_data,
+    output logic       [ BANKS-1:0][SLICES-1:0] wb_en,
+    output word_t                               wb_wt_word,
+    output bias_word_t                          wb_bias_word,
+    output codeword_t  [SLICES-1:0]             wb_data,
+
+    // To the array and requantization
+    output logic [  WT_SLICES-1:0][DATA_W-1:0] wt_data,
+    output logic                               wt_ded,
+    output logic [BIAS_SLICES-1:0][DATA_W-1:0] bias_data,
+    output logic                               bias_ded,
+
+    // Decoded words of the reads of the previous cycle, for captures
+    output logic      [SLICES-1:0] slice_valid,
+    output dataword_t [SLICES-1:0] slice_data,
+    output logic      [SLICES-1:0] slice_ded,
+
+    output logic [BANKS-1:0][INC_W-1:0] corr_inc,
+    output logic [BANKS-1:0][INC_W-1:0] ded_inc,
+
+    output logic upset
+);
+
+  localparam int unsigned REFRESH_W = 6;  // one crossing in 64
+
+  // ---------------------------------------------------------------------------
+  // Refresh
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [REFRESH_W-1:0]  count;
+    seq_t                  seq;
+    logic [N_CLASSES-1:0]  pending;    // classes yet to meet the refresh crossing
+    logic [N_CLASSES-1:0]  active;
+    logic [WT_WORDS-1:0]   wt_done;
+    logic [BIAS_WORDS-1:0] bias_done;
+  } refresh_t;
+
+  refresh_t                 refresh;
+  refresh_t                 refresh_next;
+  logic     [N_CLASSES-1:0] class_first;
+  seq_t     [N_CLASSES-1:0] class_seq;
+  logic     [N_CLASSES-1:0] refresh_now;
+  logic                     refresh_upset;
+  logic                     wt_refresh;
+  logic                     bias_refresh;
+  logic                     wt_word_ok;
+  logic                     bias_word_ok;
+
+  assign wt_word_ok                   = int'(wt_rd.word) < WT_WORDS;
+  assign bias_word_ok                 = int'(bias_rd.word) < BIAS_WORDS;
+
+  assign class_first[CLASS_L1_WEIGHT] = array_on && wt_rd.first && !wt_rd.layer2;
+  assign class_first[CLASS_L2_WEIGHT] = array_on && wt_rd.first && wt_rd.layer2;
+  assign class_first[CLASS_L1_BIAS]   = array_on && bias_rd.first && !bias_rd.layer2;
+  assign class_first[CLASS_L2_BIAS]   = array_on && bias_rd.first && bias_rd.layer2;
+  assign class_seq[CLASS_L1_WEIGHT]   = wt_rd.seq;
+  assign class_seq[CLASS_L2_WEIGHT]   = wt_rd.seq;
+  assign class_seq[CLASS_L1_BIAS]     = bias_rd.seq;
+  assign class_seq[CLASS_L2_BIAS]     = bias_rd.seq;
+
+  // The later reads of a refresh crossing are found by its sequence number
+  always_comb begin
+    refresh_now  = refresh.active;
+    refresh_next = refresh;
+    for (int c = 0; c < N_CLASSES; c++) begin
+      if (class_first[c]) begin
+        if (c == int'(CLASS_L1_WEIGHT)) begin
+          refresh_now[c] = refresh.count == '0;
+        end else begin
+          refresh_now[c] = refresh.pending[c] && (class_seq[c] == refresh.seq);
+          if (refresh_now[c]) refresh_next.pending[c] = 1'b0;
+        end
+      end
+    end
+    refresh_next.active = refresh_now;
+
+    // Each word of a refresh crossing is forced once, so that a word held on
+    // the read port in idle cycles is not read again and again
+    if (class_first[CLASS_L1_WEIGHT]) refresh_next.wt_done[L2_FIRST_WORD-1:0] = '0;
+    if (class_first[CLASS_L2_WEIGHT]) refresh_next.wt_done[WT_WORDS-1:L2_FIRST_WORD] = '0;
+    if (class_first[CLASS_L1_BIAS]) refresh_next.bias_done[BIAS_L2_FIRST-1:0] = '0;
+    if (class_first[CLASS_L2_BIAS]) refresh_next.bias_done[BIAS_WORDS-1:BIAS_L2_FIRST] = '0;
+
+    wt_refresh = array_on && wt_word_ok && !refresh_next.wt_done[wt_rd.word] &&
+                 (wt_rd.layer2 ? refresh_now[CLASS_L2_WEIGHT] : refresh_now[CLASS_L1_WEIGHT]);
+    bias_refresh = array_on && bias_word_ok && !refresh_next.bias_done[bias_rd.word] &&
+                   (bias_rd.layer2 ? refresh_now[CLASS_L2_BIAS] : refresh_now[CLASS_L1_BIAS]);
+    if (wt_refresh) refresh_next.wt_done[wt_rd.word] = 1'b1;
+    if (bias_refresh) refresh_next.bias_done[bias_rd.word] = 1'b1;
+
+    if (class_first[CLASS_L1_WEIGHT]) begin
+      refresh_next.count = refresh.count + 1'b1;
+      if (refresh.count == '0) begin
+        refresh_next.seq     = wt_rd.seq;
+        refresh_next.pending = ~N_CLASSES'(1 << CLASS_L1_WEIGHT);
+      end
+    end
+  end
+
+  sae_tmr_reg #(
+      .T    (refresh_t),
+      .RESET(refresh_t'(0))
+  ) u_refresh (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (refresh_next != refresh),
+      .d        (refresh_next),
+      .q        (refresh),
+      .upset    (refresh_upset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+
+  logic [  WT_SLICES-1:0] wt_force;
+  logic [BIAS_SLICES-1:0] bias_force;
+  logic [  WT_SLICES-1:0] wt_read;
+  logic [BIAS_SLICES-1:0] bias_read;
+  always_comb begin
+    wt_force   = capture_wt;
+    bias_force = capture_bias;
+    if (wt_refresh) wt_force |= wt_mapped_mask(CFG.n_channels, CFG.n_latent, wt_rd.word);
+    if (bias_refresh) bias_force |= bias_mapped_mask(CFG.n_latent, word_t'(bias_rd.word));
+  end
+
+  assign wt_read   = (array_on && wt_word_ok) ? (wt_rd.en | wt_force) : '0;
+  assign bias_read = (array_on && bias_word_ok) ? (bias_rd.en | bias_force) : '0;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_rd_en
+    assign rd_en[b] = {(bias_bank == 1'(b)) ? bias_read : '0, (wt_bank == 1'(b)) ? wt_read : '0};
+  end
+
+  assign rd_wt_word   = wt_rd.word;
+  assign rd_bias_word = bias_rd.word;
+
+  // Tags of the reads, one cycle later
+  typedef struct packed {
+    logic [SLICES-1:0] read;
+    logic [SLICES-1:0] used;       // the operand asked for it
+    logic              wt_bank;
+    logic              bias_bank;
+    word_t             wt_word;
+    bias_word_t        bias_word;
+  } read_tag_t;
+
+  read_tag_t read_tag;
+  read_tag_t read_tag_next;
+  logic      read_tag_upset;
+
+  always_comb begin
+    read_tag_next      = read_tag;
+    read_tag_next.read = {bias_read, wt_read};
+    read_tag_next.used = {bias_read & bias_rd.en, wt_read & wt_rd.en};
+    if (wt_read != '0) begin
+      read_tag_next.wt_bank = wt_bank;
+      read_tag_next.wt_word = wt_rd.word;
+    end
+    if (bias_read != '0) begin
+      read_tag_next.bias_bank = bias_bank;
+      read_tag_next.bias_word = bias_rd.word;
+    end
+  end
+
+  sae_tmr_reg #(
+      .T    (read_tag_t),
+      .RESET(read_tag_t'(0))
+  ) u_read_tag (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (read_tag_next != read_tag),
+      .d        (read_tag_next),
+      .q        (read_tag),
+      .upset    (read_tag_upset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Correct stage
+  // ---------------------------------------------------------------------------
+
+  codeword_t [SLICES-1:0] corrected;
+  logic      [SLICES-1:0] err_single;
+  logic      [SLICES-1:0] err_double;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_decode
+    logic bank;
+
+    assign bank = (s < WT_SLICES) ? read_tag.wt_bank : read_tag.bias_bank;
+
+    sae_secded_dec u_dec (
+        .code      (rd_data[bank][s]),
+        .data      (slice_data[s]),
+        .corrected (corrected[s]),
+        .err_single(err_single[s]),
+        .err_double(err_double[s])
+    );
+  end
+
+  assign slice_valid = read_tag.read;
+  assign slice_ded   = err_double;
+
+  // Data to the array, loaded only for the slices that were read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_data   <= '0;
+      bias_data <= '0;
+    end else begin
+      for (int s = 0; s < WT_SLICES; s++) begin
+        if (read_tag.read[s]) wt_data[s] <= slice_data[s];
+      end
+      for (int l = 0; l < BIAS_SLICES; l++) begin
+        if (read_tag.read[WT_SLICES+l]) bias_data[l] <= slice_data[WT_SLICES+l];
+      end
+    end
+  end
+
+  // Write-back and counting tags
+  typedef struct packed {
+    logic [SLICES-1:0] single;
+    logic [SLICES-1:0] uncorrectable;
+    logic              wt_ded;
+    logic              bias_ded;
+    logic              wt_bank;
+    logic              bias_bank;
+    word_t             wt_word;
+    bias_word_t        bias_word;
+  } result_tag_t;
+
+  result_tag_t              result_tag;
+  result_tag_t              result_tag_next;
+  logic                     result_tag_upset;
+
+  // A word read again before its write-back landed shows the same error. Its
+  // data is corrected as usual, but it is neither counted nor written twice.
+  logic        [SLICES-1:0] repeat_read;
+
+  typedef struct packed {
+    logic [SLICES-1:0] single;
+    logic              wt_bank;
+    logic              bias_bank;
+    word_t             wt_word;
+    bias_word_t        bias_word;
+  } written_tag_t;
+
+  written_tag_t written_tag;
+  written_tag_t written_tag_next;
+  logic         written_tag_upset;
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      if (s < WT_SLICES) begin
+        repeat_read[s] = (result_tag.single[s] && result_tag.wt_bank == read_tag.wt_bank &&
+                          result_tag.wt_word == read_tag.wt_word) ||
+                         (written_tag.single[s] && written_tag.wt_bank == read_tag.wt_bank &&
+                          written_tag.wt_word == read_tag.wt_word);
+      end else begin
+        repeat_read[s] = (result_tag.single[s] && result_tag.bias_bank == read_tag.bias_bank &&
+                          result_tag.bias_word == read_tag.bias_word) ||
+                         (written_tag.single[s] && written_tag.bias_bank == read_tag.bias_bank &&
+                          written_tag.bias_word == read_tag.bias_word);
+      end
+    end
+  end
+
+  // Write-back codewords
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_data <= '0;
+    end else begin
+      for (int s = 0; s < SLICES; s++) begin
+        if (read_tag.read[s] && err_single[s] && !repeat_read[s]) wb_data[s] <= corrected[s];
+      end
+    end
+  end
+
+  assign written_tag_next = '{
+          single: result_tag.single,
+          wt_bank: result_tag.wt_bank,
+          bias_bank: result_tag.bias_bank,
+          wt_word: result_tag.wt_word,
+          bias_word: result_tag.bias_word
+      };
+
+  sae_tmr_reg #(
+      .T    (written_tag_t),
+      .RESET(written_tag_t'(0))
+  ) u_written_tag (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (written_tag_next != written_tag),
+      .d        (written_tag_next),
+      .q        (written_tag),
+      .upset    (written_tag_upset)
+  );
+
+  always_comb begin
+    result_tag_next.single = read_tag.read & err_single & ~repeat_read;
+    result_tag_next.uncorrectable = read_tag.read & err_double;
+    result_tag_next.wt_ded = |(read_tag.used[WT_SLICES-1:0] & err_double[WT_SLICES-1:0]);
+    result_tag_next.bias_ded  = |(read_tag.used[SLICES-1:WT_SLICES] & err_double[SLICES-1:WT_SLICES]);
+    result_tag_next.wt_bank = read_tag.wt_bank;
+    result_tag_next.bias_bank = read_tag.bias_bank;
+    result_tag_next.wt_word = read_tag.wt_word;
+    result_tag_next.bias_word = read_tag.bias_word;
+  end
+
+  sae_tmr_reg #(
+      .T    (result_tag_t),
+      .RESET(result_tag_t'(0))
+  ) u_result_tag (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (result_tag_next != result_tag),
+      .d        (result_tag_next),
+      .q        (result_tag),
+      .upset    (result_tag_upset)
+  );
+
+  assign wt_ded   = result_tag.wt_ded;
+  assign bias_ded = result_tag.bias_ded;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_wb_en
+    assign wb_en[b] = {
+      (result_tag.bias_bank == 1'(b)) ? result_tag.single[SLICES-1:WT_SLICES] : '0,
+      (result_tag.wt_bank == 1'(b)) ? result_tag.single[WT_SLICES-1:0] : '0
+    };
+  end
+
+  assign wb_wt_word   = result_tag.wt_word;
+  assign wb_bias_word = result_tag.bias_word;
+
+  // ---------------------------------------------------------------------------
+  // Event counts
+  // ---------------------------------------------------------------------------
+
+  typedef logic [BANKS-1:0][INC_W-1:0] inc_t;
+
+  inc_t corr_next;
+  inc_t ded_next;
+  logic corr_upset;
+  logic ded_upset;
+
+  always_comb begin
+    logic [INC_W-1:0] wt_corr;
+    logic [INC_W-1:0] bias_corr;
+    logic [INC_W-1:0] wt_double;
+    logic [INC_W-1:0] bias_double;
+    wt_corr     = INC_W'($countones(result_tag.single[WT_SLICES-1:0]));
+    bias_corr   = INC_W'($countones(result_tag.single[SLICES-1:WT_SLICES]));
+    wt_double   = INC_W'($countones(result_tag.uncorrectable[WT_SLICES-1:0]));
+    bias_double = INC_W'($countones(result_tag.uncorrectable[SLICES-1:WT_SLICES]));
+    for (int b = 0; b < BANKS; b++) begin
+      corr_next[b] = ((result_tag.wt_bank == 1'(b)) ? wt_corr : '0) +
+                     ((result_tag.bias_bank == 1'(b)) ? bias_corr : '0);
+      ded_next[b]  = ((result_tag.wt_bank == 1'(b)) ? wt_double : '0) +
+                     ((result_tag.bias_bank == 1'(b)) ? bias_double : '0);
+    end
+  end
+
+  sae_tmr_reg #(
+      .T    (inc_t),
+      .RESET(inc_t'(0))
+  ) u_corr_inc (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (corr_next != corr_inc),
+      .d        (corr_next),
+      .q        (corr_inc),
+      .upset    (corr_upset)
+  );
+
+  sae_tmr_reg #(
+      .T    (inc_t),
+      .RESET(inc_t'(0))
+  ) u_ded_inc (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (ded_next != ded_inc),
+      .d        (ded_next),
+      .q        (ded_inc),
+      .upset    (ded_upset)
+  );
+
+  assign upset = refresh_upset || read_tag_upset || result_tag_upset || written_tag_upset ||
+                 corr_upset || ded_upset;
+
+`ifndef SYNTHESIS
+  a_wb_single_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_en[0] & wb_en[1]) == '0);
+  a_no_read_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
+`endif
+
+endmodule

@@ -1,0 +1,110 @@
+// One weight bank: 32 weight slices of ten words and 8 bias slices of six.
+// Each slice is a register file with one read and one write port. Writers
+// are ranked init, array write-back, maintenance. The swap state keeps the
+// array and the maintenance pipeline on different banks, so the last two
+// never meet on one slice (checked below).
+module sae_weight_bank
+  import sae_pkg::*;
+  import sae_weight_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Init engine
+    input logic  init_en,
+    input word_t init_word,
+
+    // Array reads and write-backs
+    input logic       [SLICES-1:0] array_rd_en,
+    input word_t                   array_wt_word,
+    input bias_word_t              array_bias_word,
+    input logic       [SLICES-1:0] array_wb_en,
+    input word_t                   array_wb_wt_word,
+    input bias_word_t              array_wb_bias_word,
+    input codeword_t  [SLICES-1:0] array_wb_data,
+
+    // Maintenance pipeline
+    input logic      maint_rd_en,
+    input slice_t    maint_rd_slice,
+    input word_t     maint_rd_word,
+    input logic      maint_wr_en,
+    input slice_t    maint_wr_slice,
+    input word_t     maint_wr_word,
+    input codeword_t maint_wr_data,
+
+    output codeword_t [SLICES-1:0] rd_data
+);
+
+  logic [SLICES-1:0] maint_rd_hit;
+  logic [SLICES-1:0] maint_wr_hit;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    localparam int unsigned WORDS = slice_words(s);
+    localparam int unsigned ADDR_W = $clog2(WORDS);
+
+    logic                   rd_en;
+    logic      [ADDR_W-1:0] rd_addr;
+    logic                   wr_en;
+    logic      [ADDR_W-1:0] wr_addr;
+    codeword_t              wr_data;
+    logic      [ADDR_W-1:0] array_word;
+    logic      [ADDR_W-1:0] wb_word;
+
+    assign maint_rd_hit[s] = maint_rd_en && (maint_rd_slice == slice_t'(s));
+    assign maint_wr_hit[s] = maint_wr_en && (maint_wr_slice == slice_t'(s));
+
+    if (s < WT_SLICES) begin : g_weight
+      assign array_word = array_wt_word;
+      assign wb_word    = array_wb_wt_word;
+    end else begin : g_bias
+      assign array_word = array_bias_word;
+      assign wb_word    = array_wb_bias_word;
+    end
+
+    // Read port
+    assign rd_en   = array_rd_en[s] || maint_rd_hit[s];
+    assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
+
+    // Write port
+    always_comb begin
+      wr_en   = 1'b0;
+      wr_addr = ADDR_W'(maint_wr_word);
+      wr_data = maint_wr_data;
+      if (init_en) begin
+        wr_en   = int'(init_word) < WORDS;
+        wr_addr = ADDR_W'(init_word);
+        wr_data = '0;
+      end else if (array_wb_en[s]) begin
+        wr_en   = 1'b1;
+        wr_addr = wb_word;
+        wr_data = array_wb_data[s];
+      end else if (maint_wr_hit[s]) begin
+        wr_en = 1'b1;
+      end
+    end
+
+    sae_regfile #(
+        .WORDS(WORDS),
+        .WIDTH(CODE_W)
+    ) u_regfile (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data[s])
+    );
+  end
+
+`ifndef SYNTHESIS
+  a_rd_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (array_rd_en & maint_rd_hit) == '0);
+  a_wr_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (array_wb_en & maint_wr_hit) == '0);
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    init_en |-> array_rd_en == '0 && array_wb_en == '0 && !maint_rd_en && !maint_wr_en);
+`endif
+
+endmodule

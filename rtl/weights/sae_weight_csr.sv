@@ -1,0 +1,560 @@
+// Slow-control child of the weight store. Reads and writes each have an order
+// queue and leave in acceptance order, whichever path served them. Shadow-bank
+// accesses go through the maintenance pipeline. A read of a bank that the
+// array is reading waits for the array's next corrected read of that word,
+// forcing it if needed, and falls back to the maintenance pipeline once the
+// array stops reading that bank.
+module sae_weight_csr
+  import sae_pkg::*;
+  import sae_weight_pkg::*;
+#(
+    parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
+    parameter type      rd_req_t = sae_rd_req_t,
+    parameter type      rd_rsp_t = sae_rd_rsp_t,
+    parameter type      wr_req_t = sae_wr_req_t,
+    parameter type      wr_rsp_t = sae_wr_rsp_t
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
+
+    input  logic    rd_req_valid,
+    output logic    rd_req_ready,
+    input  rd_req_t rd_req,
+    output logic    rd_rsp_valid,
+    input  logic    rd_rsp_ready,
+    output rd_rsp_t rd_rsp,
+    input  logic    wr_req_valid,
+    output logic    wr_req_ready,
+    input  wr_req_t wr_req,
+    output logic    wr_rsp_valid,
+    input  logic    wr_rsp_ready,
+    output wr_rsp_t wr_rsp,
+
+    // Store state
+    input  logic                            init_done,
+    input  logic                            active_bank,
+    input  logic                            swap_pending,
+    input  logic                            draining,
+    input  logic [  BANKS-1:0]              write_ok,
+    input  logic                            write_issue_ok,
+    input  logic [  BANKS-1:0]              read_maint_ok,
+    output logic [SCRUB_W-1:0]              scrub_interval,
+    input  logic [  BANKS-1:0][COUNT_W-1:0] corr,
+    input  logic [  BANKS-1:0][COUNT_W-1:0] ded,
+    output logic [  BANKS-1:0]              clear_corr,
+    output logic [  BANKS-1:0]              clear_ded,
+
+    // Array reads of this cycle and their decoded words one cycle later
+    input  logic                        array_on,
+    input  word_t                       wt_word,
+    input  logic                        wt_layer2,
+    input  logic                        wt_bank,
+    input  word_t                       bias_word,
+    input  logic                        bias_layer2,
+    input  logic                        bias_bank,
+    output logic      [  WT_SLICES-1:0] capture_wt,
+    output logic      [BIAS_SLICES-1:0] capture_bias,
+    input  logic      [     SLICES-1:0] slice_valid,
+    input  dataword_t [     SLICES-1:0] slice_data,
+    input  logic      [     SLICES-1:0] slice_ded,
+
+    // Maintenance pipeline
+    output logic                 maint_read_valid,
+    output sae_maint_req_t       maint_read_req,
+    input  logic                 maint_read_grant,
+    output logic                 maint_write_valid,
+    output sae_maint_req_t       maint_write_req,
+    input  logic                 maint_write_grant,
+    input  logic                 read_done,
+    input  logic           [1:0] read_done_entry,
+    input  half_t                read_done_data,
+    input  sae_resp_e            read_done_resp,
+    input  logic                 write_done,
+    input  logic           [1:0] write_done_entry,
+    input  sae_resp_e            write_done_resp,
+
+    output logic upset
+);
+
+  localparam int unsigned DEPTH = CFG.queue_depth;
+  localparam int unsigned ENTRY_W = 2;
+  localparam int unsigned COUNT_Q = 3;
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  typedef enum logic [1:0] {
+    ENTRY_WAIT    = 2'd0,
+    ENTRY_CAPTURE = 2'd1,
+    ENTRY_MAINT   = 2'd2,
+    ENTRY_DONE    = 2'd3
+  } entry_state_e;
+
+  typedef struct packed {
+    logic         valid;
+    entry_state_e state;
+    sae_resp_e    resp;
+    logic         bank;
+    slice_t       slice;
+    word_t        word;
+    logic         half;
+  } read_entry_t;
+
+  typedef struct packed {
+    logic         valid;
+    entry_state_e state;
+    sae_resp_e    resp;
+    logic         bank;
+    slice_t       slice;
+    word_t        word;
+    logic         half;
+    half_t        data;
+    logic [3:0]   strb;
+  } write_entry_t;
+
+  typedef struct packed {
+    entry_t             head;
+    entry_t             tail;
+    logic [COUNT_Q-1:0] count;
+  } queue_t;
+
+  function automatic entry_t advance(entry_t index);
+    return (int'(index) == DEPTH - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic entry_t offset(entry_t index, int unsigned step);
+    int unsigned position;
+    position = int'(index) + step;
+    if (position >= DEPTH) position -= DEPTH;
+    return entry_t'(position);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    TARGET_DECERR  = 3'd0,
+    TARGET_BANK    = 3'd1,
+    TARGET_STATUS  = 3'd2,
+    TARGET_SCRUB   = 3'd3,
+    TARGET_COUNTER = 3'd4
+  } target_e;
+
+  typedef struct packed {
+    target_e        target;
+    sae_word_addr_t addr;
+    logic           half;
+    logic           counter_ded;
+  } decoded_t;
+
+  function automatic decoded_t decode(csr_addr_t addr);
+    decoded_t result;
+    result.target      = TARGET_DECERR;
+    result.addr.bank   = addr[BANK_SEL_LSB];
+    result.addr.slice  = addr[BANK_SEL_LSB-1:SLICE_LSB];
+    result.addr.word   = addr[SLICE_LSB-1:WORD_LSB];
+    result.half        = addr[HALF_BIT];
+    result.counter_ded = 1'b0;
+    if (addr[1:0] != 2'b00) begin
+      result.target = TARGET_DECERR;
+    end else if (addr[15:BANK_SEL_LSB] == BANK0_PREFIX || addr[15:BANK_SEL_LSB] == BANK1_PREFIX) begin
+      if (word_mapped(CFG.n_channels, CFG.n_latent, result.addr.slice, result.addr.word)) begin
+        result.target = TARGET_BANK;
+      end
+    end else if (addr[15:CONTROL_LSB] == CONTROL_PREFIX) begin
+      case (csr_addr_t'({
+        addr[CONTROL_LSB-1:2], 2'b00
+      }))
+        REG_WS_STATUS:              result.target = TARGET_STATUS;
+        REG_WS_SCRUB:               result.target = TARGET_SCRUB;
+        REG_WS_CORR0, REG_WS_CORR1: result.target = TARGET_COUNTER;
+        REG_WS_DED0, REG_WS_DED1: begin
+          result.target      = TARGET_COUNTER;
+          result.counter_ded = 1'b1;
+        end
+        default:                    result.target = TARGET_DECERR;
+      endcase
+      result.addr.bank = addr[2];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  logic                    rd_accept;
+  logic                    wr_accept;
+  decoded_t                rd_decoded;
+  decoded_t                wr_decoded;
+  logic      [SCRUB_W-1:0] scrub_next;
+  logic                    scrub_upset;
+  csr_data_t               reg_data;
+
+  assign rd_decoded = decode(rd_req.addr);
+  assign wr_decoded = decode(wr_req.addr);
+
+  always_comb begin
+    scrub_next = scrub_interval;
+    if (wr_accept && wr_decoded.target == TARGET_SCRUB) begin
+      if (wr_req.strb[0]) scrub_next[7:0] = wr_req.data[7:0];
+      if (wr_req.strb[1]) scrub_next[15:8] = wr_req.data[15:8];
+    end
+  end
+
+  sae_tmr_reg #(
+      .T    (logic [SCRUB_W-1:0]),
+      .RESET(SCRUB_W'(CFG.scrub_interval))
+  ) u_scrub (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (wr_accept && wr_decoded.target == TARGET_SCRUB),
+      .d        (scrub_next),
+      .q        (scrub_interval),
+      .upset    (scrub_upset)
+  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_clear
+    assign clear_corr[b] = wr_accept && wr_decoded.target == TARGET_COUNTER &&
+                           !wr_decoded.counter_ded && wr_decoded.addr.bank == 1'(b);
+    assign clear_ded[b]  = wr_accept && wr_decoded.target == TARGET_COUNTER &&
+                           wr_decoded.counter_ded && wr_decoded.addr.bank == 1'(b);
+  end
+
+  // Status: 0 active bank, 1 swap pending, 2 draining, 3 init done
+  always_comb begin
+    case (rd_decoded.target)
+      TARGET_STATUS: reg_data = csr_data_t'({init_done, draining, swap_pending, active_bank});
+      TARGET_SCRUB: reg_data = csr_data_t'(scrub_interval);
+      TARGET_COUNTER:
+      reg_data = rd_decoded.counter_ded ? ded[rd_decoded.addr.bank] : corr[rd_decoded.addr.bank];
+      default: reg_data = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read queue
+  // ---------------------------------------------------------------------------
+
+  queue_t                  rq;
+  queue_t                  rq_next;
+  logic                    rq_upset;
+  read_entry_t [DEPTH-1:0] rd_entry;
+  read_entry_t [DEPTH-1:0] rd_entry_next;
+  logic        [DEPTH-1:0] rd_entry_upset;
+  half_t       [DEPTH-1:0] rd_data;
+  logic        [DEPTH-1:0] capture_hit;
+  logic                    rd_pop;
+
+  assign rd_req_ready = rst_n && (int'(rq.count) < DEPTH);
+  assign rd_accept    = rd_req_valid && rd_req_ready;
+  assign rd_rsp_valid = rd_entry[rq.head].valid && (rd_entry[rq.head].state == ENTRY_DONE);
+  assign rd_pop       = rd_rsp_valid && rd_rsp_ready;
+
+  always_comb begin
+    rd_rsp      = '0;
+    rd_rsp.data = rd_data[rq.head];
+    rd_rsp.resp = rd_entry[rq.head].resp;
+  end
+
+  // Captures: the array reads this entry's bank and word in this cycle
+  always_comb begin
+    capture_wt   = '0;
+    capture_bias = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic is_bias;
+      logic hit;
+      is_bias = int'(rd_entry[i].slice) >= WT_SLICES;
+      if (is_bias) begin
+        hit = bias_word == rd_entry[i].word && bias_bank == rd_entry[i].bank &&
+              bias_layer2 == (int'(rd_entry[i].word) >= BIAS_L2_FIRST);
+      end else begin
+        hit = wt_word == rd_entry[i].word && wt_bank == rd_entry[i].bank &&
+              wt_layer2 == (int'(rd_entry[i].word) >= L2_FIRST_WORD);
+      end
+      capture_hit[i] = rd_entry[i].valid && (rd_entry[i].state == ENTRY_WAIT) && init_done &&
+                       array_on && !read_maint_ok[rd_entry[i].bank] && hit;
+      if (capture_hit[i]) begin
+        if (is_bias) capture_bias[int'(rd_entry[i].slice)-WT_SLICES] = 1'b1;
+        else capture_wt[int'(rd_entry[i].slice)] = 1'b1;
+      end
+    end
+  end
+
+  // Oldest waiting read that the maintenance pipeline may serve
+  always_comb begin
+    maint_read_valid = 1'b0;
+    maint_read_req   = '0;
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      entry_t index;
+      index = offset(rq.head, k);
+      if (rd_entry[index].valid && rd_entry[index].state == ENTRY_WAIT && init_done &&
+          read_maint_ok[rd_entry[index].bank]) begin
+        maint_read_valid          = 1'b1;
+        maint_read_req.op         = OP_READ;
+        maint_read_req.entry      = index;
+        maint_read_req.addr.bank  = rd_entry[index].bank;
+        maint_read_req.addr.slice = rd_entry[index].slice;
+        maint_read_req.addr.word  = rd_entry[index].word;
+        maint_read_req.half       = rd_entry[index].half;
+      end
+    end
+  end
+
+  always_comb begin
+    rq_next       = rq;
+    rd_entry_next = rd_entry;
+
+    for (int i = 0; i < DEPTH; i++) begin
+      case (rd_entry[i].state)
+        ENTRY_WAIT: begin
+          if (maint_read_grant && maint_read_req.entry == entry_t'(i)) begin
+            rd_entry_next[i].state = ENTRY_MAINT;
+          end else if (capture_hit[i]) begin
+            rd_entry_next[i].state = ENTRY_CAPTURE;
+          end
+        end
+        ENTRY_CAPTURE: begin
+          rd_entry_next[i].state = ENTRY_DONE;
+          rd_entry_next[i].resp  = slice_ded[rd_entry[i].slice] ? RESP_SLVERR : RESP_OKAY;
+        end
+        ENTRY_MAINT: begin
+          if (read_done && read_done_entry == entry_t'(i)) begin
+            rd_entry_next[i].state = ENTRY_DONE;
+            rd_entry_next[i].resp  = read_done_resp;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    if (rd_pop) begin
+      rd_entry_next[rq.head].valid = 1'b0;
+      rq_next.head                 = advance(rq.head);
+    end
+
+    if (rd_accept) begin
+      rd_entry_next[rq.tail] = '{
+          valid: 1'b1,
+          state: (rd_decoded.target == TARGET_BANK) ? ENTRY_WAIT : ENTRY_DONE,
+          resp: (rd_decoded.target == TARGET_DECERR) ? RESP_DECERR : RESP_OKAY,
+          bank: rd_decoded.addr.bank,
+          slice: rd_decoded.addr.slice,
+          word: rd_decoded.addr.word,
+          half: rd_decoded.half
+      };
+      rq_next.tail = advance(rq.tail);
+    end
+
+    rq_next.count = rq.count + COUNT_Q'(rd_accept) - COUNT_Q'(rd_pop);
+  end
+
+  sae_tmr_reg #(
+      .T    (queue_t),
+      .RESET(queue_t'(0))
+  ) u_rq (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (rd_accept || rd_pop),
+      .d        (rq_next),
+      .q        (rq),
+      .upset    (rq_upset)
+  );
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_rd_entry
+    sae_tmr_reg #(
+        .T    (read_entry_t),
+        .RESET(read_entry_t'(0))
+    ) u_entry (
+        .clk      (clk),
+        .rst_tmr_n(rst_tmr_n),
+        .we       (rd_entry_next[i] != rd_entry[i]),
+        .d        (rd_entry_next[i]),
+        .q        (rd_entry[i]),
+        .upset    (rd_entry_upset[i])
+    );
+
+    // Read data is a response payload
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_data[i] <= '0;
+      end else if (rd_accept && rq.tail == entry_t'(i)) begin
+        rd_data[i] <= reg_data;
+      end else if (rd_entry[i].state == ENTRY_CAPTURE) begin
+        rd_data[i] <= slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
+      end else if (read_done && read_done_entry == entry_t'(i)) begin
+        rd_data[i] <= read_done_data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write queue
+  // ---------------------------------------------------------------------------
+
+  queue_t                   wq;
+  queue_t                   wq_next;
+  logic                     wq_upset;
+  write_entry_t [DEPTH-1:0] wr_entry;
+  write_entry_t [DEPTH-1:0] wr_entry_next;
+  logic         [DEPTH-1:0] wr_entry_upset;
+  logic                     wr_pop;
+  logic                     wr_waiting;
+  entry_t                   wr_oldest;
+  sae_resp_e                wr_accept_resp;
+  entry_state_e             wr_accept_state;
+
+  assign wr_req_ready = rst_n && (int'(wq.count) < DEPTH);
+  assign wr_accept    = wr_req_valid && wr_req_ready;
+  assign wr_rsp_valid = wr_entry[wq.head].valid && (wr_entry[wq.head].state == ENTRY_DONE);
+  assign wr_pop       = wr_rsp_valid && wr_rsp_ready;
+
+  always_comb begin
+    wr_rsp      = '0;
+    wr_rsp.resp = wr_entry[wq.head].resp;
+  end
+
+  // Roles are checked when the write is accepted
+  always_comb begin
+    wr_accept_state = ENTRY_DONE;
+    wr_accept_resp  = RESP_OKAY;
+    case (wr_decoded.target)
+      TARGET_BANK: begin
+        if (write_ok[wr_decoded.addr.bank]) wr_accept_state = ENTRY_WAIT;
+        else wr_accept_resp = RESP_SLVERR;
+      end
+      TARGET_STATUS: wr_accept_resp = RESP_SLVERR;
+      TARGET_DECERR: wr_accept_resp = RESP_DECERR;
+      default: ;
+    endcase
+  end
+
+  // Writes issue in acceptance order
+  always_comb begin
+    wr_waiting = 1'b0;
+    wr_oldest  = wq.head;
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      entry_t index;
+      index = offset(wq.head, k);
+      if (wr_entry[index].valid && wr_entry[index].state == ENTRY_WAIT) begin
+        wr_waiting = 1'b1;
+        wr_oldest  = index;
+      end
+    end
+  end
+
+  always_comb begin
+    maint_write_valid          = wr_waiting && init_done && write_issue_ok;
+    maint_write_req.op         = OP_WRITE;
+    maint_write_req.entry      = wr_oldest;
+    maint_write_req.addr.bank  = wr_entry[wr_oldest].bank;
+    maint_write_req.addr.slice = wr_entry[wr_oldest].slice;
+    maint_write_req.addr.word  = wr_entry[wr_oldest].word;
+    maint_write_req.half       = wr_entry[wr_oldest].half;
+    maint_write_req.data       = wr_entry[wr_oldest].data;
+    maint_write_req.strb       = wr_entry[wr_oldest].strb;
+  end
+
+  always_comb begin
+    wq_next       = wq;
+    wr_entry_next = wr_entry;
+
+    for (int i = 0; i < DEPTH; i++) begin
+      case (wr_entry[i].state)
+        ENTRY_WAIT: begin
+          if (maint_write_grant && wr_oldest == entry_t'(i)) begin
+            wr_entry_next[i].state = ENTRY_MAINT;
+          end else if (wr_entry[i].valid && init_done && !write_issue_ok) begin
+            // Left behind by a swap: the bank is no longer the shadow bank
+            wr_entry_next[i].state = ENTRY_DONE;
+            wr_entry_next[i].resp  = RESP_SLVERR;
+          end
+        end
+        ENTRY_MAINT: begin
+          if (write_done && write_done_entry == entry_t'(i)) begin
+            wr_entry_next[i].state = ENTRY_DONE;
+            wr_entry_next[i].resp  = write_done_resp;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    if (wr_pop) begin
+      wr_entry_next[wq.head].valid = 1'b0;
+      wq_next.head                 = advance(wq.head);
+    end
+
+    if (wr_accept) begin
+      wr_entry_next[wq.tail] = '{
+          valid: 1'b1,
+          state: wr_accept_state,
+          resp: wr_accept_resp,
+          bank: wr_decoded.addr.bank,
+          slice: wr_decoded.addr.slice,
+          word: wr_decoded.addr.word,
+          half: wr_decoded.half,
+          data: wr_req.data,
+          strb: wr_req.strb
+      };
+      wq_next.tail = advance(wq.tail);
+    end
+
+    wq_next.count = wq.count + COUNT_Q'(wr_accept) - COUNT_Q'(wr_pop);
+  end
+
+  sae_tmr_reg #(
+      .T    (queue_t),
+      .RESET(queue_t'(0))
+  ) u_wq (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (wr_accept || wr_pop),
+      .d        (wq_next),
+      .q        (wq),
+      .upset    (wq_upset)
+  );
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_wr_entry
+    sae_tmr_reg #(
+        .T    (write_entry_t),
+        .RESET(write_entry_t'(0))
+    ) u_entry (
+        .clk      (clk),
+        .rst_tmr_n(rst_tmr_n),
+        .we       (wr_entry_next[i] != wr_entry[i]),
+        .d        (wr_entry_next[i]),
+        .q        (wr_entry[i]),
+        .upset    (wr_entry_upset[i])
+    );
+  end
+
+  assign upset = scrub_upset || rq_upset || wq_upset || (|rd_entry_upset) || (|wr_entry_upset);
+
+`ifndef SYNTHESIS
+  a_depth :
+  assert property (@(posedge clk) DEPTH >= 1 && DEPTH <= 4);
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_rsp_valid && !rd_rsp_ready |=> rd_rsp_valid && $stable(
+      rd_rsp
+  ));
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_rsp_valid && !wr_rsp_ready |=> wr_rsp_valid && $stable(
+      wr_rsp
+  ));
+  a_capture_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    capture_hit[0] |=> slice_valid[rd_entry[0].slice]);
+  a_rq_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rq.count) <= DEPTH);
+  a_wq_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wq.count) <= DEPTH);
+  a_no_stranded_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(wr_waiting && init_done && !write_issue_ok));
+`endif
+
+endmodule

@@ -1,0 +1,410 @@
+// Maintenance pipeline for the scrubber and slow control. One operation
+// issues per cycle and runs in order through read, correct, and a final stage
+// that merges, re-encodes and writes. A younger operation on the same word
+// takes the older one's written codeword by forwarding, so an upset is
+// corrected and counted once. Registers on this path hold either codewords or
+// triplicated data.
+module sae_weight_maintenance
+  import sae_pkg::*;
+  import sae_weight_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
+
+    // Requests, ranked round robin
+    input  logic           read_valid,
+    input  sae_maint_req_t read_req,
+    output logic           read_grant,
+    input  logic           write_valid,
+    input  sae_maint_req_t write_req,
+    output logic           write_grant,
+    input  logic           scrub_valid,
+    input  sae_word_addr_t scrub_addr,
+    output logic           scrub_grant,
+
+    // Banks the array may have read since the operation issued
+    input logic [BANKS-1:0] kill_bank,
+
+    // Bank ports
+    output logic      [BANKS-1:0]             bank_rd_en,
+    output slice_t                            bank_rd_slice,
+    output word_t                             bank_rd_word,
+    input  codeword_t [BANKS-1:0][SLICES-1:0] bank_rd_data,
+    output logic      [BANKS-1:0]             bank_wr_en,
+    output slice_t                            bank_wr_slice,
+    output word_t                             bank_wr_word,
+    output codeword_t                         bank_wr_data,
+
+    // Results
+    output logic                  read_done,
+    output logic      [      1:0] read_done_entry,
+    output half_t                 read_done_data,
+    output sae_resp_e             read_done_resp,
+    output logic                  write_done,
+    output logic      [      1:0] write_done_entry,
+    output sae_resp_e             write_done_resp,
+    output logic      [BANKS-1:0] corr_event,
+    output logic      [BANKS-1:0] ded_event,
+
+    output logic upset
+);
+
+  localparam logic [3:0] FULL_STRB = 4'hF;
+
+  typedef enum logic [1:0] {
+    GRANT_WRITE = 2'd0,
+    GRANT_READ  = 2'd1,
+    GRANT_SCRUB = 2'd2
+  } grant_e;
+
+  typedef struct packed {
+    logic           valid;
+    sae_maint_req_t req;
+  } stage_t;
+
+  typedef struct packed {
+    logic           valid;
+    sae_maint_req_t req;
+    logic           single_err;
+    logic           double_err;
+  } final_t;
+
+  typedef struct packed {
+    logic           valid;
+    sae_word_addr_t addr;
+    logic           half;
+    half_t          data;
+  } staging_t;
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+
+  grant_e               last;
+  grant_e               last_next;
+  logic           [1:0] last_q;
+  logic                 last_upset;
+  stage_t               issue;
+  sae_maint_req_t       scrub_req;
+
+  assign scrub_req = '{
+          op: OP_SCRUB,
+          entry: '0,
+          addr: scrub_addr,
+          half: 1'b0,
+          data: '0,
+          strb: '0
+      };
+
+  // The requester after the last granted one goes first
+  always_comb begin
+    read_grant  = 1'b0;
+    write_grant = 1'b0;
+    scrub_grant = 1'b0;
+    case (last)
+      GRANT_WRITE: begin
+        if (read_valid) read_grant = 1'b1;
+        else if (scrub_valid) scrub_grant = 1'b1;
+        else if (write_valid) write_grant = 1'b1;
+      end
+      GRANT_READ: begin
+        if (scrub_valid) scrub_grant = 1'b1;
+        else if (write_valid) write_grant = 1'b1;
+        else if (read_valid) read_grant = 1'b1;
+      end
+      default: begin
+        if (write_valid) write_grant = 1'b1;
+        else if (read_valid) read_grant = 1'b1;
+        else if (scrub_valid) scrub_grant = 1'b1;
+      end
+    endcase
+
+    last_next = last;
+    if (write_grant) last_next = GRANT_WRITE;
+    if (read_grant) last_next = GRANT_READ;
+    if (scrub_grant) last_next = GRANT_SCRUB;
+
+    issue.valid = read_grant || write_grant || scrub_grant;
+    issue.req   = scrub_req;
+    if (read_grant) issue.req = read_req;
+    if (write_grant) issue.req = write_req;
+  end
+
+  sae_tmr_reg #(
+      .T    (logic [1:0]),
+      .RESET(2'(GRANT_SCRUB))
+  ) u_last (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (issue.valid),
+      .d        (2'(last_next)),
+      .q        (last_q),
+      .upset    (last_upset)
+  );
+
+  assign last = grant_e'(last_q);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_rd_en
+    assign bank_rd_en[b] = issue.valid && (issue.req.addr.bank == 1'(b));
+  end
+
+  assign bank_rd_slice = issue.req.addr.slice;
+  assign bank_rd_word  = issue.req.addr.word;
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+
+  stage_t    read_stage;
+  logic      read_stage_upset;
+  stage_t    correct_stage;
+  logic      correct_stage_upset;
+  final_t    final_stage;
+  final_t    final_next;
+  logic      final_stage_upset;
+  codeword_t raw_code;
+  codeword_t raw_word;
+  codeword_t fixed_code;
+  codeword_t fixed_word;
+  logic      write_fire;
+  codeword_t write_code;
+
+  typedef struct packed {
+    logic           valid;
+    sae_word_addr_t addr;
+  } history_t;
+
+  history_t  history;
+  history_t  history_next;
+  logic      history_upset;
+  codeword_t history_code;
+
+  sae_tmr_reg #(
+      .T    (stage_t),
+      .RESET(stage_t'(0))
+  ) u_read_stage (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (issue.valid || read_stage.valid),
+      .d        (issue),
+      .q        (read_stage),
+      .upset    (read_stage_upset)
+  );
+
+  // Writes of the final stage in this cycle and the last one are not yet in
+  // the word that this stage read, so take them instead
+  always_comb begin
+    raw_word = bank_rd_data[read_stage.req.addr.bank][read_stage.req.addr.slice];
+    if (write_fire && (read_stage.req.addr == final_stage.req.addr)) begin
+      raw_word = write_code;
+    end else if (history.valid && history.addr == read_stage.req.addr) begin
+      raw_word = history_code;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) raw_code <= '0;
+    else if (read_stage.valid) raw_code <= raw_word;
+  end
+
+  sae_tmr_reg #(
+      .T    (stage_t),
+      .RESET(stage_t'(0))
+  ) u_correct_stage (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (read_stage.valid || correct_stage.valid),
+      .d        (read_stage),
+      .q        (correct_stage),
+      .upset    (correct_stage_upset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Correct stage
+  // ---------------------------------------------------------------------------
+
+  codeword_t decoded;
+  dataword_t unused_data;
+  codeword_t unused_corrected;
+  logic      unused_single;
+  logic      unused_double;
+  logic      err_single;
+  logic      err_double;
+
+  sae_secded_dec u_dec (
+      .code      (raw_code),
+      .data      (unused_data),
+      .corrected (decoded),
+      .err_single(err_single),
+      .err_double(err_double)
+  );
+
+  // A freshly written codeword has no error to count
+  always_comb begin
+    final_next.valid      = correct_stage.valid;
+    final_next.req        = correct_stage.req;
+    final_next.single_err = correct_stage.valid && err_single;
+    final_next.double_err = correct_stage.valid && err_double;
+    fixed_word            = decoded;
+    if (write_fire && (correct_stage.req.addr == final_stage.req.addr)) begin
+      fixed_word            = write_code;
+      final_next.single_err = 1'b0;
+      final_next.double_err = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fixed_code <= '0;
+    else if (correct_stage.valid) fixed_code <= fixed_word;
+  end
+
+  sae_tmr_reg #(
+      .T    (final_t),
+      .RESET(final_t'(0))
+  ) u_final_stage (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (correct_stage.valid || final_stage.valid),
+      .d        (final_next),
+      .q        (final_stage),
+      .upset    (final_stage_upset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Merge, re-encode and write
+  // ---------------------------------------------------------------------------
+
+  staging_t       staging;
+  staging_t       staging_next;
+  logic           staging_upset;
+  dataword_t      merged;
+  dataword_t      word_data;
+  sae_maint_req_t op;
+  logic           killed;
+  logic           full_strb;
+  logic           pair;
+  sae_resp_e      write_resp;
+
+  assign op = final_stage.req;
+
+  // The held codeword is decoded again, so that an upset in it cannot be
+  // encoded into a valid wrong word
+  sae_secded_dec u_final_dec (
+      .code      (fixed_code),
+      .data      (word_data),
+      .corrected (unused_corrected),
+      .err_single(unused_single),
+      .err_double(unused_double)
+  );
+
+  assign killed    = kill_bank[op.addr.bank] && (op.op != OP_WRITE);
+  assign full_strb = op.strb == FULL_STRB;
+  assign pair      = staging.valid && (staging.addr == op.addr) && (staging.half != op.half);
+
+  always_comb begin
+    merged       = word_data;
+    staging_next = staging;
+    write_fire   = 1'b0;
+    write_resp   = RESP_OKAY;
+
+    for (int k = 0; k < 4; k++) begin
+      if (op.strb[k]) merged[HALF_W*op.half+8*k+:8] = op.data[8*k+:8];
+    end
+
+    if (final_stage.valid) begin
+      case (op.op)
+        OP_WRITE: begin
+          if (!final_stage.double_err) begin
+            write_fire = 1'b1;
+          end else if (!full_strb) begin
+            write_resp = RESP_SLVERR;
+          end else if (pair) begin
+            // Both halves are known, so the word gets new check bits
+            merged[HALF_W*staging.half+:HALF_W] = staging.data;
+            write_fire                          = 1'b1;
+            staging_next.valid                  = 1'b0;
+          end else begin
+            staging_next = '{valid: 1'b1, addr: op.addr, half: op.half, data: op.data};
+          end
+        end
+        default: begin
+          write_fire = final_stage.single_err && !killed;
+        end
+      endcase
+    end
+  end
+
+  sae_secded_enc u_enc (
+      .data(merged),
+      .code(write_code)
+  );
+
+  sae_tmr_reg #(
+      .T    (staging_t),
+      .RESET(staging_t'(0))
+  ) u_staging (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (staging_next != staging),
+      .d        (staging_next),
+      .q        (staging),
+      .upset    (staging_upset)
+  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_wr_en
+    assign bank_wr_en[b] = write_fire && (op.addr.bank == 1'(b));
+    assign corr_event[b] = final_stage.single_err && !killed && (op.addr.bank == 1'(b));
+    assign ded_event[b]  = final_stage.double_err && (op.addr.bank == 1'(b));
+  end
+
+  assign bank_wr_slice = op.addr.slice;
+  assign bank_wr_word  = op.addr.word;
+  assign bank_wr_data  = write_code;
+
+  // Last cycle's write, for the read stage
+  assign history_next  = '{valid: write_fire, addr: op.addr};
+
+  sae_tmr_reg #(
+      .T    (history_t),
+      .RESET(history_t'(0))
+  ) u_history (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (history_next != history),
+      .d        (history_next),
+      .q        (history),
+      .upset    (history_upset)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) history_code <= '0;
+    else if (write_fire) history_code <= write_code;
+  end
+
+  // Results
+  assign read_done = final_stage.valid && (op.op == OP_READ);
+  assign read_done_entry = op.entry;
+  assign read_done_data = word_data[HALF_W*op.half+:HALF_W];
+  assign read_done_resp = final_stage.double_err ? RESP_SLVERR : RESP_OKAY;
+  assign write_done = final_stage.valid && (op.op == OP_WRITE);
+  assign write_done_entry = op.entry;
+  assign write_done_resp = write_resp;
+
+  assign upset = last_upset || read_stage_upset || correct_stage_upset || final_stage_upset ||
+                 staging_upset || history_upset;
+
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {read_grant, write_grant, scrub_grant}
+  ));
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!read_grant || read_valid) && (!write_grant || write_valid) && (!scrub_grant || scrub_valid));
+  a_write_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);
+`endif
+
+endmodule

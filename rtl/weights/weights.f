@@ -1,0 +1,10 @@
+rtl/weights/sae_weight_pkg.sv
+rtl/weights/sae_weight_bank.sv
+rtl/weights/sae_weight_swap.sv
+rtl/weights/sae_weight_init.sv
+rtl/weights/sae_weight_array_port.sv
+rtl/weights/sae_weight_scrubber.sv
+rtl/weights/sae_weight_maintenance.sv
+rtl/weights/sae_weight_counters.sv
+rtl/weights/sae_weight_csr.sv
+rtl/weights/sae_weight_store.sv
