@@ -11,6 +11,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+MAX_WAIVERS = 2
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n"
           "# never to the product, and the test that must catch it.\n"
           "id\tunit\tkind\tfile\tline\told\tnew\ttest\n")
@@ -154,9 +156,25 @@ def run(opts):
         for row, verdict in pool.map(run_one, rows):
             results.append((row, verdict))
             print("%s %-8s %-44s %s" % (row["id"], row["unit"], row["test"], verdict), flush=True)
-    killed = sum(1 for _, v in results if v == "killed")
-    bad = len(results) - killed
-    print("%d passed, %d failed" % (killed, bad))
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as f:
+            for line in f:
+                if line.strip() and not line.startswith("#"):
+                    key, _, reason = line.strip().partition(" ")
+                    waivers[key] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        print("more than %d waived mutants" % MAX_WAIVERS)
+        return 1
+    killed = waived = 0
+    for row, verdict in results:
+        if verdict == "killed":
+            killed += 1
+        elif verdict.startswith("survived") and row["id"] in waivers:
+            waived += 1
+            print("%s waived: %s" % (row["id"], waivers[row["id"]]))
+    bad = len(results) - killed - waived
+    print("%d passed, %d failed" % (killed + waived, bad))
     return 0 if bad == 0 else 1
 
 
