@@ -125,8 +125,14 @@ after reset and after a link-reset once every enabled lane is locked, and at
 each resync with the lanes that are enabled and locked at that time.
 
 1. The target crossing B is the BX of the first good frame seen on any
-   participating lane, plus five.
-2. Each participating lane's CRC word of its frame with BX B is timed. The
+   participating lane, plus five. Here a good frame is one with a correct
+   pattern and CRC and no lost word whose lane was locked at its header. After a reset or a link-reset, the first
+   good frame is the first whose CRC word arrives after the CRC word of the
+   frame that locked the last enabled lane. At a resync it is the first whose
+   CRC word arrives in the last cycle before the period start at which the
+   resync takes effect, or later. When several lanes qualify in one cycle, the
+   lowest lane is taken.
+2. Each participating lane's CRC word of its good frame with BX B is timed. The
    latest of them is the crossing's last input word.
 3. The schedule is moved so that this word falls at phase 9 of the period of
    crossing B (see Schedule). Lanes that have not delivered frame B within 50
@@ -146,7 +152,8 @@ Lane verdicts
 
 A locked lane's frame with BX b is accepted when its header arrives in the
 period of crossing c with ``(b - c) mod ORBIT_LEN`` at most 4. A frame is used
-for crossing b when it was accepted and it is good. For each crossing, an
+for crossing b when it was accepted, its pattern and CRC are correct and no
+word of it was lost. The BX sequence matters for the lock only. For each crossing, an
 enabled lane whose frame for that BX was not used (the lane is unlocked, the
 frame was out of the window, had a bad CRC, a lost word or never came)
 contributes zero energies and sets its bit in the lane error mask. A disabled
@@ -168,8 +175,10 @@ apart except across a moved schedule.
 Moving the schedule
 ~~~~~~~~~~~~~~~~~~~
 
-An alignment asks for the schedule of a given crossing and phase. The current
-period always ends normally. The next period starts when the requested schedule
+An alignment asks for the schedule of a given crossing and phase. The request
+reaches the schedule three cycles after the latest lane's CRC word, and the
+current period is the one that contains that cycle. The current period always
+ends normally. The next period starts when the requested schedule
 reaches phase 0, so the gap between two periods grows by 0 to 9 cycles and is
 never shortened. In the added cycles the phase reads 9 with ``run`` and
 ``last`` low. A new request during the added cycles replaces the pending one. The new period takes the crossing number of the requested

@@ -146,7 +146,7 @@ def run_one(row):
 
 
 def run(opts):
-    rows = read_table()
+    rows = [r for r in read_table() if not opts.ids or r["id"] in opts.ids.split(",")]
     if not rows:
         print("no mutant in the table")
         print("0 passed, 1 failed")
@@ -190,6 +190,7 @@ def main():
     d.add_argument("files", nargs="+")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=os.cpu_count())
+    r.add_argument("--ids", default="", help="comma-separated mutant ids to run")
     opts = parser.parse_args()
     if opts.cmd == "draw":
         draw(opts)

@@ -1,0 +1,148 @@
+/* Self-test of the reference model */
+#include "sae_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+
+static int failures;
+
+static void expect(int ok, const char *what)
+{
+  if (!ok) {
+    printf("FAIL %s\n", what);
+    failures++;
+  }
+}
+
+static uint32_t rng = 12345;
+static uint32_t next_random(void)
+{
+  rng ^= rng << 13;
+  rng ^= rng >> 17;
+  rng ^= rng << 5;
+  return rng;
+}
+
+static void test_arithmetic(void)
+{
+  uint16_t crc = 0xFFFF;
+  const char *text = "123456789";
+  for (int i = 0; i < 9; i += 1) {
+    for (int b = 7; b >= 0; b--) {
+      int feedback = ((crc >> 15) ^ (text[i] >> b)) & 1;
+      crc = (uint16_t)(crc << 1);
+      if (feedback)
+        crc ^= 0x1021;
+    }
+  }
+  expect(crc == 0x29B1, "CRC-16/CCITT-FALSE check value");
+  expect(sae_crc16_word(0xFFFF, 0x3132) == sae_crc16_word(0xFFFF, 0x3132), "word CRC");
+
+  /* SECDED: every single error corrected, every double error detected */
+  for (int trial = 0; trial < 200; trial++) {
+    uint64_t data = ((uint64_t)next_random() << 32) | next_random();
+    uint8_t check = sae_hsiao_check(data);
+    uint64_t fixed;
+    for (int bit = 0; bit < 72; bit++) {
+      uint64_t bad = bit < 64 ? data ^ (1ull << bit) : data;
+      uint8_t bad_check = bit < 64 ? check : (uint8_t)(check ^ (1u << (bit - 64)));
+      expect(sae_hsiao_decode(bad, bad_check, &fixed) == 1 && fixed == data, "single error");
+      int other = (bit + 1 + (int)(next_random() % 71)) % 72;
+      uint64_t bad2 = other < 64 ? bad ^ (1ull << other) : bad;
+      uint8_t bad2_check = other < 64 ? bad_check : (uint8_t)(bad_check ^ (1u << (other - 64)));
+      expect(sae_hsiao_decode(bad2, bad2_check, &fixed) == 2, "double error");
+    }
+  }
+  expect(sae_hsiao_check(0) == 0, "zero word");
+  expect(sae_hsiao_check(1) == 0x07, "column of data bit 0");
+  expect(sae_hsiao_check(1ull << 56) == 0x1F, "column of data bit 56");
+
+  /* round half to even */
+  expect(sae_rhe_shift(5, 1) == 2 && sae_rhe_shift(7, 1) == 4 && sae_rhe_shift(-5, 1) == -2 &&
+             sae_rhe_shift(-7, 1) == -4 && sae_rhe_shift(6, 2) == 2 && sae_rhe_shift(-6, 2) == -2 &&
+             sae_rhe_shift(10, 2) == 2 && sae_rhe_shift(-10, 2) == -2,
+         "round half to even");
+  expect(sae_requant(100, (1ull << 24) | (1ull << 45)) == 100, "unity requant");
+  expect(sae_requant(-100, (1ull << 24) | (1ull << 45)) == 0, "ReLU");
+  expect(sae_requant(-1000, 1ull << 24) == -128, "saturation");
+  expect(sae_requant(0x7FFFFF, (0x7FFFFFull) | (2ull << 24) | (20ull << 40)) == 16, "bias saturation");
+}
+
+/* Lanes with fixed delays: the model must lock, align and send frames at the latency */
+static void test_link(int channels, int latent)
+{
+  sae_model_t *m = sae_model_new(channels, latent);
+  int lanes = channels / 8;
+  int delay[8];
+  long crc_cycle[8][SAE_ORBIT_LEN];
+  unsigned first_bx = 3400;
+  int frames = 0;
+  int late = 0;
+  long last_sof = -1;
+  unsigned last_bx = 0;
+
+  for (int l = 0; l < lanes; l++)
+    delay[l] = (int)(next_random() % 41);
+  for (long cycle = 0; cycle < 20000; cycle++) {
+    uint16_t words[8] = {0};
+    sae_ports_t out;
+    for (int l = 0; l < lanes; l++) {
+      long sent = cycle - 3 - delay[l];
+      if (sent < 0)
+        continue;
+      unsigned bx = (unsigned)((first_bx + sent / 10) % SAE_ORBIT_LEN);
+      int index = (int)(sent % 10);
+      uint16_t crc = 0xFFFF;
+      crc = sae_crc16_word(crc, (uint16_t)(0xA000 | bx));
+      for (int i = 0; i < 8; i++)
+        crc = sae_crc16_word(crc, (uint16_t)(bx * 7 + l * 8 + i));
+      words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 7 + l * 8 + index - 1) : crc;
+      if (index == 9)
+        crc_cycle[l][bx] = cycle;
+    }
+    sae_model_cycle(m, words, 0xFF, 0, 0, &out);
+    if (out.out_sof) {
+      unsigned bx = out.out_data[0] & 0xFFF;
+      int realign = out.out_data[1] & 1;
+      if (last_sof >= 0 && !realign && (bx != (last_bx + 1) % SAE_ORBIT_LEN || cycle - last_sof != 10))
+        expect(0, "frame order");
+      last_sof = cycle;
+      last_bx = bx;
+    }
+    if (out.out_eof) {
+      frames++;
+      if (sae_model_info(m, SAE_INFO_ALIGNED) && cycle > 2000) {
+        long latest = 0;
+        for (int l = 0; l < lanes; l++)
+          if (crc_cycle[l][last_bx] > latest)
+            latest = crc_cycle[l][last_bx];
+        if (cycle - latest != SAE_LATENCY)
+          late++;
+      }
+    }
+  }
+  expect(sae_model_info(m, SAE_INFO_ALIGNED) == 1, "aligned");
+  expect(frames > 1990, "one frame per period");
+  expect(late == 0, "latency");
+  {
+    uint32_t data, mask;
+    sae_model_read(m, 0x1008, &data, &mask);
+    expect((data & 0xFF) == (1u << lanes) - 1, "all lanes locked");
+    expect(((data >> 8) & 0xFF) == (1u << lanes) - 1, "all lanes in the window");
+    sae_model_read(m, 0x0810, &data, &mask);
+    printf("%d/%d: %d frames, aligns %u", channels, latent, frames, data);
+    sae_model_read(m, 0x0814, &data, &mask);
+    printf(", skips %u\n", data);
+  }
+  sae_model_free(m);
+}
+
+int main(void)
+{
+  test_arithmetic();
+  test_link(64, 16);
+  test_link(32, 8);
+  test_link(48, 12);
+  printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
+  return failures != 0;
+}

@@ -1,0 +1,2 @@
+dv/tb/sae_tb_pkg.sv
+dv/tb/tb_top.sv

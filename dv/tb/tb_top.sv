@@ -1,0 +1,1143 @@
+// Sigtuna-AE top-level testbench
+
+
+module tb_top
+  import sae_tb_pkg::*;
+#(
+  parameter int unsigned CHANNELS = 64,
+  parameter int unsigned LATENT   = 16
+);
+
+  timeunit 1ns;
+  timeprecision 10ps;
+
+  localparam int unsigned N_LANES = CHANNELS / 8;
+  localparam int LATENCY = 76;
+  localparam int AXI_TIMEOUT = 4000;
+  localparam int FRAME_TIMEOUT = 60;
+
+  // Clock, reset and DUT ports
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic [N_LANES-1:0][15:0] lane_data;
+  logic [N_LANES-1:0]       lane_valid;
+  logic                     fc_valid;
+  logic [1:0]               fc_cmd;
+  logic                     s_axi_awvalid;
+  logic                     s_axi_awready;
+  logic [31:0]              s_axi_awaddr;
+  logic                     s_axi_wvalid;
+  logic                     s_axi_wready;
+  logic [31:0]              s_axi_wdata;
+  logic [3:0]               s_axi_wstrb;
+  logic                     s_axi_bvalid;
+  logic                     s_axi_bready;
+  logic [1:0]               s_axi_bresp;
+  logic                     s_axi_arvalid;
+  logic                     s_axi_arready;
+  logic [31:0]              s_axi_araddr;
+  logic                     s_axi_rvalid;
+  logic                     s_axi_rready;
+  logic [31:0]              s_axi_rdata;
+  logic [1:0]               s_axi_rresp;
+  logic [3:0][15:0]         out_data;
+  logic [3:0]               out_valid;
+  logic                     out_sof;
+  logic                     out_eof;
+  logic                     trig_valid;
+  logic [1:0]               trig_bits;
+  logic [11:0]              trig_bx;
+
+  always #1.25ns clk = ~clk;
+
+  sae_top #(
+    .CHANNELS(CHANNELS),
+    .LATENT  (LATENT)
+  ) u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lane_data    (lane_data),
+    .lane_valid   (lane_valid),
+    .fc_valid     (fc_valid),
+    .fc_cmd       (fc_cmd),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_awaddr (s_axi_awaddr),
+    .s_axi_awprot (3'b000),
+    .s_axi_wvalid (s_axi_wvalid),
+    .s_axi_wready (s_axi_wready),
+    .s_axi_wdata  (s_axi_wdata),
+    .s_axi_wstrb  (s_axi_wstrb),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_bresp  (s_axi_bresp),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_araddr (s_axi_araddr),
+    .s_axi_arprot (3'b000),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .s_axi_rdata  (s_axi_rdata),
+    .s_axi_rresp  (s_axi_rresp),
+    .out_data     (out_data),
+    .out_valid    (out_valid),
+    .out_sof      (out_sof),
+    .out_eof      (out_eof),
+    .trig_valid   (trig_valid),
+    .trig_bits    (trig_bits),
+    .trig_bx      (trig_bx)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+
+  int  tick;          // clock count, never reset
+  int  cycle;         // cycles since the internal reset released
+  bit  running;       // the design is out of reset
+  int  edges_since_release;
+  bit  releasing;
+  sae_lanes lanes;
+
+  // AXI master
+  sae_axi_op aw_queue[$];
+  sae_axi_op w_queue[$];
+  sae_axi_op b_queue[$];
+  sae_axi_op ar_queue[$];
+  sae_axi_op r_queue[$];
+  sae_axi_op outstanding[$];
+  int  valid_percent = 60;
+  int  ready_percent = 60;
+  bit  rush;          // drive AW, W and AR at once and keep READY high
+  logic [1:0]  b_hold_resp;
+  logic [1:0]  r_hold_resp;
+  logic [31:0] r_hold_data;
+  bit  aw_fired;
+  bit  w_fired;
+  bit  ar_fired;
+  bit  b_was_waiting;
+  bit  r_was_waiting;
+
+  // Fast commands
+  int  fc_queue[$];
+
+  // Scoreboard
+  bit  frame_ok;
+  bit  in_expected_frame;
+  int  expected_bx;
+  int  last_sof_tick;
+  int  last_sof_bx;
+  bit  have_last_sof;
+  int  frames_seen;
+  int  last_frame_tick;
+  bit  latency_armed;
+  bit [7:0] reference_lanes;
+  int  crc_tick[8][ORBIT_LEN];
+  int  latency_checks;
+  string first_mismatch;
+  int  mismatch_cycles;
+  bit  trace_axi;
+  int  frame_cycle;
+  logic [15:0] seen_words[40];
+  logic [15:0] model_words[40];
+  int  frame_lanes;
+  int  frames_dumped;
+  int  loose_frames;
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle drive and sample
+
+  task automatic drive_cycle();
+    logic [15:0] word;
+    bit valid;
+    int index;
+    int unsigned bx;
+
+    for (int l = 0; l < int'(N_LANES); l++) begin
+      lanes.word(l, tick, word, valid, index, bx);
+      lane_data[l] = word;
+      lane_valid[l] = valid;
+      if (index == 9) crc_tick[l][bx] = tick;
+    end
+
+    fc_valid = 1'b0;
+    fc_cmd = 2'd0;
+    if (running && fc_queue.size() > 0) begin
+      fc_valid = 1'b1;
+      fc_cmd = 2'(fc_queue.pop_front());
+    end
+
+    if (!running) begin
+      aw_fired = 0;
+      w_fired = 0;
+      ar_fired = 0;
+      s_axi_awvalid = 1'b0;
+      s_axi_wvalid = 1'b0;
+      s_axi_arvalid = 1'b0;
+      s_axi_bready = 1'b0;
+      s_axi_rready = 1'b0;
+      return;
+    end
+    // VALID drops only after the edge that completed the handshake
+    if (aw_fired) s_axi_awvalid = 1'b0;
+    if (w_fired) s_axi_wvalid = 1'b0;
+    if (ar_fired) s_axi_arvalid = 1'b0;
+    aw_fired = 0;
+    w_fired = 0;
+    ar_fired = 0;
+    if (!s_axi_awvalid && aw_queue.size() > 0 && (rush || $urandom_range(99, 0) < valid_percent)) begin
+      s_axi_awvalid = 1'b1;
+      s_axi_awaddr = aw_queue[0].addr;
+    end
+    if (!s_axi_wvalid && w_queue.size() > 0 && (rush || $urandom_range(99, 0) < valid_percent)) begin
+      s_axi_wvalid = 1'b1;
+      s_axi_wdata = w_queue[0].data;
+      s_axi_wstrb = w_queue[0].strb;
+    end
+    if (!s_axi_arvalid && ar_queue.size() > 0 && (rush || $urandom_range(99, 0) < valid_percent)) begin
+      s_axi_arvalid = 1'b1;
+      s_axi_araddr = ar_queue[0].addr;
+    end
+    s_axi_bready = rush || $urandom_range(99, 0) < ready_percent;
+    s_axi_rready = rush || $urandom_range(99, 0) < ready_percent;
+  endtask
+
+  function automatic void complete_write(sae_axi_op op, logic [1:0] resp);
+    op.resp = resp;
+    op.done = 1;
+    if (op.lenient) begin
+      sae_checks::check(resp == 2'b00 || resp == 2'b10,
+                        $sformatf("write %h racing a swap answered %0d", op.addr, resp));
+      if (resp == 2'b00) void'(sae_dpi_write_forced(int'(op.addr), int'(op.data), int'(op.strb)));
+    end else if (op.check) begin
+      sae_checks::check(int'(resp) == op.exp_resp,
+                        $sformatf("write %h data %h strb %h: resp %0d, model %0d", op.addr, op.data,
+                                  op.strb, resp, op.exp_resp));
+    end
+  endfunction
+
+  function automatic void complete_read(sae_axi_op op, logic [1:0] resp, logic [31:0] data);
+    op.resp = resp;
+    op.rdata = data;
+    op.done = 1;
+    if (op.check) begin
+      sae_checks::check(int'(resp) == op.exp_resp &&
+                        (resp != 2'b00 || ((data ^ op.exp_data) & op.exp_mask) == 0),
+                        $sformatf("read %h: resp %0d data %h, model %0d %h mask %h", op.addr, resp,
+                                  data, op.exp_resp, op.exp_data, op.exp_mask));
+    end
+  endfunction
+
+  task automatic sample_axi();
+    // address and data handshakes
+    if (s_axi_awvalid && s_axi_awready) begin
+      sae_axi_op op = aw_queue.pop_front();
+      op.aw_done = 1;
+      op.accepted = cycle;
+      if (op.w_done) b_queue.push_back(op);
+      aw_fired = 1;
+    end
+    if (s_axi_wvalid && s_axi_wready) begin
+      sae_axi_op op = w_queue.pop_front();
+      op.w_done = 1;
+      if (op.aw_done) b_queue.push_back(op);
+      w_fired = 1;
+    end
+    if (trace_axi)
+      $display("cycle %0d aw %0b%0b w %0b%0b b %0b%0b %0d ar %0b%0b %h r %0b%0b %0d %h", cycle, s_axi_awvalid,
+               s_axi_awready, s_axi_wvalid, s_axi_wready, s_axi_bvalid, s_axi_bready, s_axi_bresp,
+               s_axi_arvalid, s_axi_arready, s_axi_araddr, s_axi_rvalid, s_axi_rready, s_axi_rresp,
+               s_axi_rdata);
+    if (s_axi_arvalid && s_axi_arready) begin
+      sae_axi_op op = ar_queue.pop_front();
+      op.accepted = cycle;
+      r_queue.push_back(op);
+      ar_fired = 1;
+    end
+
+    // write responses
+    if (s_axi_bvalid) begin
+      if (b_queue.size() == 0) begin
+        sae_checks::check(0, "BVALID without an outstanding write");
+      end else begin
+        sae_axi_op op = b_queue[0];
+        if (!op.seen) begin
+          op.seen = 1;
+          if (!op.lenient) op.exp_resp = sae_dpi_write(int'(op.addr), int'(op.data), int'(op.strb));
+        end
+        if (b_was_waiting) sae_checks::check(s_axi_bresp == b_hold_resp, "BRESP changed while BREADY low");
+        b_hold_resp = s_axi_bresp;
+        b_was_waiting = !s_axi_bready;
+        if (s_axi_bready) begin
+          void'(b_queue.pop_front());
+          complete_write(op, s_axi_bresp);
+        end
+      end
+    end else begin
+      if (b_was_waiting) sae_checks::check(0, "BVALID dropped before BREADY");
+      b_was_waiting = 0;
+    end
+
+    // read responses
+    if (s_axi_rvalid) begin
+      if (r_queue.size() == 0) begin
+        sae_checks::check(0, "RVALID without an outstanding read");
+      end else begin
+        sae_axi_op op = r_queue[0];
+        if (!op.seen) begin
+          int data;
+          int mask;
+          op.seen = 1;
+          op.exp_resp = sae_dpi_read(int'(op.addr), data, mask);
+          op.exp_data = data;
+          op.exp_mask = mask;
+        end
+        if (r_was_waiting)
+          sae_checks::check(s_axi_rresp == r_hold_resp && s_axi_rdata == r_hold_data,
+                            "RDATA or RRESP changed while RREADY low");
+        r_hold_resp = s_axi_rresp;
+        r_hold_data = s_axi_rdata;
+        r_was_waiting = !s_axi_rready;
+        if (s_axi_rready) begin
+          void'(r_queue.pop_front());
+          complete_read(op, s_axi_rresp, s_axi_rdata);
+        end
+      end
+    end else begin
+      if (r_was_waiting) sae_checks::check(0, "RVALID dropped before RREADY");
+      r_was_waiting = 0;
+    end
+
+    // watchdog
+    while (outstanding.size() > 0 && outstanding[0].done) void'(outstanding.pop_front());
+    if (outstanding.size() > 0 && cycle - outstanding[0].posted > AXI_TIMEOUT) begin
+      sae_checks::check(0, $sformatf(
+                        "AXI watchdog: %s %h posted in cycle %0d not answered, queues aw %0d w %0d b %0d ar %0d r %0d",
+                        outstanding[0].write ? "write" : "read", outstanding[0].addr, outstanding[0].posted,
+                        aw_queue.size(), w_queue.size(), b_queue.size(), ar_queue.size(), r_queue.size()));
+      finish();
+    end
+  endtask
+
+  task automatic sample_frames();
+    int e_data[4];
+    int e_valid;
+    int e_sof;
+    int e_eof;
+    int e_trig_valid;
+    int e_trig_bits;
+    int e_trig_bx;
+    int e_loose;
+    int words[8];
+    bit mismatch;
+    bit trig_mismatch;
+
+    for (int l = 0; l < 8; l++) words[l] = (l < int'(N_LANES)) ? int'(lane_data[l]) : 0;
+    sae_dpi_cycle(words, int'(lane_valid), int'(fc_valid), int'(fc_cmd), e_data, e_valid, e_sof, e_eof,
+                  e_trig_valid, e_trig_bits, e_trig_bx, e_loose);
+
+    // bit-exact ports against the model
+    mismatch = out_valid != 4'(e_valid) || out_sof != e_sof[0] || out_eof != e_eof[0];
+    if (e_sof != 0) begin
+      in_expected_frame = 1;
+      frame_ok = 1;
+      frame_cycle = 0;
+      frame_lanes = $countones(e_valid);
+      expected_bx = e_trig_bx;
+      first_mismatch = "";
+    end
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [15:0] expect_word = 16'(e_data[lane]);
+      logic [15:0] care = 16'hFFFF;
+      if (e_loose != 0) care = (frame_cycle == 0 && lane == 0) ? 16'hFFFF : (frame_cycle == 0 && lane == 1) ? 16'h00F0 : 16'h0000;
+      if (((out_data[lane] ^ expect_word) & care) != 0) mismatch = 1;
+      if (in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
+        seen_words[frame_cycle * frame_lanes + lane] = out_data[lane];
+        model_words[frame_cycle * frame_lanes + lane] = expect_word;
+      end
+    end
+    trig_mismatch = trig_valid != e_trig_valid[0] ||
+                    (e_trig_valid != 0 && (trig_bx != 12'(e_trig_bx) || (e_loose == 0 && trig_bits != 2'(e_trig_bits))));
+    if (e_sof != 0) begin
+      sae_checks::check(!trig_mismatch, $sformatf(
+                        "trigger port cycle %0d: valid %0b bits %0d bx %0d, model bits %0d bx %0d",
+                        cycle, trig_valid, trig_bits, trig_bx, e_trig_bits, e_trig_bx));
+    end else if (trig_mismatch) begin
+      sae_checks::check(0, $sformatf("trigger port cycle %0d: valid %0b outside a model frame", cycle,
+                                     trig_valid));
+    end
+    if (mismatch) begin
+      mismatch_cycles++;
+      if (first_mismatch == "")
+        first_mismatch = $sformatf(
+            "cycle %0d: valid %h sof %0b eof %0b data %h %h %h %h, model valid %h sof %0d eof %0d data %h %h %h %h",
+            cycle, out_valid, out_sof, out_eof, out_data[0], out_data[1], out_data[2], out_data[3], e_valid,
+            e_sof, e_eof, 16'(e_data[0]), 16'(e_data[1]), 16'(e_data[2]), 16'(e_data[3]));
+      if (in_expected_frame) frame_ok = 0;
+      else sae_checks::check(0, $sformatf("output outside a model frame, %s", first_mismatch));
+    end
+    if (in_expected_frame && e_eof != 0) begin
+      sae_checks::check(frame_ok, $sformatf("frame bx %0d ending cycle %0d, first difference %s",
+                                            expected_bx, cycle, first_mismatch));
+      if (!frame_ok && frames_dumped < 8) begin
+        string seen_text = "";
+        string model_text = "";
+        for (int i = 0; i < 10 * frame_lanes; i++) begin
+          seen_text = {seen_text, $sformatf(" %h", seen_words[i])};
+          model_text = {model_text, $sformatf(" %h", model_words[i])};
+        end
+        $display("  design:%s\n  model: %s", seen_text, model_text);
+        frames_dumped++;
+      end
+      if (e_loose != 0) loose_frames++;
+      in_expected_frame = 0;
+      first_mismatch = "";
+    end
+    if (in_expected_frame) frame_cycle++;
+
+    // invariants on what the design sends
+    if (out_sof) begin
+      int bx;
+      bit realign;
+      bx = int'(out_data[0][11:0]);
+      realign = out_data[1][0];
+      if (have_last_sof) begin
+        if (!realign)
+          sae_checks::check(bx == (last_sof_bx + 1) % ORBIT_LEN && tick - last_sof_tick == 10,
+                            $sformatf("frame order: bx %0d %0d cycles after bx %0d", bx,
+                                      tick - last_sof_tick, last_sof_bx));
+        else
+          sae_checks::check(tick - last_sof_tick >= 10 && tick - last_sof_tick <= 19,
+                            $sformatf("frame spacing %0d across a move", tick - last_sof_tick));
+      end
+      have_last_sof = 1;
+      last_sof_tick = tick;
+      last_sof_bx = bx;
+      frames_seen++;
+      last_frame_tick = tick;
+    end
+    if (out_eof && latency_armed) begin
+      int latest = -1;
+      for (int l = 0; l < int'(N_LANES); l++)
+        if (reference_lanes[l] && crc_tick[l][last_sof_bx] > latest) latest = crc_tick[l][last_sof_bx];
+      sae_checks::check(tick - latest == LATENCY, $sformatf("latency of bx %0d: %0d cycles", last_sof_bx,
+                                                            tick - latest));
+      latency_checks++;
+    end
+    if (cycle > 100 && tick - last_frame_tick > FRAME_TIMEOUT) begin
+      sae_checks::check(0, $sformatf("frame watchdog: no frame since cycle %0d", cycle - (tick - last_frame_tick)));
+      finish();
+    end
+  endtask
+
+  task automatic sample_reset();
+    sae_checks::check(!s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_bvalid &&
+                      !s_axi_rvalid && out_valid == 4'h0 && !out_sof && !out_eof && !trig_valid,
+                      $sformatf("outputs active during reset, tick %0d", tick));
+  endtask
+
+  initial begin
+    lane_data = '0;
+    lane_valid = '0;
+    fc_valid = 1'b0;
+    fc_cmd = 2'd0;
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    s_axi_rready = 1'b0;
+    s_axi_awaddr = '0;
+    s_axi_wdata = '0;
+    s_axi_wstrb = '0;
+    s_axi_araddr = '0;
+  end
+
+  always @(negedge clk) begin
+    tick++;
+    if (releasing && edges_since_release == 2) begin
+      releasing = 0;
+      running = 1;
+      cycle = 0;
+      last_frame_tick = tick;
+      sae_dpi_reset();
+    end
+    drive_cycle();
+    #1ns;
+    if (running) begin
+      sample_axi();
+      sample_frames();
+      cycle++;
+    end else if (!rst_n || releasing) begin
+      sample_reset();
+    end
+  end
+
+  always @(posedge clk) if (releasing) edges_since_release++;
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic reset_design(int hold);
+    @(negedge clk);
+    rst_n = 1'b0;
+    running = 0;
+    releasing = 0;
+    aw_queue.delete();
+    w_queue.delete();
+    b_queue.delete();
+    ar_queue.delete();
+    r_queue.delete();
+    foreach (outstanding[i]) outstanding[i].done = 1;
+    outstanding.delete();
+    fc_queue.delete();
+    b_was_waiting = 0;
+    r_was_waiting = 0;
+    in_expected_frame = 0;
+    have_last_sof = 0;
+    latency_armed = 0;
+    wait_cycles(hold);
+    #0.2ns;
+    rst_n = 1'b1;
+    edges_since_release = 0;
+    releasing = 1;
+    wait (running);
+  endtask
+
+  function automatic sae_axi_op post(bit write, logic [31:0] addr, logic [31:0] data = 0,
+                                     logic [3:0] strb = 4'hF);
+    sae_axi_op op = new(write, addr, data, strb);
+    op.posted = cycle;
+    if (write) begin
+      aw_queue.push_back(op);
+      w_queue.push_back(op);
+    end else begin
+      ar_queue.push_back(op);
+    end
+    outstanding.push_back(op);
+    return op;
+  endfunction
+
+  task automatic wait_op(sae_axi_op op);
+    wait (op.done);
+  endtask
+
+  task automatic write_reg(logic [31:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    sae_axi_op op = post(1, addr, data, strb);
+    wait_op(op);
+  endtask
+
+  task automatic read_reg(logic [31:0] addr, output logic [31:0] data);
+    sae_axi_op op = post(0, addr);
+    wait_op(op);
+    data = op.rdata;
+  endtask
+
+  task automatic drain_axi();
+    wait (outstanding.size() == 0 || (outstanding.size() > 0 && outstanding[$].done));
+    wait_cycles(2);
+  endtask
+
+  // Writes a register that crossings sample at read-out, between two read-outs
+  task automatic config_write(logic [31:0] addr, logic [31:0] data);
+    sae_axi_op op;
+    bit saved_rush = rush;
+    drain_axi();
+    while (sae_dpi_info(INFO_LAST_READOUT) != cycle - 1) wait_cycles(1);
+    rush = 1;
+    op = post(1, addr, data);
+    wait_op(op);
+    if (sae_dpi_info(INFO_LAST_READOUT) > op.posted)
+      $display("[%0t] note: write %h straddled a read-out", $time, addr);
+    rush = saved_rush;
+  endtask
+
+  task automatic fast_command(int command);
+    fc_queue.push_back(command);
+    wait (fc_queue.size() == 0);
+  endtask
+
+  task automatic finish();
+    $display("%0d passed, %0d failed", sae_checks::passed, sae_checks::failed);
+    $display("frames %0d (%0d around a deskew clear), latency checks %0d, mismatching output cycles %0d",
+             frames_seen, loose_frames, latency_checks, mismatch_cycles);
+    if (sae_checks::failed == 0 && sae_checks::passed > 0) begin
+      $display("RESULT: PASS");
+      $finish;
+    end else begin
+      $display("RESULT: FAIL");
+      $fatal(1, "top-level test failed");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Weight images
+
+  logic [63:0] image[2][40][16];
+
+  function automatic bit word_mapped(int slice, int word);
+    if (slice < 32) begin
+      int group = slice % 4;
+      int first = group < 2 ? 8 * group : 8 * (group - 2);
+      return word < int'(N_LANES) || ((word == 8 || word == 9) && first < int'(LATENT));
+    end
+    if (word < 4) return 1;
+    if (word == 4 || word == 5) return 8 * (word - 4) + (slice - 32) < int'(LATENT);
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] bank_addr(int bank, int slice, int word, int half);
+    return 32'(bank != 0 ? 32'hA000 : 32'h8000) + 32'(slice * 'h80 + word * 8 + half * 4);
+  endfunction
+
+  function automatic logic [63:0] bias_word(int bias, int mult, int shift, bit relu);
+    logic [63:0] word;
+    word = {$urandom, $urandom};
+    word[23:0] = 24'(bias);
+    word[39:24] = 16'(mult);
+    word[44:40] = 5'(shift);
+    word[45] = relu;
+    return word;
+  endfunction
+
+  // kind 0 random, 1 constant latent values (weights zero, score known)
+  function automatic void make_image(int bank, int kind, int constant_z);
+    for (int slice = 0; slice < 40; slice++)
+      for (int word = 0; word < 16; word++) begin
+        logic [63:0] value;
+        value = '0;
+        if (word_mapped(slice, word)) begin
+          if (slice < 32) value = kind == 0 ? {$urandom, $urandom} : 64'h0;
+          else if (kind == 1) value = word < 4 ? bias_word(0, 0, 0, 0) : bias_word(constant_z, 1, 0, 0);
+          else if (word < 4) value = bias_word($urandom_range(8000, 0) - 4000, $urandom_range(3000, 1),
+                                               $urandom_range(17, 12), 1'($urandom));
+          else value = bias_word($urandom_range(2000, 0) - 1000, $urandom_range(3000, 1),
+                                 $urandom_range(12, 8), 1'($urandom));
+        end
+        image[bank][slice][word] = value;
+      end
+  endfunction
+
+  task automatic load_image(int bank, int image_index);
+    sae_axi_op op;
+    for (int slice = 0; slice < 40; slice++)
+      for (int word = 0; word < 16; word++)
+        if (word_mapped(slice, word))
+          for (int half = 0; half < 2; half++) begin
+            while (outstanding.size() > 16) begin
+              wait_cycles(1);
+              while (outstanding.size() > 0 && outstanding[0].done) void'(outstanding.pop_front());
+            end
+            op = post(1, bank_addr(bank, slice, word, half),
+                      half != 0 ? image[image_index][slice][word][63:32] : image[image_index][slice][word][31:0]);
+          end
+    drain_axi();
+  endtask
+
+  task automatic read_image(int bank);
+    for (int slice = 0; slice < 40; slice++)
+      for (int word = 0; word < 10; word++)
+        for (int half = 0; half < 2; half++) begin
+          while (outstanding.size() > 16) begin
+            wait_cycles(1);
+            while (outstanding.size() > 0 && outstanding[0].done) void'(outstanding.pop_front());
+          end
+          void'(post(0, bank_addr(bank, slice, word, half)));
+        end
+    drain_axi();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  // Runs in zero-suppression mode, so that the prescaler stands still while PRESCALE changes
+  task automatic configure_random();
+    int qoffset;
+    write_reg(32'h0008, 32'h1);
+    wait_crossings(10);
+    for (int ch = 0; ch < int'(CHANNELS); ch++) begin
+      void'(post(1, 32'h1400 + 32'(4 * ch), 32'($urandom_range(80, 0))));
+      void'(post(1, 32'h1500 + 32'(4 * ch), 32'($urandom_range(400, 180))));
+    end
+    qoffset = $urandom_range(4, 0);
+    void'(post(1, 32'h1600, 32'(qoffset)));
+    void'(post(1, 32'h1800, 32'($urandom_range(20000, 200))));
+    void'(post(1, 32'h1804, 32'($urandom_range(5000, 50))));
+    void'(post(1, 32'h1808, 32'($urandom_range(5, 0))));
+    void'(post(1, 32'h1814, 32'($urandom_range(400, 0))));
+    drain_axi();
+  endtask
+
+  // Starts the senders so that the schedule lands a few crossings before the orbit wrap
+  task automatic start_lanes(int spread, int unsigned first_bx = 3480);
+    lanes.first_bx = first_bx;
+    lanes.start_cycle = tick + 5;
+    for (int l = 0; l < 8; l++) lanes.delay[l] = $urandom_range(spread, 0);
+    reference_lanes = 8'((1 << N_LANES) - 1);
+    lanes.active = 1;
+    lanes.idle_garbage = 0;
+  endtask
+
+  task automatic wait_aligned();
+    int limit = cycle + 3000;
+    // a command takes effect at the next period start
+    wait_cycles(12);
+    while ((sae_dpi_info(INFO_ALIGNED) == 0 || sae_dpi_info(INFO_ALIGN_BUSY) != 0) && cycle < limit) wait_cycles(1);
+    sae_checks::check(cycle < limit, "model never aligned");
+    // frames of crossings read before the move still leave on the old schedule
+    wait_cycles(110);
+    latency_armed = 1;
+  endtask
+
+  // New sender BX near the orbit end, then a link-reset so that the schedule follows
+  task automatic restart_lanes();
+    latency_armed = 0;
+    start_lanes(20);
+    wait_crossings(2);
+    fast_command(2);
+    wait_aligned();
+  endtask
+
+  task automatic wait_crossings(int n);
+    wait_cycles(10 * n);
+  endtask
+
+  task automatic wait_swap();
+    int limit = cycle + 10 * ORBIT_LEN + 200;
+    while (sae_dpi_info(INFO_SWAP_PENDING) != 0 && cycle < limit) wait_cycles(1);
+    sae_checks::check(cycle < limit, "swap never took effect");
+    wait_cycles(80);
+  endtask
+
+  // Reset, configuration, weights into bank 1, swap, aligned traffic
+  task automatic bring_up(int spread, int weight_kind = 0, int constant_z = 0);
+    reset_design(4);
+    lanes.active = 0;
+    configure_random();
+    make_image(1, weight_kind, constant_z);
+    load_image(1, 1);
+    write_reg(32'h0018, 32'h1);
+    start_lanes(spread);
+    wait_aligned();
+    wait_swap();
+    config_write(32'h0008, 32'h0);
+  endtask
+
+  // Counters are read in a bypass mode, where the trigger counters stand still
+  task automatic read_counters();
+    config_write(32'h0008, 32'h1);
+    wait_crossings(12);
+    for (int l = 0; l < int'(N_LANES); l++)
+      for (int r = 0; r < 5; r++) void'(post(0, 32'h1100 + 32'(32 * l + 4 * r)));
+    for (int a = 'h800; a <= 'h814; a += 4) void'(post(0, 32'(a)));
+    for (int a = 'h1800; a <= 'h1814; a += 4) void'(post(0, 32'(a)));
+    for (int a = 'h2000; a <= 'h2014; a += 4) void'(post(0, 32'(a)));
+    for (int u = 0; u < 13; u++) void'(post(0, 32'h400 + 32'(4 * u)));
+    void'(post(0, 32'h1008));
+    drain_axi();
+  endtask
+
+  task automatic mixed_traffic(int crossings);
+    for (int done = 0; done < crossings; done += 100) begin
+      lanes.pattern.kind = $urandom_range(4, 0);
+      lanes.pattern.occupancy = ($urandom_range(3, 0) == 0) ? 5 : ($urandom_range(1, 0) != 0 ? 100 : 30);
+      wait_crossings(100);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_bitexact();
+    int crossings;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 2000;
+    bring_up(38);
+    mixed_traffic(crossings);
+    config_write(32'h0008, 32'h1);
+    wait_crossings(12);
+    read_counters();
+  endtask
+
+  task automatic test_first_cycle();
+    sae_axi_op read_op;
+    sae_axi_op write_op;
+    for (int round = 0; round < 3; round++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      running = 0;
+      aw_queue.delete();
+      w_queue.delete();
+      ar_queue.delete();
+      b_queue.delete();
+      r_queue.delete();
+      outstanding.delete();
+      wait_cycles(3);
+      #0.2ns;
+      rst_n = 1'b1;
+      edges_since_release = 0;
+      releasing = 1;
+      rush = 1;
+      read_op = post(0, round == 0 ? 32'h0000 : 32'h1804);
+      write_op = post(1, 32'h0020, 32'h5A5A_0000 + 32'(round));
+      wait (running);
+      wait_cycles(2);
+      sae_checks::check(read_op.accepted == 0 && write_op.accepted == 0,
+                        $sformatf("first-cycle accesses accepted in cycles %0d and %0d", read_op.accepted,
+                                  write_op.accepted));
+      wait_op(read_op);
+      wait_op(write_op);
+      rush = 0;
+      void'(post(0, 32'h0020));
+      drain_axi();
+      wait_cycles(30 * round);
+    end
+  endtask
+
+  task automatic test_reset_mid();
+    bring_up(30);
+    mixed_traffic(200);
+    for (int round = 0; round < 3; round++) begin
+      // reset lands in mid-frame with AXI traffic pending
+      for (int i = 0; i < 6; i++) void'(post(1'(i % 2), i % 2 != 0 ? 32'h0020 : 32'h0000, 32'(i)));
+      wait_cycles($urandom_range(9, 1));
+      reset_design($urandom_range(5, 1));
+      rush = 1;
+      void'(post(0, 32'h0000));
+      void'(post(1, 32'h0020, 32'hCAFE));
+      wait_cycles(2);
+      rush = 0;
+      drain_axi();
+      lanes.first_bx = 3480;
+      start_lanes(20);
+      wait_aligned();
+      mixed_traffic(200);
+    end
+    read_counters();
+  endtask
+
+  task automatic test_link_reset();
+    bring_up(25);
+    mixed_traffic(200);
+    latency_armed = 0;
+    fast_command(1);
+    wait_aligned();
+    mixed_traffic(200);
+    latency_armed = 0;
+    fast_command(2);
+    wait_aligned();
+    mixed_traffic(200);
+    latency_armed = 0;
+    fast_command(1);
+    fast_command(2);
+    wait_aligned();
+    mixed_traffic(100);
+    latency_armed = 0;
+    fast_command(0);
+    wait_crossings(50);
+    latency_armed = 0;
+    fast_command(1);
+    wait_aligned();
+    mixed_traffic(100);
+    read_counters();
+  endtask
+
+  task automatic test_out_lanes();
+    bring_up(20);
+    for (int mode = 0; mode < 3; mode++)
+      for (int n = 2; n <= 4; n++) begin
+        config_write(32'h0008, 32'(mode));
+        config_write(32'h000C, 32'(n));
+        lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 5;
+        lanes.pattern.kind = $urandom_range(4, 0);
+        wait_crossings(40);
+      end
+    for (int i = 0; i < 30; i++) begin
+      config_write(32'h000C, 32'($urandom_range(4, 2)));
+      if (i % 3 == 0) config_write(32'h0008, 32'($urandom_range(2, 0)));
+      wait_crossings($urandom_range(3, 0));
+    end
+    wait_crossings(20);
+    read_counters();
+  endtask
+
+  task automatic test_thresholds();
+    int prescales[5] = '{0, 1, 2, 3, 7};
+    // latent fixed at z[0] = 1, z[1] = 1 gives score 2; only z[0] set gives 1
+    bring_up(10, 1, 1);
+    for (int i = 0; i < 5; i++)
+      for (int delta = -1; delta <= 1; delta++) begin
+        int score = int'(LATENT);
+        config_write(32'h0008, 32'h1);
+        wait_crossings(12);
+        write_reg(32'h1808, 32'h1);
+        config_write(32'h0008, 32'h0);
+        wait_crossings(3);
+        config_write(32'h0008, 32'h1);
+        wait_crossings(12);
+        write_reg(32'h1800, 32'(score + delta));
+        write_reg(32'h1804, 32'(score - delta));
+        write_reg(32'h1808, 32'(prescales[i]));
+        config_write(32'h0008, 32'h0);
+        wait_crossings(25);
+      end
+    config_write(32'h0008, 32'h1);
+    wait_crossings(12);
+    read_counters();
+  endtask
+
+  task automatic test_saturate();
+    bring_up(15);
+    lanes.pattern.kind = 3;
+    for (int q = 0; q < 16; q += 5) begin
+      config_write(32'h0008, 32'h1);
+      wait_crossings(12);
+      // lanes are disabled while the gains change, so no crossing sees a mix of old and new gains
+      config_write(32'h0010, 32'h0);
+      wait_crossings(2);
+      for (int ch = 0; ch < int'(CHANNELS); ch++) void'(post(1, 32'h1500 + 32'(4 * ch), 32'hFFF));
+      void'(post(1, 32'h1600, 32'(q)));
+      drain_axi();
+      wait_crossings(2);
+      config_write(32'h0010, 32'hFF);
+      for (int mode = 0; mode < 3; mode++) begin
+        config_write(32'h0008, 32'(mode));
+        wait_crossings(15);
+      end
+    end
+    read_counters();
+  endtask
+
+  task automatic test_lanes_spread();
+    bring_up(40);
+    lanes.error_lanes = 8'((1 << N_LANES) - 1);
+    lanes.crc_error_percent = 3;
+    lanes.lost_percent = 3;
+    mixed_traffic(300);
+    // slips on lanes that are not the latest
+    for (int round = 0; round < 6; round++) begin
+      int victim = $urandom_range(N_LANES - 1, 0);
+      int latest = 0;
+      for (int l = 0; l < int'(N_LANES); l++) if (lanes.delay[l] > lanes.delay[latest]) latest = l;
+      if (victim == latest) victim = (victim + 1) % N_LANES;
+      reference_lanes[victim] = 0;
+      if (lanes.delay[victim] > 3 && $urandom_range(1, 0) != 0) lanes.delay[victim] -= 1;
+      else if (lanes.delay[victim] + 2 < lanes.delay[latest]) lanes.delay[victim] += 1;
+      mixed_traffic(200);
+    end
+    lanes.crc_error_percent = 0;
+    lanes.lost_percent = 0;
+    wait_crossings(30);
+    read_counters();
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] addresses[$];
+    reset_design(3);
+    lanes.active = 0;
+    lanes.idle_garbage = 1;
+    valid_percent = 40;
+    ready_percent = 30;
+    // reset values of every register
+    for (int a = 0; a < 'h40; a += 4) addresses.push_back(32'(a));
+    for (int a = 'h400; a < 'h440; a += 4) addresses.push_back(32'(a));
+    for (int a = 'h800; a < 'h820; a += 4) addresses.push_back(32'(a));
+    for (int a = 'h1000; a < 'h1010; a += 4) addresses.push_back(32'(a));
+    for (int l = 0; l < int'(N_LANES); l++)
+      for (int r = 0; r < 8; r++) addresses.push_back(32'h1100 + 32'(32 * l + 4 * r));
+    for (int ch = 0; ch < int'(CHANNELS); ch++) begin
+      addresses.push_back(32'h1400 + 32'(4 * ch));
+      addresses.push_back(32'h1500 + 32'(4 * ch));
+    end
+    for (int a = 'h1600; a < 'h1610; a += 4) addresses.push_back(32'(a));
+    for (int a = 'h1800; a < 'h1820; a += 4) addresses.push_back(32'(a));
+    for (int a = 'h2000; a < 'h2020; a += 4) addresses.push_back(32'(a));
+    addresses.push_back(32'h0C00);
+    addresses.push_back(32'h1C00);
+    addresses.push_back(32'h4000);
+    addresses.push_back(32'hC000);
+    addresses.push_back(32'h0001_0000);
+    addresses.push_back(32'h8000_0008);
+    addresses.push_back(32'h9400);
+    addresses.push_back(32'h8050);
+    wait_cycles(20);
+    foreach (addresses[i]) void'(post(0, addresses[i]));
+    drain_axi();
+
+    // writes with random strobes, then read back
+    for (int round = 0; round < 4; round++) begin
+      foreach (addresses[i]) begin
+        logic [31:0] a = addresses[i];
+        logic [31:0] data = $urandom;
+        if (a == 32'h0014 || a == 32'h0018 || (a >= 32'h1000 && a < 32'h1008)) continue;
+        // MODE, OUT_LANES and LANE_EN keep their values here because frames sample them
+        if (a == 32'h0008) data = $urandom_range(1, 0) != 0 ? 32'h3 : 32'h0;
+        if (a == 32'h000C) data = 32'($urandom_range(1, 0) != 0 ? 2 : 5 + $urandom_range(2, 0));
+        if (a == 32'h0010) data = 32'hFFFF_FFFF;
+        if (a == 32'h1800 || a == 32'h1804) data = data | 32'h0008_0000;
+        void'(post(1, a, data, 4'($urandom)));
+      end
+      drain_axi();
+      foreach (addresses[i]) void'(post(0, addresses[i]));
+      drain_axi();
+    end
+    write_reg(32'h0014, 32'h1F, 4'h1);
+    write_reg(32'h0008, 32'h0);
+    write_reg(32'h000C, 32'h2);
+
+    // concurrent reads and writes on separate registers, queues kept full
+    for (int i = 0; i < 400; i++) begin
+      void'(post(1, 32'h0020, $urandom, 4'($urandom)));
+      void'(post(0, 32'h1400 + 32'(4 * $urandom_range(CHANNELS - 1, 0))));
+      void'(post(0, 32'h0000));
+      if (i % 50 == 0) drain_axi();
+    end
+    drain_axi();
+    valid_percent = 60;
+    ready_percent = 60;
+  endtask
+
+  task automatic test_swap_race();
+    bring_up(20);
+    // bank 0 is shadow now; write it on random cycles around each cutoff
+    make_image(0, 0, 0);
+    for (int round = 0; round < 3; round++) begin
+      int offset = round - 1;
+      int target;
+      lanes.active = 0;
+      latency_armed = 0;
+      load_image(0, 0);
+      write_reg(32'h0018, 32'h1);
+      restart_lanes();
+      // the cutoff is phase 9 of bx 3563; aim a burst of writes at it
+      target = cycle + 10 * ((3563 - sae_dpi_info(INFO_BX) + ORBIT_LEN) % ORBIT_LEN) + (9 - sae_dpi_info(INFO_PHASE));
+      wait_cycles(target - cycle - 12 + offset);
+      rush = 1;
+      for (int i = 0; i < 24; i++) begin
+        sae_axi_op op;
+        int bank = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+        int slice = $urandom_range(31, 0);
+        int word = $urandom_range(N_LANES - 1, 0);
+        op = post(1, bank_addr(bank, slice, word, i % 2), $urandom);
+        op.lenient = 1;
+        image[bank][slice][word] = 'x;
+        wait_cycles(1);
+      end
+      rush = 0;
+      drain_axi();
+      wait_swap();
+      wait_crossings(50);
+    end
+    read_image(0);
+    read_image(1);
+    read_counters();
+  endtask
+
+  task automatic test_weights_mixed();
+    bring_up(20);
+    valid_percent = 50;
+    ready_percent = 25;
+    make_image(0, 0, 0);
+    for (int slice = 0; slice < 40; slice++)
+      for (int word = 0; word < 16; word++)
+        for (int half = 0; half < 2; half++) begin
+          int bank = $urandom_range(1, 0);
+          if ($urandom_range(1, 0) != 0) void'(post(1, bank_addr(bank, slice, word, half), $urandom, 4'($urandom)));
+          else void'(post(0, bank_addr(bank, slice, word, half)));
+          if (outstanding.size() > 24) drain_axi();
+        end
+    drain_axi();
+    read_image(0);
+    read_image(1);
+    valid_percent = 60;
+    ready_percent = 60;
+    mixed_traffic(100);
+    read_counters();
+  endtask
+
+  task automatic test_resync_reload();
+    bring_up(20);
+    make_image(0, 0, 0);
+    fork
+      load_image(0, 0);
+      begin
+        wait_cycles(300);
+        latency_armed = 0;
+        fast_command(1);
+        wait_cycles(400);
+        fast_command(2);
+      end
+    join
+    wait_aligned();
+    read_image(0);
+    write_reg(32'h0018, 32'h1);
+    restart_lanes();
+    wait_swap();
+    mixed_traffic(100);
+    read_counters();
+  endtask
+
+  // Lanes and fast commands only, on the reset configuration
+  task automatic test_link_only();
+    reset_design(4);
+    start_lanes(40);
+    wait_aligned();
+    mixed_traffic(200);
+    lanes.error_lanes = 8'((1 << N_LANES) - 1);
+    lanes.crc_error_percent = 3;
+    lanes.lost_percent = 3;
+    mixed_traffic(200);
+    lanes.crc_error_percent = 0;
+    lanes.lost_percent = 0;
+    latency_armed = 0;
+    fast_command(1);
+    wait_aligned();
+    mixed_traffic(100);
+    latency_armed = 0;
+    fast_command(2);
+    wait_aligned();
+    mixed_traffic(100);
+    for (int round = 0; round < 4; round++) begin
+      int victim = $urandom_range(N_LANES - 1, 0);
+      int latest = 0;
+      for (int l = 0; l < int'(N_LANES); l++) if (lanes.delay[l] > lanes.delay[latest]) latest = l;
+      if (victim == latest) victim = (victim + 1) % N_LANES;
+      reference_lanes[victim] = 0;
+      if (lanes.delay[victim] > 3 && round % 2 == 0) lanes.delay[victim] -= 1;
+      else if (lanes.delay[victim] + 2 < lanes.delay[latest]) lanes.delay[victim] += 1;
+      mixed_traffic(100);
+    end
+  endtask
+
+  initial begin
+    string name;
+    int seed;
+    if (!$value$plusargs("test=%s", name)) name = "bitexact";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    trace_axi = $test$plusargs("trace_axi");
+    sae_dpi_init(int'(CHANNELS), int'(LATENT));
+    lanes = new(int'(N_LANES));
+    lanes.idle_garbage = 0;
+    reference_lanes = 8'((1 << N_LANES) - 1);
+    $display("test %s, %0d channels, latent %0d", name, CHANNELS, LATENT);
+    case (name)
+      "bitexact": test_bitexact();
+      "first_cycle": test_first_cycle();
+      "reset_mid": test_reset_mid();
+      "link_reset": test_link_reset();
+      "out_lanes": test_out_lanes();
+      "thresholds": test_thresholds();
+      "saturate": test_saturate();
+      "lanes_spread": test_lanes_spread();
+      "registers": test_registers();
+      "swap_race": test_swap_race();
+      "weights_mixed": test_weights_mixed();
+      "resync_reload": test_resync_reload();
+      "link_only": test_link_only();
+      default: sae_checks::check(0, $sformatf("unknown test %s", name));
+    endcase
+    finish();
+  end
+
+endmodule
