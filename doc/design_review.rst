@@ -22,14 +22,14 @@ R2-6.
      - High
      - Gating follows the operand: each half-row in layer two has its own
        operand and its own weight words.
-     - COVER_DR1
+     - ``unit.encoder_*``: every read enable checked against the operands, with a crossing that has exactly one zero half-row. Top-level bit-exact runs.
    * - DR-2
      - The module-sum read of one crossing and the stream read of the previous
        one hit the same deskew read port in one cycle.
      - High
      - Each lane sums its energies while writing, so the slot is read once, as
        the stream.
-     - COVER_DR2
+     - Assertion in ``sae_deskew`` that each energy register file sees at most one read per cycle, run in ``unit.front`` and every top-level run. ``top.saturate`` (full occupancy).
    * - DR-3
      - A read of the active bank waits for the array's next read of its word,
        but a swap or bypass mode means that read never comes, and the read
@@ -37,67 +37,67 @@ R2-6.
      - High
      - Captures are taken only from the requested bank and move to the
        maintenance pipeline when that bank stops being read.
-     - COVER_DR3
+     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog.
    * - DR-4
      - A slow active-bank read followed by a fast shadow-bank read comes back
        in the wrong order, and the decoder swaps their data.
      - High
      - Every child answers each direction in acceptance order.
-     - COVER_DR4
+     - ``unit.weights``: random active and shadow accesses with back-pressure. ``top.weights_mixed`` against the model.
    * - DR-5
      - In bypass modes nothing is scrubbed, and a weight word can collect two
        upsets before encoder mode resumes.
      - High
      - The scrubber runs in every mode and covers both banks in bypass, with a
        pass well under 100 crossings.
-     - COVER_DR5
+     - ``unit.weights``: forced upsets scrubbed in encoder and bypass modes, counted exactly. The full upset campaign across modes is not built yet.
    * - DR-6
      - A flip in the merge register of a read-modify-write, or in a crossing's
        bank tag, writes a valid wrong word or reads the wrong bank.
      - High
      - Registers on the weight write path hold codewords or triplicated data,
        and the bank of each read comes from triplicated swap state.
-     - COVER_DR6
+     - Design only: swap state and the write path are triplicated or hold codewords. Upset injection into the maintenance registers and the swap state is not built yet.
    * - DR-7
      - With a latent of eight, one layer-two cycle carries only hidden values 0
        to 15.
      - High
      - Layer two always takes two cycles, and unused columns are gated.
-     - COVER_DR7
+     - ``unit.encoder_48_12`` and ``unit.encoder_32_8``, ``top.bitexact_64_12`` and ``top.bitexact_64_8``.
    * - DR-8
      - With the phase fixed at reset release, the latency from the real last
        input word reaches 113 cycles.
      - High
      - Alignment places phase 9 on the latest lane's CRC word and stays fixed
        through a slip and relock.
-     - COVER_DR8
+     - Latency checked on every crossing in every top-level run, with lanes spread over the window (``top.lanes_spread``), reset in mid-traffic (``top.reset_mid``) and slips (``unit.link``).
    * - DR-9
      - Row-level read skipping and ungated register groups keep power near the
        full-occupancy figure at 5% occupancy.
      - High
      - Weight words are sliced per operand, and large register groups are
        gated by activity.
-     - COVER_DR9
+     - Not run: the power measurement is not built yet.
    * - DR-10
      - Merging eight sorted channels into a running top 12 in one cycle needs
        about 5 ns.
      - High
      - A pipelined sort per group of eight and a pipelined merge tree, with no
        feedback loop.
-     - COVER_DR10
+     - ``unit.output_*``: top-12 against a model, with ties and equal energies. Synthesis timing of the bypass unit is not run yet.
    * - R2-1
      - One upset in the single reset synchronizer clears all three copies of
        every triplicated register and erases both banks.
      - High
      - Three reset synchronizers, each resetting one copy, and the rest of the
        block reset from their majority.
-     - COVER_R21
+     - Design only: three synchronizers in ``sae_top``, one per copy. No test injects an upset into a synchronizer yet.
    * - R2-2
      - An upset in a word's clock-gate latch clocks it with another word's
        codeword, which no check can see.
      - High
      - The clock gate holds its enable in three latches voted ahead of the AND.
-     - COVER_R22
+     - Design only: three latches in ``sae_clock_gate``. No test injects an upset into a latch yet.
    * - R2-3
      - A resync that moves the read point earlier can only stretch periods, so
        it either loses a frame or breaks the latency.
@@ -105,14 +105,14 @@ R2-6.
      - Frames keep the latency, and a move to an earlier schedule skips one
        crossing, which is counted. The suggested short flagged frames are not
        built.
-     - COVER_R23
+     - ``unit.control``: moves earlier and later by 1 to 9 cycles, checking the stretch, the BX load and the skip count.
    * - R2-4
      - An upset in the score drops a low-threshold pass, and a pass-counting
        prescaler then fires one pass late for ever.
      - Medium
      - The prescaler selects crossings by a triplicated crossing counter that
        does not depend on the data.
-     - COVER_R24
+     - ``unit.control``: prescaler values 0, 1, 2 and 7 with passing and failing scores. ``top.thresholds``.
    * - R2-5
      - A write in flight to the shadow bank lands in the new active bank when a
        swap is armed at the last moment, and a realignment to BX 0 counts as a
@@ -120,11 +120,11 @@ R2-6.
      - High
      - The timing unit decides the swap at a fixed cutoff, only at a natural
        wrap, and no maintenance operation is issued after the cutoff.
-     - COVER_R25
+     - ``unit.weights``: a shadow write one cycle before the cutoff and one in the cutoff cycle. ``unit.control``: no swap at an orbit-zero or move. ``top.swap_race`` fails today on counter reads (known issue).
    * - R2-6
      - A half write to an uncorrectable word re-encodes its wrong bits as a
        valid word.
      - High
      - Full halves are staged until the other half arrives, and partial writes
        to such a word end in SLVERR.
-     - COVER_R26
+     - ``unit.weights``: partial-strobe SLVERR and the staged two-half repair of an uncorrectable word.

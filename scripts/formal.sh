@@ -21,6 +21,6 @@ for sby_file in "${files[@]}"; do
     tail -20 "$log"
     status=1
   fi
-  grep -E "summary|DONE" "$log" | sed 's/^/    /'
+  grep -E "DONE|successful proof|returned pass" "$log" | sed "s/^/    /"
 done
 exit "$status"

@@ -145,7 +145,7 @@ def main():
         ok, seconds, note = results[r["name"]]
         if ok:
             passed += 1
-            state = "PASS"
+            state = "PASS" + (" (listed as a known issue, now passes)" if r["name"] in known else "")
         elif r["name"] in known:
             known_failed += 1
             state = "FAIL (known issue: %s)" % known[r["name"]]
@@ -157,7 +157,7 @@ def main():
             print("    log: build/test/logs/%s.log" % r["name"])
 
     for name in known:
-        if name not in results:
+        if not opts.only and name not in results:
             print("known issue %s names no test in this run" % name)
     if known_failed:
         print("%d listed known issues failed as listed" % known_failed)

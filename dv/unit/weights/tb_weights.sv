@@ -1224,6 +1224,24 @@ module tb_weights #(
       if (dut.u_swap.u_regs.copy1 !== dut.u_swap.u_regs.copy0) fail("upset copy not repaired");
     end
 
+    // Upset in a correction counter is voted out and reported
+    begin
+      logic [$bits(dut.u_counters.g_bank[0].u_corr.copy2)-1:0] copy;
+      logic                                                    seen;
+      copy = dut.u_counters.g_bank[0].u_corr.copy2;
+      @(negedge clk);
+      force dut.u_counters.g_bank[0].u_corr.copy2 = copy ^ 1;
+      #1;
+      release dut.u_counters.g_bank[0].u_corr.copy2;
+      #1;
+      seen = upset;
+      @(negedge clk);
+      seen |= upset;
+      if (!seen) fail("counter upset not reported");
+      if (dut.u_counters.g_bank[0].u_corr.copy2 !== dut.u_counters.g_bank[0].u_corr.copy0)
+        fail("counter upset copy not repaired");
+    end
+
     // Reset in mid-traffic, then an access in the first cycle
     sc_random = 1;
     wait_cycles(300 + $urandom % 50);

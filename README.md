@@ -43,7 +43,6 @@ register header for software is `sw/sae_regs.h`.
 | `lint/` | Verilator and slang settings, each waiver with its reason |
 | `scripts/` | Thin wrappers that call the tools |
 | `sw/` | C register header |
-| `syn/` | Synthesis and layout set-up (not yet present, see known issues) |
 
 ## Running the checks
 
@@ -64,12 +63,88 @@ network against a QLinearMatMul graph on 10,000 inputs.
 
 ## Features that work
 
-RESULTS_FEATURES
+Each item below is exercised by `make test` (unit and top-level testbenches
+against the C reference model) unless another target is named.
+
+- Link receiver with word lock per lane, slip and relock, CRC and lost-word
+  checks, alignment of the schedule to the latest lane (lanes spread over the
+  four-crossing window), per-lane counters, offsets and window results.
+- Calibration, deskew buffer (one read per energy register file and crossing)
+  and quantization with the shared exponent, in the 64, 48 and 32-channel
+  builds.
+- The 8 x 32 MAC array with operand gating, both layers with requantization
+  (round half to even), in the 16, 12 and 8-value latent builds.
+- Weight store with two SECDED banks, corrected reads with write-back, refresh
+  crossings, scrubbing in every mode, bank swap at the natural orbit wrap,
+  active-bank reads by capture, staged repair of uncorrectable words, ordered
+  responses (unit testbench; top-level runs load weights over AXI and swap).
+- Trigger with the score, two thresholds, a data-independent prescaler and
+  rate counters.
+- Zero-suppression and top-12 bypass formats.
+- Output frames on two to four lanes with CRC, exactly one per period, at the
+  fixed latency L = 76 on every crossing.
+- Ordered-response AXI4-Lite decoder with triplicated state, DECERR in queue
+  position, and the register files of every unit with triplicated
+  configuration and upset counters (`make formal` proves ordering and DECERR
+  placement at queue depth 2).
+- Triplicated control state with voter refresh, three reset synchronizers,
+  and clock gates with three voted enable latches.
 
 ## Measured results
 
-RESULTS_TABLE
+| Result | Figure | Target | Measured by |
+| --- | --- | --- | --- |
+| Bit-exact frames and trigger port, default build | 2,000 crossings, 0 differences | 20,000 | `make test` (`top.bitexact`) |
+| Bit-exact frames and trigger port, default build | 20,000 crossings, 0 differences | 20,000 | `make test-full` (`top.full_bitexact`) |
+| Latency from the last input word to the last frame word | 76 cycles on every checked crossing | at most 80, constant over 100,000 crossings | `make test`, `make test-full` (20,000 crossings) |
+| Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
+| Top-level runs | 19 of 22 pass, 3 listed below | all | `make test` |
+| Unit testbenches | 16 of 16 pass | all | `make test` |
+| Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
+| Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
+| Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14 | proved | `make formal` |
+| Mutants | 28 of 30 caught, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
+| Network check against onnxruntime | 10,000 inputs, 0 differences | 10,000 | `make onnx` |
+| Upset tolerance | not measured | no frame differs, one flip per 500 crossings | not built |
+| Power at 5% occupancy and in threshold mode | not measured | 45% and 30% | not built |
+| Timing at 400 MHz on ASAP7 | not measured | met | not built |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is one issue and its reason.
+
+- `top.link_reset` fails: in 2 of 1,298 crossings the design uses lane 4's
+  frame where the model flags the lane in error. The cause is not found yet,
+  so this may be a wrong lane verdict after a link-reset.
+- `top.swap_race` and `top.resync_reload` fail: per-lane `CRC_ERR` and
+  `ALIGN_ERR` reads differ by one from the model while errored frames keep
+  arriving. The specification does not state the cycle at which an event shows
+  in a counter.
+- The upset target is not measured. There is no top-level campaign that flips
+  weight words, configuration and control state, and no test injects upsets
+  into the maintenance pipeline registers, the swap state, the reset
+  synchronizers or the clock-gate latches.
+- The power target is not measured, and there is no synthesis, timing or
+  layout flow yet (`make synth`, `make pnr` and `syn/` are missing). The
+  400 MHz timing rests on pipelining by inspection only, and no gate-level
+  simulation has been run.
+- The coverage target (90% of lines and branches, cover points) is not built.
+- The 100,000-crossing latency run is not built. The longest run is 20,000
+  crossings.
+- A resync that moves the read point earlier skips one crossing, which gets no
+  frame (counted in `SKIPS`). The short flagged frames that would keep every
+  crossing are not built.
+- The ordering and DECERR properties are proved only in the formal harness.
+  As concurrent SVA in Verilator, only stability, one-hot handshakes and queue
+  invariants run.
+- Two mutants (M02, M29) are waived as equivalent by reasoning, without an
+  eqy or mcy proof.
+- The formatter and bypass units have no upset-injection test. Forcing a copy
+  of `sae_tmr_reg` with Verilator gave unreliable results there.
+- A failing RTL assertion stops a run without its `RESULT:` line. The runner
+  counts such a run as failed.
+- The AXI write path accepts one address and data pair every two cycles.
+- The bypass unit holds about 8,300 flops, and its datapath is enabled by
+  load enables instead of clock gates.
+- The top-level test accepts either OKAY or SLVERR for a write that races a
+  swap, and the model takes the draining window as 60 cycles.
