@@ -120,7 +120,7 @@ R2-6.
      - High
      - The timing unit decides the swap at a fixed cutoff, only at a natural
        wrap, and no maintenance operation is issued after the cutoff.
-     - ``unit.weights``: a shadow write one cycle before the cutoff and one in the cutoff cycle. ``unit.control``: no swap at an orbit-zero or move. ``top.swap_race`` fails today on counter reads (known issue).
+     - ``unit.weights``: a shadow write one cycle before the cutoff and one in the cutoff cycle. ``unit.control``: no swap at an orbit-zero or move. ``top.swap_race``.
    * - R2-6
      - A half write to an uncorrectable word re-encodes its wrong bits as a
        valid word.

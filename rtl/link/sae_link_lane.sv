@@ -115,7 +115,8 @@ module sae_link_lane
   logic       [   RUN_W:0] good_needed;
   logic       [   RUN_W:0] bad_needed;
 
-  logic       [       5:0] tmr_upset;
+  logic                    reset_lock;
+  logic       [       6:0] tmr_upset;
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,12 +202,12 @@ module sae_link_lane
     end
 
     // A link-reset drops the frame in flight
-    if (link_reset) frame_next.locked = 1'b0;
+    if (reset_lock) frame_next.locked = 1'b0;
   end
 
   // Load only when a field can change
   assign frame_we = a_pos == pos_t'(HDR_POS) || a_pos == pos_t'(FIRST_POS) ||
-                    (!a_valid && !frame.lost) || link_reset;
+                    (!a_valid && !frame.lost) || reset_lock;
 
   sae_tmr_reg #(
       .T    (frame_t),
@@ -247,6 +248,21 @@ module sae_link_lane
     else b_data <= a_data;
   end
 
+  // Hazard: stage A and B hold words that came before the link-reset took
+  // effect. We apply it one cycle late, after the verdict of the frame whose CRC
+  // word came last before it.
+  sae_tmr_reg #(
+      .T    (logic),
+      .RESET(1'b0)
+  ) u_reset_lock (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (1'b1),
+      .d        (link_reset),
+      .q        (reset_lock),
+      .upset    (tmr_upset[6])
+  );
+
   // Verdict
   assign bx_expected = lock.prev_bx == BX_LAST ? '0 : lock.prev_bx + 1'b1;
   assign seq_ok      = frame.bx == bx_expected;
@@ -263,11 +279,7 @@ module sae_link_lane
     shift     = 1'b0;
     lock_lost = 1'b0;
 
-    if (link_reset) begin
-      lock_next.locked = 1'b0;
-      lock_next.fresh  = 1'b1;
-      lock_next.run    = '0;
-    end else if (b_stage.done) begin
+    if (b_stage.done) begin
       lock_next.prev_bx = intact ? frame.bx : bx_expected;
 
       if (!lock.locked) begin
@@ -296,6 +308,13 @@ module sae_link_lane
         lock_next.run = run_inc[RUN_W-1:0];
       end
     end
+
+    // Hunt from the words that arrive at the period start
+    if (reset_lock) begin
+      lock_next.locked = 1'b0;
+      lock_next.fresh  = 1'b1;
+      lock_next.run    = '0;
+    end
   end
 
   sae_tmr_reg #(
@@ -313,9 +332,10 @@ module sae_link_lane
   // Output beat
   always_comb begin
     beat_ctrl_next              = '0;
-    beat_ctrl_next.energy_valid = b_stage.energy && frame.locked && frame.accept;
+    beat_ctrl_next.energy_valid = b_stage.energy && frame.locked && frame.accept && !reset_lock;
     beat_ctrl_next.word         = b_stage.word;
-    beat_ctrl_next.commit       = b_stage.done && intact && frame.locked && frame.accept;
+    beat_ctrl_next.commit       = b_stage.done && intact && frame.locked && frame.accept &&
+                                  !reset_lock;
     if (beat_ctrl_next.energy_valid || beat_ctrl_next.commit) begin
       beat_ctrl_next.slot = frame.slot;
       beat_ctrl_next.bx   = frame.bx;
@@ -354,7 +374,7 @@ module sae_link_lane
   end
 
   // Status and events
-  assign locked       = lock.locked;
+  assign locked       = lock.locked && !reset_lock;
   assign frame_done   = b_stage.done;
   assign frame_intact = intact;
   assign frame_locked = frame.locked;

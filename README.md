@@ -98,8 +98,8 @@ against the C reference model) unless another target is named.
 | Bit-exact frames and trigger port, default build | 20,000 crossings, 0 differences | 20,000 | `make test-full` (`top.full_bitexact`) |
 | Latency from the last input word to the last frame word | 76 cycles on every checked crossing | at most 80, constant over 100,000 crossings | `make test`, `make test-full` (20,000 crossings) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
-| Top-level runs | 19 of 22 pass, 3 listed below | all | `make test` |
-| Unit testbenches | 16 of 16 pass | all | `make test` |
+| Top-level runs | 22 of 22 pass | all | `make test` |
+| Unit testbench runs | 17 of 17 pass (seven testbenches, some in several builds) | all | `make test` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14 | proved | `make formal` |
@@ -113,13 +113,18 @@ against the C reference model) unless another target is named.
 
 Each line is one issue and its reason.
 
-- `top.link_reset` fails: in 2 of 1,298 crossings the design uses lane 4's
-  frame where the model flags the lane in error. The cause is not found yet,
-  so this may be a wrong lane verdict after a link-reset.
-- `top.swap_race` and `top.resync_reload` fail: per-lane `CRC_ERR` and
-  `ALIGN_ERR` reads differ by one from the model while errored frames keep
-  arriving. The specification does not state the cycle at which an event shows
-  in a counter.
+- The specification does not state at which cycle a lane event shows in its
+  counter relative to a read's AR handshake. The model is asked at the first
+  RVALID cycle, so a counter read while errored frames keep arriving could
+  differ by one. No current run shows such a difference.
+- A frame whose CRC word arrives two cycles before a link-reset takes effect
+  still commits to the deskew buffer just after the clear. The model discards
+  it, and the testbench does not compare frames next to a deskew clear.
+- The link unit testbench applies a link-reset at once in its lane model, so
+  the boundary fixed in the lane (a CRC word one or two cycles before the
+  link-reset) is covered only by `top.link_reset`.
+- `make ci` takes about 32 minutes on 8 cores, over the ten-minute aim. Most
+  of it is Verilator builds of the testbenches and of the 30 mutants.
 - The upset target is not measured. There is no top-level campaign that flips
   weight words, configuration and control state, and no test injects upsets
   into the maintenance pipeline registers, the swap state, the reset
