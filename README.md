@@ -123,7 +123,7 @@ Each line is one issue and its reason.
 - The link unit testbench applies a link-reset at once in its lane model, so
   the boundary fixed in the lane (a CRC word one or two cycles before the
   link-reset) is covered only by `top.link_reset`.
-- `make ci` takes about 32 minutes on 8 cores, over the ten-minute aim. Most
+- `make ci` took 22 and 32 minutes in two runs on 8 cores, over the ten-minute aim. Most
   of it is Verilator builds of the testbenches and of the 30 mutants.
 - The upset target is not measured. There is no top-level campaign that flips
   weight words, configuration and control state, and no test injects upsets
