@@ -23,7 +23,6 @@ OPERATORS = [
     (r"!=", "=="),
     (r"&&", "||"),
     (r"\|\|", "&&"),
-    (r"<=(?=\s*[^=])", None),      # non-blocking assignment, never mutated
     (r">=", ">"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r"(?<![<>=!-])>(?![>=])", ">="),
@@ -63,8 +62,6 @@ def write_table(rows):
 def mutate(text):
     code = text.split("//")[0]
     for pattern, replacement in OPERATORS:
-        if replacement is None:
-            continue
         match = re.search(pattern, code)
         if match:
             return code[:match.start()] + replacement + code[match.end():] + text[len(code):]

@@ -49,6 +49,7 @@ def unit_runs():
 def top_runs(full):
     """dv/tb/tests.txt lines: name channels latent [plusargs...]; lines of the full set start with 'full:'."""
     runs = []
+    extra = read_lines(os.path.join(ROOT, "dv", "tb", "c_files.txt"))
     for line in read_lines(os.path.join(ROOT, "dv", "tb", "tests.txt")):
         if line.startswith("full:"):
             if not full:
@@ -56,7 +57,6 @@ def top_runs(full):
             line = line[len("full:"):].strip()
         fields = line.split()
         name, channels, latent, plusargs = fields[0], fields[1], fields[2], fields[3:]
-        extra = read_lines(os.path.join(ROOT, "dv", "tb", "c_files.txt"))
         runs.append({
             "name": "top." + name,
             "build_key": "top.%s_%s" % (channels, latent),
