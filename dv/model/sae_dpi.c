@@ -59,6 +59,11 @@ int sae_dpi_read(int addr, int *data, int *mask)
   return resp;
 }
 
+int sae_dpi_bank_flip(int bank, int slice, int word, int bit)
+{
+  return sae_model_bank_flip(model, bank, slice, word, bit);
+}
+
 int sae_dpi_info(int key)
 {
   return (int)sae_model_info(model, key);

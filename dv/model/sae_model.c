@@ -1226,6 +1226,21 @@ int sae_model_bank_write_forced(sae_model_t *m, uint32_t addr, uint32_t data, un
   return bank_access(m, addr, 1, data, strb, NULL, 1);
 }
 
+/* An upset in a stored codeword: bit 0 to 63 is a data bit, 64 to 71 a check bit */
+int sae_model_bank_flip(sae_model_t *m, int bank, int slice, int word, int bit)
+{
+  codeword_t *cw;
+  if (bank < 0 || bank > 1 || slice < 0 || slice >= SAE_SLICES || word < 0 ||
+      word >= SAE_SLICE_WORDS || bit < 0 || bit > 71)
+    return -1;
+  cw = &m->bank[bank][slice][word];
+  if (bit < 64)
+    cw->data ^= 1ull << bit;
+  else
+    cw->check ^= (uint8_t)(1u << (bit - 64));
+  return 0;
+}
+
 int sae_model_read(sae_model_t *m, uint32_t addr, uint32_t *data, uint32_t *mask)
 {
   reg_t r;

@@ -21,6 +21,8 @@ package sae_tb_pkg;
   import "DPI-C" function int sae_dpi_write_forced(input int addr, input int data, input int strb);
   import "DPI-C" function int sae_dpi_read(input int addr, output int data, output int mask);
   import "DPI-C" function int sae_dpi_info(input int key);
+  import "DPI-C" function int sae_dpi_bank_flip(input int bank, input int slice, input int word,
+                                                input int bit_index);
 
   localparam int INFO_CYCLE = 0;
   localparam int INFO_ALIGNED = 1;
