@@ -1110,6 +1110,8 @@ module tb_top
     end
   endtask
 
+  `include "weights_corners.svh"
+
   initial begin
     string name;
     int seed;
@@ -1135,6 +1137,7 @@ module tb_top
       "weights_mixed": test_weights_mixed();
       "resync_reload": test_resync_reload();
       "link_only": test_link_only();
+      "weights_read_swap", "weights_read_bypass", "weights_scrub_write", "weights_hidden": run_weights_corners(name);
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
     finish();
