@@ -22,7 +22,7 @@ R2-6.
      - High
      - Gating follows the operand: each half-row in layer two has its own
        operand and its own weight words.
-     - ``unit.encoder_*``: every read enable checked against the operands, with a crossing that has exactly one zero half-row. Top-level bit-exact runs.
+     - ``unit.encoder_*``: every read enable checked against the operands, with a crossing that has exactly one zero half-row. ``top.weights_hidden`` and ``top.weights_hidden_64_8``: hidden value 3 zero in about half the crossings while hidden value 11 stays at 57, with dense and sparse hidden values, bit-exact against the model. Top-level bit-exact runs.
    * - DR-2
      - The module-sum read of one crossing and the stream read of the previous
        one hit the same deskew read port in one cycle.
@@ -37,13 +37,13 @@ R2-6.
      - High
      - Captures are taken only from the requested bank and move to the
        maintenance pipeline when that bank stops being read.
-     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog.
+     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog. ``top.weights_read_swap_wrap`` and ``top.weights_read_bypass``: bursts of active-bank reads up to the swap cutoff and across a change to a bypass mode, against the model, with the AXI watchdog. ``top.weights_read_swap`` runs the same reads with a schedule move before each swap and fails on an unrelated frame issue (listed).
    * - DR-4
      - A slow active-bank read followed by a fast shadow-bank read comes back
        in the wrong order, and the decoder swaps their data.
      - High
      - Every child answers each direction in acceptance order.
-     - ``unit.weights``: random active and shadow accesses with back-pressure. ``top.weights_mixed`` against the model.
+     - ``unit.weights``: random active and shadow accesses with back-pressure. ``top.weights_mixed`` against the model. The decoder checker (``a_r_order``, ``a_b_order``) ties every response to its own request in every top-level run.
    * - DR-5
      - In bypass modes nothing is scrubbed, and a weight word can collect two
        upsets before encoder mode resumes.

@@ -201,6 +201,88 @@ schedule moves and the calibrated energies of every crossing.
    * - ``resync_reload``
      - Resync and link-reset while the shadow bank is being reloaded, then a
        read-back, a swap and traffic on the new weights
+   * - ``weights_read_swap``
+     - Bursts of active-bank reads, one per cycle, starting 20 to 11 cycles
+       before a swap cutoff, in four swaps. The lanes restart near the orbit
+       wrap before each swap, as in ``swap_race``.
+   * - ``weights_read_swap_wrap``
+     - The same reads with the lanes running and the swap taken at the
+       natural orbit wrap, without a schedule move (``+natural_wrap``)
+   * - ``weights_read_bypass``
+     - Active-bank reads before and after a change from encoder to
+       zero-suppression or top-12 mode, until well after the array has
+       stopped reading, six times
+   * - ``weights_scrub_write`` on 64/16 and 32/8
+     - One bit flipped in a stored shadow-bank word, then a write to that word
+       timed around the scrubber's visit, 24 times with both orders, then the
+       word and the correction counters read back
+   * - ``weights_hidden`` on 64/16 and 64/8
+     - Weights and biases that make hidden value 3 zero in some crossings
+       while its row partner, hidden value 11, stays at 57, once with every
+       other hidden value nonzero and once with most rows zero in both halves
+
+Decoder properties
+------------------
+
+The slow-control decoder is proved in SymbiYosys at queue depth two with free
+master and child inputs (``make formal``, tasks in ``formal/axil/``). The
+formal harness follows one request per direction, chosen by a free input at
+its acceptance, and counts the requests ahead of it for its child. Each
+property is proved unbounded by k-induction at depth 6, and a cover task
+reaches every checked event within 14 cycles.
+
+The same properties also run as concurrent SVA in every Verilator run that
+contains the decoder. ``dv/axil/sae_axil_checker.sv`` holds the checker
+module and a ``bind`` into ``sae_axil_decoder``. The file is listed only in
+the testbench file lists, so the checker runs in ``unit.axil`` (queue depth
+four), ``unit.axil_depth2`` and every top-level run, and is never synthesized. Instead of following one request, the
+checker gives each accepted request the next tag of its direction (a read at
+its AR handshake, a write when its address and data pair is complete) and
+keeps an entry per tag with its child, payload and progress. A request or an
+answer on a child port belongs to the oldest entry of that child still
+waiting for it, and an upstream response belongs to the entry at the answer
+tag, which advances by one per response. For example, with a slow weight-bank
+read at tag 5 and a fast global read at tag 6, an R beat that carries the
+global answer while the answer tag is 5 fails ``a_r_order``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Formal task
+     - Checker assertions
+   * - Every read goes to its own child with its address and is answered with
+       that child's answer, in acceptance order. ARREADY is low exactly when
+       the queue holds its depth.
+     - ``order_rd``
+     - ``a_rd_req_owned``, ``a_rd_req_payload``, ``a_rd_rsp_owned``,
+       ``a_r_order``, ``a_r_outstanding``, ``a_ar_ready_depth``
+   * - Every write pair goes to its own child with its address, data and
+       strobes and is answered in pair order. AW and W are not accepted again
+       while one is waiting for its partner, and at most a queue depth of
+       pairs is outstanding.
+     - ``order_wr``
+     - ``a_wr_req_owned``, ``a_wr_req_payload``, ``a_wr_rsp_owned``,
+       ``a_b_order``, ``a_b_outstanding``, ``a_aw_single``, ``a_w_single``,
+       ``a_wr_depth``
+   * - A request with an upper address bit set or outside every region never
+       reaches a child and is answered DECERR (read data zero) in its own
+       queue position.
+     - ``decerr``
+     - ``a_r_decerr``, ``a_b_decerr``, with the ``*_owned`` assertions
+   * - Responses and child requests are stable under back-pressure, child
+       handshakes are one-hot, and no READY is high in reset.
+     - ``stable``
+     - In the RTL: ``a_r_stable``, ``a_b_stable``, ``a_ready_in_reset`` in
+       ``sae_axil_decoder``, and ``a_req_stable``, ``a_out_stable``,
+       ``a_req_onehot``, ``a_rsp_onehot``, ``a_no_ready_in_reset`` in
+       ``sae_axil_queue``
+
+The checker takes the child of an address from ``csr_decode`` in ``sae_pkg``,
+as the formal harness does. The region map itself is checked by the unit
+testbench against its own table. Each assertion is a plain expression or a
+single ``|->``, because Verilator accepts the sequence operators ``or``,
+``within`` and ``[->N]`` without checking them.
 
 Network check
 -------------
@@ -260,5 +342,12 @@ period start), and the counting of a zero-length move in ``ALIGNS``.
 
 SECDED corrections, uncorrectable words, the staging register and the
 scrubber cannot be reached through the ports without an upset, so the
-top-level runs see only clean banks. Upset injection is not part of these
-runs.
+top-level runs see only clean banks, with one exception. ``weights_scrub_write``
+flips one bit of one stored shadow-bank word with ``force`` and ``release``
+on its flop, and the same bit in the model. The model has no scrubber. It
+corrects and counts the word at the next access, so its word and its
+correction counter agree with the design once the test's write has
+completed, whichever of the scrubber and the write came first. The test
+therefore reads the counters only after the write, and it reads which came
+first from the design's maintenance grants, for coverage only. A general
+upset campaign is not part of these runs.

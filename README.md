@@ -139,9 +139,13 @@ Each line is one issue and its reason.
 - A resync that moves the read point earlier skips one crossing, which gets no
   frame (counted in `SKIPS`). The short flagged frames that would keep every
   crossing are not built.
-- The ordering and DECERR properties are proved only in the formal harness.
-  As concurrent SVA in Verilator, only stability, one-hot handshakes and queue
-  invariants run.
+- `top.weights_read_swap` fails: after a link-reset whose alignment moves the
+  schedule by 9 added cycles, the frames of the two crossings before the move
+  carry an all-zero encoder payload. Moves of 3 and 6 added cycles pass. The
+  same reads with a natural orbit wrap (`top.weights_read_swap_wrap`) pass.
+- The model has no scrubber. In `top.weights_scrub_write` it corrects and
+  counts the flipped word at the next access instead, which matches the
+  design only once the test's write has completed.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, without an
   eqy or mcy proof.
 - The formatter and bypass units have no upset-injection test. Forcing a copy
