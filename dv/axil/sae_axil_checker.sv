@@ -1,9 +1,4 @@
-// Ordering and DECERR checker of the slow-control decoder, bound into every instance.
-// Each accepted request gets the next tag of its direction and an entry that
-// records its child, payload and progress. A child request or answer belongs
-// to the oldest entry of that child still waiting for it, and the upstream
-// response belongs to the entry at the answer tag, so every response is tied
-// to its own request in acceptance order.
+// Ordering and DECERR assertions of the slow-control decoder, bound into every instance
 module sae_axil_checker #(
     parameter sae_pkg::sae_cfg_t CFG      = sae_pkg::SAE_CFG_DEFAULT,
     parameter type               rd_req_t = sae_pkg::sae_rd_req_t,
@@ -139,7 +134,10 @@ module sae_axil_checker #(
     end
   end
 
-  // Entries and tags
+  // Entries and tags. Each accepted request takes the next tag of its
+  // direction. A child port event belongs to the oldest entry of that child
+  // still waiting for it, and an upstream response to the entry at the answer
+  // tag.
   entry_t rd_entry     [N_TAGS];
   entry_t wr_entry     [N_TAGS];
   tag_t   rd_accept_tag;
