@@ -5,7 +5,7 @@ JOBS   ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full formal mutants onnx clean
+.PHONY: ci lint elab test test-full formal mutants onnx synth clean
 
 ci: lint elab test formal mutants
 
@@ -30,6 +30,34 @@ mutants:
 onnx:
 	python3 -m pip install --quiet onnx onnxruntime numpy
 	python3 dv/onnx/check_network.py
+
+# Synthesis to ASAP7 and sign-off STA, outside ci
+SYNTH_DIR   := build/synth
+SYNTH_CORES ?= 4
+ORFS         = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR)/flow \
+               NUM_CORES=$(SYNTH_CORES)
+
+synth:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
+	@command -v sta > /dev/null || { echo "synth: sta (OpenSTA) not found"; exit 1; }
+	@mkdir -p $(SYNTH_DIR) && date +%s > $(SYNTH_DIR)/start.txt
+	$(ORFS) synth
+	cp $(SYNTH_DIR)/flow/results/asap7/sae_top/base/1_2_yosys.v $(SYNTH_DIR)/sae_top.v
+	yosys -q -l $(SYNTH_DIR)/elab.log -p "read_slang -f rtl/sae.f --top sae_top \
+	  --keep-hierarchy -D SYNTHESIS --ignore-assertions -G CHANNELS=64 -G LATENT=16; \
+	  write_rtlil $(SYNTH_DIR)/elab.il"
+	$(ORFS) -s print-WC_LIB_FILES print-BC_LIB_FILES | sed 's/: /="/; s/ *$$/"/' > $(SYNTH_DIR)/libs.sh
+	. $(SYNTH_DIR)/libs.sh && export WC_LIB_FILES BC_LIB_FILES && \
+	  SAE_NETLIST=$(SYNTH_DIR)/sae_top.v SAE_TOP=sae_top SAE_SDC=syn/constraints.sdc \
+	  SAE_REPORTS=$(SYNTH_DIR) sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
+	@echo "synth: run time $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start.txt) )) s" | tee $(SYNTH_DIR)/runtime.txt
+	. $(SYNTH_DIR)/libs.sh && python3 scripts/synth_report.py --reports $(SYNTH_DIR) \
+	  --netlist $(SYNTH_DIR)/sae_top.v --elab $(SYNTH_DIR)/elab.il --top sae_top \
+	  --liberty $$WC_LIB_FILES > $(SYNTH_DIR)/summary.md; \
+	  status=$$?; cat $(SYNTH_DIR)/summary.md; exit $$status
 
 clean:
 	rm -rf build

@@ -1,0 +1,488 @@
+#!/usr/bin/env python3
+"""Summarize and check the synthesis and STA results of make synth."""
+
+import argparse
+import gzip
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+# Plan figures for the weight store: two banks of 32 weight slices of ten
+# words and eight bias slices of six words, 72-bit codewords
+STORE_BANKS = 2
+STORE_WORDS = 32 * 10 + 8 * 6
+STORE_WIDTH = 72
+
+REPORTS = ["checks.rpt", "setup_wc.rpt", "hold_bc.rpt", "other_corners.rpt"]
+
+errors = []
+
+
+def fail(message):
+    errors.append(message)
+
+
+# Liberty
+
+def read_liberty(paths):
+    cells = {}
+    for path in paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        with opener(path, "rt") as handle:
+            text = handle.read()
+        chunks = re.split(r"\n\s*cell\s*\(\s*\"?", text)[1:]
+        for chunk in chunks:
+            name = re.match(r"([\w]+)", chunk).group(1)
+            area = re.search(r"\barea\s*:\s*([\d.]+)", chunk)
+            if not area:
+                fail(f"liberty {path}: cell {name} has no area")
+                continue
+            kind = "comb"
+            if re.search(r"\n\s*ff\s*\(", chunk):
+                kind = "flop"
+            elif re.search(r"\n\s*latch\s*\(", chunk):
+                kind = "latch"
+            cells[name] = (float(area.group(1)), kind)
+    return cells
+
+
+# Gate-level netlist
+
+NAME = r"(\\\S+|[A-Za-z_][\w$]*)"
+INSTANCE_RE = re.compile(r"^  " + NAME + r"\s+" + NAME + r"\s*\($")
+MODULE_RE = re.compile(r"^module\s+" + NAME + r"\s*\(")
+
+
+def clean(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+def read_netlist(path):
+    modules = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            match = MODULE_RE.match(line)
+            if match:
+                current = clean(match.group(1))
+                modules[current] = []
+                continue
+            if line.startswith("endmodule"):
+                current = None
+                continue
+            match = INSTANCE_RE.match(line)
+            if match and current is not None:
+                modules[current].append((clean(match.group(1)), clean(match.group(2))))
+    return modules
+
+
+def walk(modules, library, module, prefix, sink):
+    """Yield (path, lib cell) for every leaf cell below module."""
+    for cell_type, name in modules[module]:
+        path = prefix + name
+        if cell_type in library:
+            sink.append((path, cell_type))
+        elif cell_type in modules:
+            walk(modules, library, cell_type, path + ".", sink)
+        else:
+            fail(f"netlist: {path} has unknown type {cell_type}")
+
+
+def unit_table(modules, library, top):
+    units = defaultdict(lambda: {"cells": 0, "area": 0.0, "flops": 0, "latches": 0})
+    leaves = []
+    walk(modules, library, top, "", leaves)
+    for path, cell_type in leaves:
+        first = path.split(".")[0]
+        unit = first if "." in path else "(top)"
+        area, kind = library[cell_type]
+        row = units[unit]
+        row["cells"] += 1
+        row["area"] += area
+        row["flops"] += kind == "flop"
+        row["latches"] += kind == "latch"
+    return units, leaves
+
+
+# Independent elaboration (RTLIL from read_slang --keep-hierarchy)
+
+def read_rtlil(path):
+    modules = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "module":
+                current = {"cells": [], "wires": {}}
+                modules[words[1].lstrip("\\")] = current
+            elif words[0] == "cell" and current is not None and words[1].startswith("\\"):
+                current["cells"].append((words[1][1:], words[2].lstrip("\\")))
+            elif words[0] == "wire" and current is not None:
+                width = int(words[words.index("width") + 1]) if "width" in words else 1
+                current["wires"][words[-1].lstrip("\\")] = width
+    return modules
+
+
+def elaborated_instances(modules, top):
+    found = defaultdict(list)
+
+    def visit(module, prefix):
+        for cell_type, name in modules[module]["cells"]:
+            if cell_type not in modules:
+                continue
+            path = prefix + name
+            base = cell_type.split("$")[0]
+            found[base].append((path, cell_type))
+            visit(cell_type, path + ".")
+
+    visit(top, "")
+    return found
+
+
+# Netlist check
+
+def register_name(path):
+    """Strip the mapped-cell suffix: a.b.copy0[3]$_DFFE_PN0P_ -> a.b.copy0[3]."""
+    return path.split("$")[0]
+
+
+def check_netlist(leaves, library, elab, top):
+    flops = {}
+    latches = {}
+    for path, cell_type in leaves:
+        kind = library[cell_type][1]
+        if kind == "flop":
+            flops[register_name(path)] = cell_type
+        elif kind == "latch":
+            latches[register_name(path)] = cell_type
+
+    instances = elaborated_instances(elab, top)
+    results = []
+
+    # Triplicated registers
+    tmr = instances["sae_tmr_reg"]
+    bad = 0
+    bits_total = 0
+    for path, module in tmr:
+        width = elab[module]["wires"].get("d")
+        if width is None:
+            fail(f"elaboration: {path} has no port d")
+            continue
+        bits_total += width
+        for copy in range(3):
+            for bit in range(width):
+                names = [f"{path}.copy{copy}[{bit}]"]
+                if width == 1:
+                    names.append(f"{path}.copy{copy}")
+                if not any(name in flops for name in names):
+                    bad += 1
+                    if bad <= 10:
+                        fail(f"tmr: {path} copy {copy} bit {bit} missing")
+    if bad > 10:
+        fail(f"tmr: {bad} copies missing in all")
+    results.append(("sae_tmr_reg instances", len(tmr), f"{bits_total} bits, {3 * bits_total} flops expected", bad))
+
+    # Reset synchronizers
+    syncs = instances["sae_reset_sync"]
+    bad = 0
+    for path, _ in syncs:
+        count = sum(1 for name in flops if name.startswith(path + "."))
+        if count != 2:
+            bad += 1
+            fail(f"reset sync: {path} has {count} flops, expected 2")
+    if len(syncs) != 3:
+        fail(f"reset sync: {len(syncs)} instances, expected 3")
+    results.append(("sae_reset_sync instances", len(syncs), "2 flops each", bad))
+
+    # Clock gates
+    gates = instances["sae_clock_gate"]
+    bad = 0
+    for path, _ in gates:
+        found = [f"{path}.en_latch{copy}" in latches for copy in range(3)]
+        if not all(found):
+            bad += 1
+            if bad <= 10:
+                fail(f"clock gate: {path} has {sum(found)} of 3 latches")
+    if bad > 10:
+        fail(f"clock gate: {bad} gates short of latches in all")
+    if len(latches) != 3 * len(gates):
+        fail(f"latches: {len(latches)} in netlist, {3 * len(gates)} expected from clock gates")
+    results.append(("sae_clock_gate instances", len(gates), f"{len(latches)} latches", bad))
+
+    # Weight-store storage
+    banks = [path for path, _ in instances["sae_weight_bank"]]
+    if len(banks) != STORE_BANKS:
+        fail(f"weight store: {len(banks)} banks, expected {STORE_BANKS}")
+    storage = 0
+    for bank in banks:
+        words = 0
+        for path, module in instances["sae_regfile"]:
+            if not path.startswith(bank + "."):
+                continue
+            width = elab[module]["wires"].get("wr_data")
+            if width != STORE_WIDTH:
+                fail(f"weight store: {path} is {width} bits wide, expected {STORE_WIDTH}")
+            words += sum(1 for p, _ in gates if p.startswith(path + ".g_word["))
+            storage += sum(1 for name in flops
+                           if name.startswith(path + ".g_word[") and ".word_q" in name)
+        if words != STORE_WORDS:
+            fail(f"weight store: {bank} has {words} words, expected {STORE_WORDS}")
+    expected = STORE_BANKS * STORE_WORDS * STORE_WIDTH
+    if storage != expected:
+        fail(f"weight store: {storage} storage flops, expected {expected}")
+    results.append(("weight-store storage flops", storage, f"{expected} expected", int(storage != expected)))
+    return results
+
+
+# STA reports
+
+SECTION_RE = re.compile(r"^(=== \S+|=== end|--- \w+)$")
+PATH_LINE_RE = re.compile(r"^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)?\s*([\^v]\s)?\s*(.*)$")
+SLACK_RE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
+GROUP_ROW_RE = re.compile(r"^(\S.*?)\s+(-?\d+\.\d+)$")
+BORROW_RE = re.compile(r"^(clk pulse width|library setup time|max time borrow|actual time borrow"
+                       r"|open edge clock latency|clock latency|time borrowed)\s+(-?\d+\.\d+)$")
+FIXED_LINES = {
+    "Group Slack", "Time Borrowing Information", "Delay Time Description",
+    "(Path is unconstrained)", "No paths found.",
+}
+KEYED_RE = re.compile(r"^(Startpoint|Endpoint|Path Group|Path Type|Corner|Scene|Mode): (.*)$")
+CELL_RE = re.compile(r"^(\S+)/(\S+) \((\w+)\)$")
+
+
+def read_report(directory, name):
+    path = directory / name
+    if not path.exists():
+        fail(f"report {path} is missing")
+        return None
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != f"=== {name}" or lines[-1] != "=== end":
+        fail(f"report {path} is truncated")
+        return None
+    return lines
+
+
+def parse_paths(lines, name):
+    """Return (group slacks, paths). Every line must match a known form."""
+    groups = {}
+    paths = []
+    path = None
+    section = None
+    for number, line in enumerate(lines, 1):
+        text = line.strip()
+        squeezed = " ".join(text.split())
+        if text.startswith("--- "):
+            section = text[4:]
+        if not text or SECTION_RE.match(text) or set(text) == {"-"} or squeezed in FIXED_LINES:
+            if squeezed == "(Path is unconstrained)" and path is not None:
+                path["unconstrained"] = True
+            continue
+        keyed = KEYED_RE.match(text)
+        if keyed:
+            key, value = keyed.groups()
+            if key == "Startpoint":
+                path = {"start": value.split(" ")[0], "end": None, "group": None, "section": section,
+                        "slack": None, "cells": [], "unconstrained": False, "arrived": False}
+                paths.append(path)
+            elif path is not None and key == "Endpoint":
+                path["end"] = value.split(" ")[0]
+            elif path is not None and key == "Path Group":
+                path["group"] = value
+            continue
+        if text.startswith("(") and text.endswith(")"):
+            continue
+        match = SLACK_RE.match(text)
+        if match and path is not None:
+            path["slack"] = float(match.group(1))
+            continue
+        if BORROW_RE.match(squeezed):
+            continue
+        match = PATH_LINE_RE.match(line)
+        if match and path is not None:
+            description = match.group(4)
+            if description == "data arrival time":
+                path["arrived"] = True
+            elif not path["arrived"]:
+                cell = CELL_RE.match(description)
+                if cell:
+                    path["cells"].append(cell.group(1))
+            continue
+        match = GROUP_ROW_RE.match(text)
+        if match and path is None:
+            groups[match.group(1)] = float(match.group(2))
+            continue
+        fail(f"{name}:{number}: unparsed line: {text}")
+    return groups, paths
+
+
+def levels(path):
+    """Logic levels: cells on the data path, less the start and end points."""
+    cells = path["cells"][:-1] if path["cells"] else []
+    return sum(1 for cell in cells if cell != path["start"])
+
+
+def register_base(pin):
+    """Register name without bit index, copy number or cell suffix."""
+    name = pin.split("$")[0]
+    name = re.sub(r"\[\d+\]", "", name)
+    return re.sub(r"([./])(copy|en_latch)\d$", r"\1\2", name)
+
+
+def distinct_worst(paths, count):
+    chosen = []
+    seen = set()
+    for path in sorted(paths, key=lambda path: path["slack"]):
+        key = (register_base(path["start"]), register_base(path["end"]))
+        if key not in seen:
+            seen.add(key)
+            chosen.append(path)
+        if len(chosen) == count:
+            break
+    return chosen
+
+
+def unit_of(pin):
+    """First hierarchy level of a pin; ports and top-level cells are (top)."""
+    match = re.match(r"([^/.]+)[/.]", pin)
+    return match.group(1) if match else "(top)"
+
+
+def check_reports(directory):
+    summary = {}
+    reports = {name: read_report(directory, name) for name in REPORTS}
+
+    lines = reports["checks.rpt"]
+    if lines is not None:
+        if "--- unconstrained" not in lines:
+            fail("checks.rpt: section 'unconstrained' is missing")
+        else:
+            split = lines.index("--- unconstrained")
+            for line in lines[1:split]:
+                if line.strip():
+                    fail(f"checks.rpt: check_setup: {line.strip()}")
+            counts = {}
+            for line in lines[split + 1:-1]:
+                match = re.match(r"^(register clock pins|clock-only endpoints|dead-end pins): (\d+)$", line)
+                if match:
+                    counts[match.group(1)] = int(match.group(2))
+                elif line.startswith("unconstrained "):
+                    fail(f"checks.rpt: {line}")
+                else:
+                    fail(f"checks.rpt: unparsed line: {line}")
+            if len(counts) != 3:
+                fail("checks.rpt: clock pin counts are missing")
+            summary["clock pins"] = counts
+
+    for name, kind in (("setup_wc.rpt", "setup"), ("hold_bc.rpt", "hold")):
+        lines = reports[name]
+        if lines is None:
+            continue
+        groups, paths = parse_paths(lines, name)
+        if not groups or not paths:
+            fail(f"{name}: no slack table or no paths")
+            continue
+        if any(path["slack"] is None or path["end"] is None for path in paths):
+            fail(f"{name}: a path without endpoint or slack")
+        summary[kind] = (min(groups.values()), groups, paths)
+
+    lines = reports["other_corners.rpt"]
+    if lines is not None:
+        groups, _ = parse_paths(lines, "other_corners.rpt")
+        if not groups:
+            fail("other_corners.rpt: no slack table")
+    return summary
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--reports", required=True, type=Path)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--elab", required=True, help="RTLIL of the unsynthesized design")
+    parser.add_argument("--top", default="sae_top")
+    parser.add_argument("--liberty", required=True, nargs="+")
+    parser.add_argument("--worst", type=int, default=20)
+    args = parser.parse_args()
+
+    for path in [args.netlist, args.elab] + args.liberty:
+        if not Path(path).exists():
+            print(f"synth_report: {path} is missing")
+            return 1
+
+    library = read_liberty(args.liberty)
+    netlist = read_netlist(args.netlist)
+    if args.top not in netlist:
+        print(f"synth_report: top {args.top} not in {args.netlist}")
+        return 1
+    units, leaves = unit_table(netlist, library, args.top)
+
+    print("| Unit | Cells | Area (um2) | Flops | Latches |")
+    print("|---|---:|---:|---:|---:|")
+    total = {"cells": 0, "area": 0.0, "flops": 0, "latches": 0}
+    for unit in sorted(units):
+        row = units[unit]
+        for key in total:
+            total[key] += row[key]
+        print(f"| {unit} | {row['cells']} | {row['area']:.1f} | {row['flops']} | {row['latches']} |")
+    print(f"| total | {total['cells']} | {total['area']:.1f} | {total['flops']} | {total['latches']} |")
+    print()
+
+    elab = read_rtlil(args.elab)
+    if args.top not in elab:
+        fail(f"elaboration: top {args.top} missing")
+    else:
+        print("| Netlist check | Count | Expected | Faults |")
+        print("|---|---:|---|---:|")
+        for label, count, expected, faults in check_netlist(leaves, library, elab, args.top):
+            print(f"| {label} | {count} | {expected} | {faults} |")
+        print()
+
+    summary = check_reports(args.reports)
+    if "clock pins" in summary:
+        counts = summary["clock pins"]
+        print(f"Unconstrained: none at register data pins or outputs. "
+              f"{counts['register clock pins']} register clock pins reached by the clock only, "
+              f"{counts['dead-end pins']} dead-end pins (logic with no register or port after it)")
+        print()
+    if "setup" in summary:
+        worst, groups, paths = summary["setup"]
+        print(f"Worst setup slack at WC: {worst:.1f} ps "
+              + ", ".join(f"{group} {slack:.1f}" for group, slack in groups.items()))
+        if worst < 0:
+            fail(f"negative setup slack at WC: {worst:.1f} ps")
+        for section in ("flops", "latches", "outputs", "gating"):
+            slacks = [path["slack"] for path in paths if path["section"] == section]
+            if not slacks:
+                fail(f"setup_wc.rpt: section {section} has no paths")
+                continue
+            print(f"- worst setup slack to {section}: {min(slacks):.1f} ps")
+        worst_paths = distinct_worst(paths, args.worst)
+        by_unit = defaultdict(list)
+        for path in worst_paths:
+            by_unit[unit_of(path["end"])].append(path)
+        print()
+        print(f"Worst {args.worst} paths, one per start and end register:")
+        print()
+        print("| Unit | Start point | End point | Slack (ps) | Levels |")
+        print("|---|---|---|---:|---:|")
+        for unit in sorted(by_unit, key=lambda unit: by_unit[unit][0]["slack"]):
+            for path in by_unit[unit]:
+                print(f"| {unit} | {path['start']} | {path['end']} | {path['slack']:.1f} | {levels(path)} |")
+        print()
+    if "hold" in summary:
+        worst, groups, _ = summary["hold"]
+        print(f"Worst hold slack at BC: {worst:.1f} ps (ideal clocks, before hold repair)")
+
+    if errors:
+        print()
+        for message in errors:
+            print(f"FAIL: {message}")
+        return 1
+    print("synth_report: all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
