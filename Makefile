@@ -38,21 +38,23 @@ ORFS         = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR)/flow \
                NUM_CORES=$(SYNTH_CORES)
 
+synth_sta = SAE_CORNER=$(1) SAE_LIBS="$$$(1)_LIB_FILES" SAE_NETLIST=$(SYNTH_DIR)/sae_top.v \
+            SAE_TOP=sae_top SAE_SDC=syn/constraints.sdc SAE_REPORTS=$(SYNTH_DIR) \
+            sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta_$(1).log 2>&1 \
+            || { tail -20 $(SYNTH_DIR)/sta_$(1).log; exit 1; }
+
 synth:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
 	@command -v sta > /dev/null || { echo "synth: sta (OpenSTA) not found"; exit 1; }
-	@mkdir -p $(SYNTH_DIR) && date +%s > $(SYNTH_DIR)/start.txt
+	@mkdir -p $(SYNTH_DIR) && rm -f $(SYNTH_DIR)/*.rpt && date +%s > $(SYNTH_DIR)/start.txt
 	$(ORFS) synth
 	cp $(SYNTH_DIR)/flow/results/asap7/sae_top/base/1_2_yosys.v $(SYNTH_DIR)/sae_top.v
 	yosys -q -l $(SYNTH_DIR)/elab.log -p "read_slang -f rtl/sae.f --top sae_top \
 	  --keep-hierarchy -D SYNTHESIS --ignore-assertions -G CHANNELS=64 -G LATENT=16; \
 	  write_rtlil $(SYNTH_DIR)/elab.il"
 	$(ORFS) -s print-WC_LIB_FILES print-BC_LIB_FILES | sed 's/: /="/; s/ *$$/"/' > $(SYNTH_DIR)/libs.sh
-	. $(SYNTH_DIR)/libs.sh && export WC_LIB_FILES BC_LIB_FILES && \
-	  SAE_NETLIST=$(SYNTH_DIR)/sae_top.v SAE_TOP=sae_top SAE_SDC=syn/constraints.sdc \
-	  SAE_REPORTS=$(SYNTH_DIR) sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 || \
-	  { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
+	. $(SYNTH_DIR)/libs.sh && $(call synth_sta,WC) && $(call synth_sta,BC)
 	@echo "synth: run time $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start.txt) )) s" | tee $(SYNTH_DIR)/runtime.txt
 	. $(SYNTH_DIR)/libs.sh && python3 scripts/synth_report.py --reports $(SYNTH_DIR) \
 	  --netlist $(SYNTH_DIR)/sae_top.v --elab $(SYNTH_DIR)/elab.il --top sae_top \

@@ -14,7 +14,7 @@ STORE_BANKS = 2
 STORE_WORDS = 32 * 10 + 8 * 6
 STORE_WIDTH = 72
 
-REPORTS = ["checks.rpt", "setup_wc.rpt", "hold_bc.rpt", "other_corners.rpt"]
+REPORTS = ["checks.rpt", "setup_wc.rpt", "hold_wc.rpt", "hold_bc.rpt", "setup_bc.rpt"]
 
 errors = []
 
@@ -388,11 +388,15 @@ def check_reports(directory):
             fail(f"{name}: a path without endpoint or slack")
         summary[kind] = (min(groups.values()), groups, paths)
 
-    lines = reports["other_corners.rpt"]
-    if lines is not None:
-        groups, _ = parse_paths(lines, "other_corners.rpt")
+    for name in ("hold_wc.rpt", "setup_bc.rpt"):
+        lines = reports[name]
+        if lines is None:
+            continue
+        groups, _ = parse_paths(lines, name)
         if not groups:
-            fail("other_corners.rpt: no slack table")
+            fail(f"{name}: no slack table")
+            continue
+        summary[name] = min(groups.values())
     return summary
 
 
@@ -474,6 +478,9 @@ def main():
     if "hold" in summary:
         worst, groups, _ = summary["hold"]
         print(f"Worst hold slack at BC: {worst:.1f} ps (ideal clocks, before hold repair)")
+    for name, label in (("hold_wc.rpt", "hold slack at WC"), ("setup_bc.rpt", "setup slack at BC")):
+        if name in summary:
+            print(f"Worst {label}: {summary[name]:.1f} ps")
 
     if errors:
         print()
