@@ -48,7 +48,7 @@ if {$corner eq "WC"} {
       dict set data_ends [get_full_name $pin] 1
     }
     set clock_ends 0
-    set dead_ends 0
+    set dead_ends [dict create]
     foreach delay {max min} {
       foreach path_end [find_timing_paths -unconstrained -path_delay $delay \
                           -path_group unconstrained -group_path_count 100000000 \
@@ -59,13 +59,13 @@ if {$corner eq "WC"} {
         } elseif {[dict exists $data_ends $pin]} {
           puts "unconstrained $delay [get_full_name [[$path_end path] pin]] $pin"
         } else {
-          incr dead_ends
+          dict set dead_ends $pin 1
         }
       }
     }
     puts "register clock pins: [dict size $clock_pins]"
     puts "clock-only endpoints: $clock_ends"
-    puts "dead-end pins: $dead_ends"
+    puts "dead-end pins: [dict size $dead_ends]"
   }
 
   # Setup at the slow corner

@@ -1,0 +1,262 @@
+Sigtuna-AE implementation
+=========================
+
+Sigtuna-AE is synthesized to the ASAP7 predictive PDK with the stock
+OpenROAD flow scripts and timed with OpenSTA. ``make synth`` builds the
+default configuration (64 channels, 16-value latent, top ``sae_top``), times
+it at the slow and fast corners and checks that synthesis kept every redundant
+copy. It runs outside ``make ci`` and needs ``FLOW_HOME`` to point to the flow
+scripts.
+
+Synthesis and timing
+--------------------
+
+Flow
+~~~~
+
+The flow reads the RTL through the slang frontend, from the same file lists as
+simulation, and maps it to the RVT cells of the slow corner. Synthesis is
+hierarchical. Every unit below ``sae_top`` stays a module of its own, and so
+does any other module above 1,000 gate equivalents. Smaller modules, every
+``sae_tmr_reg`` among them, are flattened into their parent. The netlist is
+copied to ``build/synth/sae_top.v``, where the gate-level and power runs read
+it.
+
+OpenSTA then times the netlist in one session per corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Libraries
+     - Reports
+   * - WC
+     - SS, 0.63 V, 100 C
+     - setup (``setup_wc.rpt``), hold, constraint checks (``checks.rpt``)
+   * - BC
+     - FF, 0.77 V, 25 C
+     - hold (``hold_bc.rpt``), setup
+
+The two corners are not loaded into one session because the platform's FF and
+SS libraries disagree on the arcs of the XOR and XNOR cells, and OpenSTA would
+then time those cells at the fast corner with slow-corner arcs.
+
+Last, ``scripts/synth_report.py`` reads the reports and the netlist. It fails
+on a missing report or section, a report line it cannot parse, an unconstrained
+register data pin or output, negative setup slack at WC, or a redundant copy
+that synthesis merged or removed. It prints cells, area and flops per unit and
+the worst paths into ``build/synth/summary.md``.
+
+Keeping the redundant copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys merges flops and latches that see the same inputs. The RTL marks the
+copies in ``sae_tmr_reg``, ``sae_reset_sync`` and ``sae_clock_gate`` with
+``(* keep *)``, but the slang frontend attaches the attribute to the wire only.
+In a small test design, the three reset synchronizers, the three copies of a
+register and the three enable latches of a clock gate each came out of the
+flow as one cell. ``syn/keep.tcl`` runs right after the design is read and
+moves the attribute from each kept wire onto the cell that drives it. It then
+drops the wire attribute, because a kept wire also keeps an unused inverter
+behind every flop that has only an inverted output.
+
+The report compares the netlist with a plain Yosys elaboration of the RTL,
+which gives the instances and their widths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Required in the netlist
+   * - ``sae_tmr_reg``
+     - three flops for every bit of every instance
+   * - ``sae_reset_sync``
+     - two flops in each of the three instances
+   * - ``sae_clock_gate``
+     - three enable latches in every instance, and no other latch
+   * - Weight store
+     - 52,992 storage flops (two banks of 368 codewords of 72 bits)
+
+Constraints
+~~~~~~~~~~~
+
+``syn/constraints.sdc`` is also the layout flow's SDC, with ``sae_top`` or a
+single unit as top, so every port command accepts a design without that port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk``
+     - 2,500 ps
+     - 400 MHz core clock
+   * - Input delay, every input but ``clk``
+     - max 500 ps, min 50 ps
+     - the neighbouring logic gets a fifth of the period, and its flops have
+       at least 50 ps of contamination delay
+   * - Output delay, every output
+     - max 500 ps, min 0 ps
+     - as for the inputs
+   * - Input drive, output load
+     - ``BUFx2``, 2 fF
+     - a small on-chip neighbour
+   * - Clock gating check
+     - setup 0 ps, hold 0 ps
+     - the voted enable of each ``sae_clock_gate`` must settle before the
+       rising edge and hold until the falling edge
+
+OpenSTA infers the gating check at the AND of every ``sae_clock_gate`` and
+times the enable latches with time borrowing. A latch that borrows shows zero
+slack at its D pin, and the borrowed time reappears at the gating check, so the
+reports list flops, latches, outputs and gating checks apart.
+
+The SDC has two exceptions:
+
+- A false path from the enable latches to register clock pins. The voted
+  enable reaches the gated flops only through the AND, as their clock. The
+  gating check at the AND input already times it, and the rest is a clock
+  path, which would otherwise stay unconstrained.
+- Before placement the reset is held inactive (``set_case_analysis`` on the
+  reset ports and the synchronizer outputs). Each synchronized reset drives
+  thousands of pins from one flop until the layout flow buffers it, and its
+  transition of several nanoseconds spills into every gate that also uses the
+  reset as data. Without this, the synthesized netlist showed a worst setup
+  slack of -155 ns. The layout flow sets ``SAE_TIME_RESETS=1`` after
+  buffering, and the reset paths and recovery and removal checks are then
+  timed as well.
+
+Results
+~~~~~~~
+
+These figures come from ``make synth`` at the default build. Timing uses ideal
+clocks and no wire load, so it says nothing yet about clock skew or routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Figure
+   * - Cells
+     - 743,310
+   * - Area
+     - 107,918 um2
+   * - Flops, latches
+     - 123,092 flops, 4,290 latches (all in clock gates)
+   * - Worst setup slack at WC
+     - +363 ps to flops, 0 ps to latches (met by borrowing), +1,010 ps at the
+       gating checks, +1,408 ps to outputs
+   * - Worst hold slack at BC
+     - +32 ps
+   * - Unconstrained data pins or outputs
+     - none
+   * - Redundant copies found
+     - all 20,097 register copies (372 ``sae_tmr_reg``), 3 x 2 synchronizer
+       flops, 1,430 x 3 enable latches, 52,992 weight-store flops
+   * - Run time
+     - 44 minutes (Yosys 38 minutes on one core, mostly ABC)
+
+.. list-table:: Cells, area and flops per unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - Latches
+   * - top level and reset synchronizers
+     - 140
+     - 13
+     - 6
+     - 0
+   * - ``u_axil_decoder``
+     - 7,263
+     - 1,042
+     - 1,290
+     - 0
+   * - ``u_bypass``
+     - 58,483
+     - 8,087
+     - 8,826
+     - 0
+   * - ``u_calib``
+     - 48,100
+     - 6,474
+     - 6,772
+     - 48
+   * - ``u_clock_ctrl``
+     - 8,902
+     - 1,256
+     - 1,484
+     - 0
+   * - ``u_deskew``
+     - 49,671
+     - 8,214
+     - 12,614
+     - 1,758
+   * - ``u_encoder``
+     - 176,223
+     - 20,967
+     - 6,295
+     - 132
+   * - ``u_formatter``
+     - 27,974
+     - 5,017
+     - 8,391
+     - 96
+   * - ``u_link_rx``
+     - 34,215
+     - 4,897
+     - 5,592
+     - 0
+   * - ``u_quant``
+     - 4,446
+     - 646
+     - 734
+     - 21
+   * - ``u_requant``
+     - 32,986
+     - 3,974
+     - 1,912
+     - 24
+   * - ``u_timing``
+     - 4,031
+     - 546
+     - 608
+     - 0
+   * - ``u_trigger``
+     - 7,922
+     - 1,059
+     - 1,047
+     - 3
+   * - ``u_weight_store``
+     - 282,954
+     - 45,725
+     - 67,521
+     - 2,208
+   * - total
+     - 743,310
+     - 107,918
+     - 123,092
+     - 4,290
+
+Limitations
+~~~~~~~~~~~
+
+Hold is reported but does not fail the run. Before clock-tree synthesis the
+clock is ideal, and hold is repaired in layout once the skew is known.
+
+Logic that drives an unused output of a kept module has no register or port
+after it. OpenSTA lists its last pin as an unconstrained path, and the report
+counts these dead-end pins instead of failing on them (about 14,600 in the
+last run).
+
+The worst flop path (+363 ps, 45 cells) runs combinationally through four
+units, from the layer-two serializer in ``u_encoder`` through the bias read of
+``u_requant`` and the capture logic of the weight store to the read tag of its
+array port. It has the least margin for wires in a full-chip layout.
+
+The plan estimated 200,000 to 250,000 cells. Synthesis gives about three
+times that, mostly in the weight store and the encoder array, so layout takes
+the design unit by unit.
