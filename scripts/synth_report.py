@@ -327,7 +327,7 @@ def levels(path):
 def register_base(pin):
     """Register name without bit index, copy number or cell suffix."""
     name = pin.split("$")[0]
-    name = re.sub(r"\[\d+\]", "", name)
+    name = re.sub(r"\[\d+\]$", "", name)
     return re.sub(r"([./])(copy|en_latch)\d$", r"\1\2", name)
 
 
@@ -462,17 +462,21 @@ def main():
                 fail(f"setup_wc.rpt: section {section} has no paths")
                 continue
             print(f"- worst setup slack to {section}: {min(slacks):.1f} ps")
-        worst_paths = distinct_worst(paths, args.worst)
+        flop_paths = [path for path in paths if path["section"] == "flops"]
+        worst_paths = distinct_worst(flop_paths, args.worst)
+        for section in ("latches", "gating", "outputs"):
+            worst_paths += distinct_worst([path for path in paths if path["section"] == section], 1)
         by_unit = defaultdict(list)
         for path in worst_paths:
             by_unit[unit_of(path["end"])].append(path)
         print()
-        print(f"Worst {args.worst} paths, one per start and end register:")
+        print(f"Worst {args.worst} flop endpoints (one per register and start register), "
+              "then the worst latch, gating check and output:")
         print()
         print("| Unit | Start point | End point | Slack (ps) | Levels |")
         print("|---|---|---|---:|---:|")
-        for unit in sorted(by_unit, key=lambda unit: by_unit[unit][0]["slack"]):
-            for path in by_unit[unit]:
+        for unit in sorted(by_unit, key=lambda unit: min(path["slack"] for path in by_unit[unit])):
+            for path in sorted(by_unit[unit], key=lambda path: path["slack"]):
                 print(f"| {unit} | {path['start']} | {path['end']} | {path['slack']:.1f} | {levels(path)} |")
         print()
     if "hold" in summary:
