@@ -132,6 +132,9 @@ Results
 
 These figures come from ``make synth`` at the default build. Timing uses ideal
 clocks and no wire load, so it says nothing yet about clock skew or routing.
+The synthesis behind them ran with an earlier ``syn/keep.tcl`` that left the
+keep attribute on the wires as well, which keeps an unused inverter behind
+some triplicated flops, so the cell count and area are slightly high.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +158,8 @@ clocks and no wire load, so it says nothing yet about clock skew or routing.
      - all 20,097 register copies (372 ``sae_tmr_reg``), 3 x 2 synchronizer
        flops, 1,430 x 3 enable latches, 52,992 weight-store flops
    * - Run time
-     - 44 minutes (Yosys 38 minutes on one core, mostly ABC)
+     - 44 minutes: synthesis 40 minutes (Yosys on one core, mostly ABC),
+       elaboration, STA at both corners and checks 4 minutes
 
 .. list-table:: Cells, area and flops per unit
    :header-rows: 1
