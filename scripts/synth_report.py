@@ -374,7 +374,8 @@ def check_reports(directory):
                     fail(f"checks.rpt: unparsed line: {line}")
             if len(counts) != 3:
                 fail("checks.rpt: clock pin counts are missing")
-            summary["clock pins"] = counts
+            else:
+                summary["clock pins"] = counts
 
     for name, kind in (("setup_wc.rpt", "setup"), ("hold_bc.rpt", "hold")):
         lines = reports[name]
