@@ -35,8 +35,28 @@ period is the cycle in which the latest input lane delivers the CRC word of
 that period's crossing. We get there by alignment: after a link-reset, and at
 each resync, the link receiver times every lane's frame of one chosen crossing
 and tells the timing unit which cycle the latest one arrived in. The timing unit
-then lets the current period finish and starts the next one late enough that
-the new phase 9 matches. A move therefore only ever stretches a period.
+then lets the current period finish and moves to the requested schedule.
+
+A move to a later schedule stretches the gap before the next period by up to
+nine cycles. A move to an earlier schedule cannot do that without losing a
+crossing, and the datapath cannot take a crossing in less than ten cycles
+either. So the crossings that no longer fit get short periods of two cycles,
+one after the other, until the requested schedule catches up, and the first
+full period after them is exactly on the requested schedule. A short crossing
+is never read out of the deskew buffer. The formatter sends a two-cycle short
+frame for it right after the frame before, so every crossing still gets one
+frame in order, and every full crossing keeps the latency. Only a real change
+of the BX sequence (an orbit-zero miss, a jump of the lanes' numbering, or a
+move of more than 49 cycles earlier or ten or more cycles later) skips
+crossings, and it sets the realign flag.
+
+Two counters follow the periods. The sequence number ``seq`` advances with
+every full period and tags a crossing through the datapath and the formatter's
+buffers, so it never has to cover more than the eight full crossings in flight.
+The slot number advances with every period, short ones included, so it moves in
+step with the BX. The link picks a lane frame's deskew slot from it, and the
+deskew read of a full period finds its frames in that slot even when short
+periods lie between the header and the read.
 
 Everything after the deskew buffer runs off the stream of beats that the deskew
 read produces. The deskew unit reads a crossing a few cycles after phase 9 and
@@ -48,17 +68,29 @@ indexed by the crossing's sequence number. The records normally arrive about
 fifteen cycles before they are needed, which covers the nine cycles by which a
 stretched period can delay the encoder's layer two.
 
+Short frames have no records. The timing unit marks each short period, the
+formatter counts them against the booking of the full period before them, and
+after that frame it sends one short frame per count, two cycles each.
+
 Input link and deskew
 ---------------------
 
 Each lane unit hunts for the header position one candidate at a time, with a
 running CRC, and locks after a few good frames in a row. Once locked, a lane
 decides at the header whether the frame is within four crossings of its read
-and which deskew slot it belongs to: the slot is the current period's sequence
+and which deskew slot it belongs to: the slot is the current period's slot
 number plus the distance in crossings. Energies are calibrated on arrival, one
 channel per lane per cycle, and written into the slot as they come. The CRC
 word decides whether the slot is committed. A bad frame simply never commits,
 and the read finds the slot without the expected BX and flags the lane.
+
+A resync or link-reset clears the buffer at the start of a full period, but the
+lanes' commits reach the buffer five cycles after their CRC word. We therefore
+apply the clear four cycles late, in the cycle in which the read of the period
+just before it takes its last commit. Frames whose CRC word came before the
+period start are then gone, and frames from the period start on are kept. The
+lane applies a link-reset after the verdict of the frame whose CRC word came
+just before the period start, for the same reason.
 
 Each lane also sums its eight calibrated energies while writing, and the sum is
 kept beside the slot. The read therefore needs only the partial sums to form

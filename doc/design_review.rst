@@ -102,10 +102,13 @@ R2-6.
      - A resync that moves the read point earlier can only stretch periods, so
        it either loses a frame or breaks the latency.
      - High
-     - Frames keep the latency, and a move to an earlier schedule skips one
-       crossing, which is counted. The suggested short flagged frames are not
-       built.
-     - ``unit.control``: moves earlier and later by 1 to 9 cycles, checking the stretch, the BX load and the skip count.
+     - Crossings that no longer fit after a move to an earlier schedule get
+       two-cycle short periods and two-cycle short frames marked by mode 3, so
+       no crossing is skipped and the full crossings keep the latency. Deskew
+       slots follow a counter that advances with every period, short ones
+       included.
+     - Not run yet: top-level directed moves earlier by 1, 9, 10, 25 and 39
+       cycles and later by 1 and 9 cycles, against the model.
    * - R2-4
      - An upset in the score drops a low-threshold pass, and a pass-counting
        prescaler then fires one pass late for ever.

@@ -114,8 +114,14 @@ position counts as good on pattern and CRC alone. A bad frame in hunt moves the 
 later. The lane locks after ``LOCK_GOOD`` consecutive good frames and returns to
 hunt after ``LOCK_BAD`` consecutive bad frames, counting one lock loss. Hunt
 resumes at the current word position. A word slip therefore costs a lane
-``LOCK_BAD`` frames and a relock at the new position. A link-reset drops the
-frame in flight without counting it.
+``LOCK_BAD`` frames and a relock at the new position.
+
+A link-reset returns every lane to hunt in the first cycle R of the full period
+at which it takes effect. Frames whose CRC word arrives before R are judged as
+usual, and their verdicts count. Frames whose CRC word arrives at R or later
+are judged in hunt. The frame in flight at R (header before R, CRC word at R or
+later) is never used and never counted in ``CRC_ERR`` or ``ALIGN_ERR``, but it
+can be the first good frame at the candidate position.
 
 Alignment
 ~~~~~~~~~
@@ -134,9 +140,9 @@ each resync with the lanes that are enabled and locked at that time.
    lowest lane is taken.
 2. Each participating lane's CRC word of its good frame with BX B is timed. The
    latest of them is the crossing's last input word.
-3. The schedule is moved so that this word falls at phase 9 of the period of
-   crossing B (see Schedule). Lanes that have not delivered frame B within 50
-   cycles of the first one are left out of the measurement. If no lane
+3. The schedule is moved so that this word falls at phase 9 of the full period
+   of crossing B (see Moving the schedule). Lanes that have not delivered
+   frame B within 50 cycles of the first one are left out of the measurement. If no lane
    delivers frame B within 100 cycles, the measurement starts again.
 
 A resync that finds no enabled lane locked waits, as after a link-reset, for
@@ -151,50 +157,130 @@ Lane verdicts
 ~~~~~~~~~~~~~
 
 A locked lane's frame with BX b is accepted when its header arrives in the
-period of crossing c with ``(b - c) mod ORBIT_LEN`` at most 4. A frame is used
-for crossing b when it was accepted, its pattern and CRC are correct and no
-word of it was lost. The BX sequence matters for the lock only. For each crossing, an
-enabled lane whose frame for that BX was not used (the lane is unlocked, the
-frame was out of the window, had a bad CRC, a lost word or never came)
-contributes zero energies and sets its bit in the lane error mask. A disabled
-lane contributes zeros and leaves its bit clear. Lane error mask bits above
-N-1 are zero.
+period of crossing c with ``j = (b - c) mod ORBIT_LEN`` at most 4. Added cycles
+belong to the period before them. A frame is used for crossing b when all of
+these hold:
+
+* it was accepted, its pattern and CRC are correct and no word of it was lost,
+* the period that comes j periods after the period of c, counting short
+  periods, is a full period of crossing b,
+* no deskew clear drops it (see Deskew clear).
+
+In steady running the period j periods later is always the one of crossing b.
+The second condition only drops frames of crossings that get a short period and
+frames that straddle a change of the BX sequence. The BX sequence matters for
+the lock only. For each full period, an enabled lane whose frame for that BX was
+not used (the lane is unlocked, the frame was out of the window, had a bad CRC,
+a lost word, was dropped or never came) contributes zero energies and sets its
+bit in the lane error mask. A disabled lane contributes zeros and leaves its bit
+clear. Lane error mask bits above N-1 are zero.
 
 Schedule and latency
 --------------------
 
-The block runs a schedule of periods. A period normally lasts ten cycles,
-phases 0 to 9, and belongs to one crossing. After an alignment, phase 9 of the
-period of crossing b is the cycle in which the latest lane's CRC word of b
-arrives. The last word of crossing b's frame leaves exactly **L = 76** cycles
-after phase 9 of its period, in every mode, lane count and data pattern. The
-frame occupies the ten cycles ending there. Every period produces exactly one
-frame, frames leave in period order, and consecutive frames are ten cycles
-apart except across a moved schedule.
+The block runs a schedule of periods, one per crossing. A full period lasts ten
+cycles, phases 0 to 9, and its crossing is read out of the deskew buffer and
+processed. After an alignment, phase 9 of the full period of crossing b is the
+cycle in which the latest lane's CRC word of b arrives. A short period lasts
+two cycles, which read phases 8 and 9. Its crossing is not processed and gets a
+short frame. Short periods occur only when a move puts the schedule earlier.
+Between periods the schedule can hold added cycles, in which the phase reads 9.
+
+Every period produces exactly one frame, and frames leave in period order. The
+last word of a frame leaves exactly **L = 76** cycles after the last cycle of
+its period, in every mode, lane count and data pattern. A full frame occupies
+the ten cycles ending there, so its last word leaves L cycles after the latest
+lane's CRC word of its crossing. A short frame occupies two cycles and starts
+in the cycle after the frame before it ends. Consecutive full frames are ten
+cycles apart except across a move.
 
 Moving the schedule
 ~~~~~~~~~~~~~~~~~~~
 
-An alignment asks for the schedule of a given crossing and phase. The request
-reaches the schedule three cycles after the latest lane's CRC word, and the
-current period is the one that contains that cycle. The current period always
-ends normally. The next period starts when the requested schedule
-reaches phase 0, so the gap between two periods grows by 0 to 9 cycles and is
-never shortened. In the added cycles the phase reads 9 with ``run`` and
-``last`` low. A new request during the added cycles replaces the pending one. The new period takes the crossing number of the requested
-schedule. If that number is more than one above the previous period's, the
-crossings in between are skipped: they have no frame, and the skip counter
-counts them, ``(new - previous - 1) mod ORBIT_LEN``. A move backwards, or the
-first alignment after reset, can therefore add up to 3562. A schedule that is requested earlier than the current one by d
-cycles (1 to 9) therefore skips one crossing. A move that changes the BX
-sequence sets the realign flag in the first frame after it. Frames whose
-crossings were already being processed at the move are sent at their normal
-time.
+An alignment asks for a new schedule, in which phase 9 of the full period of
+crossing B falls on the cycle of the latest lane's CRC word of B and each
+crossing follows ten cycles after the one before. The request reaches the
+timing unit three cycles after that CRC word and stays pending until it is
+applied. A new request replaces a pending one. The current period always ends
+normally.
+
+At the last cycle of a period, and in every added cycle, a pending request is
+compared with the requested schedule as it stands in the next cycle, at
+crossing b and phase p. With c the crossing after the current one, the first
+rule that holds decides the next cycle:
+
+1. b = c and p = 0. The full period of c starts, and the request is applied.
+2. ``(b - c) mod ORBIT_LEN`` is at most 4, and the current cycle is the last
+   cycle of a period (not an added cycle). The short period of c starts.
+3. p = 0. The full period of b starts, and the request is applied. If b
+   differs from c, the BX sequence has changed.
+4. None of these. The next cycle is an added cycle.
+
+Without a pending request, the full period of c starts after the last cycle of
+a period.
+
+A move to a later schedule therefore stretches the gap between two full periods
+by 1 to 9 added cycles. A move to an earlier schedule by up to 49 cycles gives
+short periods to the crossings that no longer fit, and the full periods after
+them are on the requested schedule, at the exact latency L. Such a move skips
+no crossing and leaves the BX sequence alone. The table shows the outcome when
+the latest lane's CRC word of every crossing arrives d cycles earlier or later
+than the running schedule expects. P is the crossing of the current period and
+T its last cycle. The short period of crossing P+i occupies cycles T+2i-1 and
+T+2i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Move
+     - Short periods
+     - Added cycles
+     - First full period
+   * - later by 1
+     - none
+     - T+1
+     - P+1 from T+2
+   * - later by 9
+     - none
+     - T+1 to T+9
+     - P+1 from T+10
+   * - earlier by 1
+     - P+1
+     - T+3 to T+9
+     - P+2 from T+10
+   * - earlier by 9
+     - P+1, P+2
+     - T+5 to T+11
+     - P+3 from T+12
+   * - earlier by 10
+     - P+1, P+2
+     - T+5 to T+10
+     - P+3 from T+11
+   * - earlier by 25
+     - P+1 to P+4
+     - T+9 to T+15
+     - P+5 from T+16
+   * - earlier by 39
+     - P+1 to P+5
+     - T+11
+     - P+6 from T+12
+
+A change of the BX sequence (rule 3 with b different from c) sets the realign
+flag in the frame of the new full period, and ``SKIPS`` counts
+``(b - c) mod ORBIT_LEN``, except that a period which repeats the current
+crossing (b one below c) counts nothing. A move to a schedule more than 49
+cycles earlier, a move to one ten or more cycles later, and the first alignment
+after reset change the BX sequence. ``ALIGNS`` counts every applied request
+except one that meets rule 1 at phase 9 of a full period, which matches the
+running schedule. Frames whose crossings were already being processed at the
+move are sent at their normal time.
 
 Fast commands
 ~~~~~~~~~~~~~
 
-Commands take effect at the start of the next period.
+Commands take effect at the start (phase 0) of the next full period. Short
+periods and added cycles do not apply them, so a command that arrives during a
+move waits for the first full period on the new schedule.
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +290,7 @@ Commands take effect at the start of the next period.
      - Effect
    * - 0
      - orbit-zero
-     - The next period is BX 0. If the counter would not have been 0, the
+     - The next full period is BX 0. If the counter would not have been 0, the
        orbit-zero miss counter counts one and the frame carries the realign
        flag.
    * - 1
@@ -221,7 +307,59 @@ Commands take effect at the start of the next period.
      - bank-swap
      - Arms a weight-bank swap, as a write of 1 to ``SWAP`` does.
 
-The orbit counter counts periods that start with BX 0 and is 32 bits wide.
+The orbit counter counts the periods, full or short, that start with BX 0, and
+is 32 bits wide.
+
+Deskew clear
+~~~~~~~~~~~~
+
+A resync or a link-reset clears the deskew buffer at the first cycle R (phase
+0) of the full period at which it takes effect. Whether a lane frame survives
+depends only on the cycle in which its CRC word arrives at the lane input:
+
+* Crossings whose period ended before R have taken their lane frames already
+  and are not affected. This includes a crossing whose phase 9 is at R-1, which
+  still takes the frames whose CRC word arrives in that cycle.
+* A crossing whose period starts at R or later uses only lane frames whose CRC
+  word arrives at R or later. Older frames are dropped.
+
+After a resync the locked lanes stay locked, so the crossings just after R lose
+exactly the lanes whose CRC word of that crossing came before R. After a
+link-reset every lane is in hunt from R, so every enabled lane is flagged until
+it has locked again. A clear sets no realign flag, and every crossing keeps its
+frame at its normal time.
+
+For example, take crossing P with phase 9 at R-1 and four enabled lanes whose
+CRC words come 0, 8, 15 and 33 cycles before phase 9 of each crossing (lanes 0
+to 3). A resync takes effect at R, and the schedule is not moved yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Phase 9
+     - Lanes used
+     - Lanes flagged in the error mask
+   * - P
+     - R-1
+     - 0 to 3
+     - none
+   * - P+1
+     - R+9
+     - 0, 1
+     - 2, 3
+   * - P+2
+     - R+19
+     - 0 to 2
+     - 3
+   * - P+3
+     - R+29
+     - 0 to 2
+     - 3
+   * - P+4
+     - R+39
+     - 0 to 3
+     - none
 
 Processing
 ----------
@@ -316,7 +454,7 @@ uncorrectable word is counted in the bank's uncorrectable counter at every
 read (the array's, the scrubber's, and the read of a slow-control access), is
 not written back, and sets the weight flag of the crossing whose operand asked
 for the read. Reads forced by the refresh or by a slow-control capture do not
-set the flag. Every 64th crossing reads every mapped word of the active bank, whatever
+set the flag. Every 64th full crossing reads every mapped word of the active bank, whatever
 the activations. A background scrubber reads one word of the shadow bank every
 ``SCRUB`` cycles (both banks in bypass modes), with the same correction and
 counting. With the reset value of ``SCRUB`` a pass takes under 100 crossings.
@@ -326,13 +464,14 @@ Bank swap
 
 Bank 0 is active after reset. A swap is armed by the bank-swap command or by a
 write of 1 to ``SWAP``. An armed swap takes effect at the next natural orbit
-wrap: its cutoff is phase 9 of a period with BX ``ORBIT_LEN-1`` that was
-reached by counting, with no fast command or schedule move taking effect at
-the next period start, and the crossing of the following period is the first
-to use the new bank. A swap armed after the cutoff waits for the next wrap. A
-bank-swap command takes effect, like every command, at the next period start,
-so a command that arrives in the period of the cutoff is folded into that
-swap. The old
+wrap: its cutoff is phase 9 of a full period with BX ``ORBIT_LEN-1`` that was
+reached by counting, with no fast command or pending schedule move at its end,
+and the crossing of the following period is the first to use the new bank. The
+first full period after a move or an orbit-zero is not reached by counting,
+and a short period is never a cutoff. A swap armed after the cutoff waits for
+the next wrap. A bank-swap command takes effect, like every command, at the
+next full period start, so a command that arrives in the period of the cutoff
+is folded into that swap. The old
 bank is draining until the last crossing before the swap has finished its layer
 two and requantization, and then becomes the shadow bank.
 
@@ -362,10 +501,10 @@ Output frames
 -------------
 
 The output lane count n (2, 3 or 4) and the mode are sampled when a crossing is
-read out of the deskew buffer and apply to its whole frame. A frame has 10n
-words. Word i is sent in frame cycle ``i / n`` on lane ``i mod n``, so the
+read out of the deskew buffer and apply to its whole frame. A full frame has
+10n words. Word i is sent in frame cycle ``i / n`` on lane ``i mod n``, so the
 header is on lane 0 in the first cycle and the CRC on lane n-1 in the last.
-``out_valid`` is high on lanes 0 to n-1 for the ten cycles of the frame, and
+``out_valid`` is high on lanes 0 to n-1 in every cycle of a frame, and
 lanes n to 3 are idle with ``out_valid`` low and ``out_data`` zero. Between
 frames every lane is idle.
 
@@ -427,12 +566,55 @@ words 14 to 18 hold their channel numbers, six bits each, entry k in bits
 The weight uncorrectable flag is set when an uncorrectable weight or bias word
 was read for the crossing. It is zero in bypass modes.
 
+Short frames
+~~~~~~~~~~~~
+
+A crossing with a short period gets a short frame of 2n words in two cycles.
+Its words are placed as in a full frame, and n is the lane count of the frame
+before it. Mode 3 in word 1 marks the frame as short, and no full frame
+carries that value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - Sync pattern ``0x5`` in bits 15:12, BX in bits 11:0
+   * - 1
+     - Mode 3 in bits 7:6, n - 2 in bits 5:4, all other bits zero
+   * - 2 to 2n-2
+     - Zero
+   * - 2n-1
+     - CRC-16 over words 0 to 2n-2
+
+.. list-table:: Short frame of BX 5
+   :header-rows: 1
+
+   * - n
+     - First cycle, lanes 0 to n-1
+     - Second cycle, lanes 0 to n-1
+   * - 2
+     - 0x5005, 0x00C0
+     - 0x0000, 0x7B24
+   * - 3
+     - 0x5005, 0x00D0, 0x0000
+     - 0x0000, 0x0000, 0x3117
+   * - 4
+     - 0x5005, 0x00E0, 0x0000, 0x0000
+     - 0x0000, 0x0000, 0x0000, 0x63E9
+
+A short crossing never reaches the datapath. It is not seen by the prescaler's
+selection counter, ``CNT_HI``, ``CNT_LO`` or the weight refresh, and it reads
+no weight.
+
 Trigger port
 ~~~~~~~~~~~~
 
 For every frame, ``trig_valid`` is high for one cycle together with the frame's
 first word, with ``trig_bits`` (bit 1 high, bit 0 low) and ``trig_bx`` equal to
-the frame's bits and BX. Both are zero while ``trig_valid`` is low.
+the frame's bits and BX. Both are zero while ``trig_valid`` is low. A short
+frame has no trigger bits, so ``trig_bits`` reads zero with it.
 
 Register map
 ------------
@@ -563,11 +745,11 @@ trigger, 10 bypass, 11 formatter, 12 slow-control decoder.
    * - 0x010
      - ALIGNS
      - counter
-     - Schedule moves
+     - Applied schedule moves (see Moving the schedule)
    * - 0x014
      - SKIPS
      - counter
-     - Crossings skipped by moves
+     - Crossings skipped by changes of the BX sequence
 
 .. list-table:: Link (0x1000)
    :header-rows: 1
@@ -758,8 +940,14 @@ Where requests meet
    * - Bank-swap command and a SWAP write in the same period
      - One swap.
    * - Two fast commands in one period
-     - Both take effect at the next period start. A link-reset includes what a
-       resync does.
+     - Both take effect at the next full period start. A link-reset includes
+       what a resync does.
+   * - A fast command during a move
+     - It waits for the first full period on the new schedule.
+   * - A lane frame's CRC word in the first cycle of the period at which a
+       resync or link-reset takes effect
+     - After a resync the frame is kept. After a link-reset it is judged in
+       hunt and never used.
    * - Weight-bank access during the init after reset
      - Accepted and answered when the init ends.
 
