@@ -1,8 +1,9 @@
-// Timing unit. It runs the crossing schedule (phase, BX, sequence number and
-// orbit counter), applies fast commands at the next period start and moves the
-// schedule when the link asks for it, stretching the period boundary by up to
-// nine cycles. It also arms bank swaps and fires the cutoff at a natural orbit
-// wrap. All of its state is triplicated.
+// Timing unit. It runs the crossing schedule (phase, BX, sequence and slot
+// numbers, orbit counter), applies fast commands at the next full period start
+// and moves the schedule when the link asks for it. A later schedule stretches
+// the gap by up to nine cycles, and an earlier one gives the crossings that no
+// longer fit two-cycle short periods until it has caught up. It also arms bank
+// swaps and fires the cutoff at a natural orbit wrap. All state is triplicated.
 module sae_timing
   import sae_pkg::*;
 #(
@@ -49,6 +50,8 @@ module sae_timing
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PERIOD - 1);
   localparam bx_t LAST_BX = BX_W'(CFG.orbit_len - 1);
   localparam logic [BX_W:0] ORBIT_LEN = (BX_W + 1)'(CFG.orbit_len);
+  localparam logic [PHASE_W-1:0] SHORT_FIRST_PHASE = LAST_PHASE - 1'b1;
+  localparam bx_t SHORT_REACH = BX_W'(WINDOW);
 
   typedef logic [ORBIT_W-1:0] orbit_t;
 
@@ -57,6 +60,8 @@ module sae_timing
     logic [PHASE_W-1:0] phase;
     bx_t                bx;
     seq_t               seq;
+    seq_t               slot;
+    logic               short_period;
     logic               counted;  // reached by counting, not by a move or orbit-zero
     logic               realign;
   } state_t;
@@ -95,6 +100,8 @@ module sae_timing
       phase: '0,
       bx: '0,
       seq: '0,
+      slot: '0,
+      short_period: 1'b0,
       counted: 1'b1,
       realign: 1'b0
   };
@@ -103,12 +110,18 @@ module sae_timing
     return (bx == LAST_BX) ? '0 : bx + 1'b1;
   endfunction
 
+  function automatic bx_t bx_distance(bx_t to_bx, bx_t from_bx);
+    logic [BX_W:0] distance;
+    distance = {1'b0, to_bx} - {1'b0, from_bx};
+    if (to_bx < from_bx) distance = distance + ORBIT_LEN;
+    return BX_W'(distance);
+  endfunction
+
   // Crossings between two BX values, modulo the orbit
   function automatic bx_t skipped(bx_t next_bx, bx_t previous_bx);
-    logic [BX_W:0] distance;
-    distance = {1'b0, next_bx} - {1'b0, previous_bx};
-    if (next_bx < previous_bx) distance = distance + ORBIT_LEN;
-    return (distance >= 2) ? BX_W'(distance - 1'b1) : '0;
+    bx_t distance;
+    distance = bx_distance(next_bx, previous_bx);
+    return (distance >= 2) ? distance - 1'b1 : '0;
   endfunction
 
   state_t    state;
@@ -136,6 +149,8 @@ module sae_timing
   // ---------------------------------------------------------------------------
 
   logic               last;
+  logic               short_end;
+  logic               period_end;
   logic               boundary;
   logic               request_valid;
   bx_t                request_bx;
@@ -143,6 +158,8 @@ module sae_timing
   logic               request_at_end;
   logic               identical;
   logic               move_due;
+  bx_t                ahead;
+  logic               catch_up;
   logic               start;
   logic               moving;
   bx_t                counted_bx;
@@ -151,8 +168,10 @@ module sae_timing
   logic               sequence_changed;
   logic               schedule_command;
 
-  assign last     = state.run && state.phase == LAST_PHASE;
-  assign boundary = last || !state.run;
+  assign last       = state.run && state.phase == LAST_PHASE && !state.short_period;
+  assign short_end  = state.run && state.phase == LAST_PHASE && state.short_period;
+  assign period_end = last || short_end;
+  assign boundary   = period_end || !state.run;
 
   // Fresh request wins over one being tracked
   assign request_valid  = align_req || target.pending;
@@ -164,7 +183,14 @@ module sae_timing
   assign identical = last && request_at_end && request_bx == state.bx;
   assign move_due  = request_valid && !identical;
 
-  assign start  = boundary && (!move_due || request_at_end);
+  // A short period follows when the requested schedule, one cycle on, stands 0
+  // to 4 crossings past the next one and not at its phase 0. Added cycles never
+  // lead to a short period, so short frames always follow the frame before.
+  assign ahead    = bx_distance(request_bx, state.bx);
+  assign catch_up = move_due && period_end && ahead != '0 &&
+                    ahead <= (request_at_end ? SHORT_REACH : SHORT_REACH + 1'b1);
+
+  assign start  = boundary && (!move_due || request_at_end) && !catch_up;
   assign moving = start && move_due;
 
   // Commands of this cycle join the pending ones
@@ -194,16 +220,28 @@ module sae_timing
     state_next = state;
     state_we   = 1'b1;
     if (start) begin
-      state_next.run     = 1'b1;
-      state_next.phase   = '0;
-      state_next.bx      = new_bx;
-      state_next.seq     = state.seq + 1'b1;
-      state_next.counted = !moving && !command.orbit_zero;
-      state_next.realign = sequence_changed;
+      state_next.run          = 1'b1;
+      state_next.phase        = '0;
+      state_next.bx           = new_bx;
+      state_next.seq          = state.seq + 1'b1;
+      state_next.slot         = state.slot + 1'b1;
+      state_next.short_period = 1'b0;
+      state_next.counted      = !moving && !command.orbit_zero;
+      state_next.realign      = sequence_changed;
+    end else if (catch_up) begin
+      // The datapath and the formatter never see a short period, so seq stays
+      state_next.run          = 1'b1;
+      state_next.phase        = SHORT_FIRST_PHASE;
+      state_next.bx           = counted_bx;
+      state_next.slot         = state.slot + 1'b1;
+      state_next.short_period = 1'b1;
+      state_next.counted      = 1'b0;
+      state_next.realign      = 1'b0;
     end else if (boundary) begin
       // We hold phase 9 in the added cycles, with run and last low
-      state_next.run = 1'b0;
-      state_we       = state.run;
+      state_next.run          = 1'b0;
+      state_next.short_period = 1'b0;
+      state_we                = state.run;
     end else begin
       state_next.phase = state.phase + 1'b1;
     end
@@ -226,13 +264,15 @@ module sae_timing
 
   assign pending_next = start ? '0 : command;
 
+  // Short periods count orbits too, but only full periods apply commands
   always_comb begin
     orbit_next = orbit;
-    if (command.resync || command.link_reset) orbit_next = '0;
-    else if (new_bx == '0) orbit_next = orbit + 1'b1;
+    if (start && (command.resync || command.link_reset)) orbit_next = '0;
+    else if (start && new_bx == '0) orbit_next = orbit + 1'b1;
+    else if (catch_up && counted_bx == '0) orbit_next = orbit + 1'b1;
   end
 
-  assign orbit_we = start && orbit_next != orbit;
+  assign orbit_we = orbit_next != orbit;
 
   // A link-reset includes the resync, so the deskew buffer is cleared as well
   assign pulses_next.resync     = start && (command.resync || command.link_reset);
@@ -351,13 +391,15 @@ module sae_timing
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign sched.run     = state.run;
-  assign sched.phase   = state.phase;
-  assign sched.last    = last;
-  assign sched.realign = last && state.realign;
-  assign sched.bx      = state.bx;
-  assign sched.seq     = state.seq;
-  assign sched.orbit   = orbit;
+  assign sched.run       = state.run;
+  assign sched.phase     = state.phase;
+  assign sched.last      = last;
+  assign sched.realign   = last && state.realign;
+  assign sched.bx        = state.bx;
+  assign sched.seq       = state.seq;
+  assign sched.orbit     = orbit;
+  assign sched.slot      = state.slot;
+  assign sched.short_end = short_end;
 
   assign resync       = pulses.resync;
   assign link_reset   = pulses.link_reset;
@@ -503,8 +545,14 @@ module sae_timing
     state.bx <= LAST_BX);
   a_align_phase: assert property (@(posedge clk) disable iff (!rst_n)
     align_req |-> align_phase <= LAST_PHASE && align_bx <= LAST_BX);
-  a_stretch_only_after_last: assert property (@(posedge clk) disable iff (!rst_n)
-    !state.run |-> $past(last) || !$past(state.run));
+  a_stretch_only_after_period: assert property (@(posedge clk) disable iff (!rst_n)
+    !state.run |-> $past(period_end) || !$past(state.run));
+  a_short_has_target: assert property (@(posedge clk) disable iff (!rst_n)
+    state.run && state.short_period |-> target.pending);
+  a_short_after_period: assert property (@(posedge clk) disable iff (!rst_n)
+    catch_up |-> period_end && !start);
+  a_short_phase: assert property (@(posedge clk) disable iff (!rst_n)
+    state.run && state.short_period |-> state.phase >= SHORT_FIRST_PHASE);
   a_stretch_has_target: assert property (@(posedge clk) disable iff (!rst_n)
     !state.run |-> target.pending);
   a_run_after_stretch: assert property (@(posedge clk) disable iff (!rst_n)

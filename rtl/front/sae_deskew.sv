@@ -4,6 +4,7 @@
 // A fixed number of cycles after sched.last we check every lane's slot for the
 // crossing, send the tag and the masked partial sums, and then stream the
 // lanes' energies out one lane per cycle, which is the only read of each slot.
+// Slots of short periods are dropped unread at the same offset.
 module sae_deskew
   import sae_pkg::*;
 #(
@@ -33,18 +34,31 @@ module sae_deskew
   localparam int unsigned CHECK_DELAY = LINK_COMMIT_DELAY + CALIB_DELAY;
   // Cycles from the check to the first register file read
   localparam int unsigned STREAM_DELAY = 2;
+  // The resync pulse comes in the first cycle of a period, but commits trail
+  // their CRC word by five cycles. We clear four cycles after the pulse, in the
+  // cycle of the previous period's check, which drops every frame whose CRC word
+  // came before the period start while that check still takes its bypass.
+  localparam int unsigned CLEAR_DELAY = CHECK_DELAY - 1;
   localparam int unsigned STEP_W = 4;
 
   typedef logic [SEQ_W-1:0] slot_t;
   typedef logic [PSUM_W-1:0] psum_t;
   typedef logic [DESKEW_SLOTS-1:0] slot_mask_t;
   typedef logic [$clog2(MAX_LANES)-1:0] lane_t;
+  typedef logic [CLEAR_DELAY-1:0] clear_delay_t;
+
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } drop_t;
+  typedef drop_t [CHECK_DELAY-1:0] drop_line_t;
 
   // Crossing captured at sched.last
   typedef struct packed {
     logic [CHECK_DELAY-1:0] pending;
     bx_t                    bx;
     seq_t                   seq;
+    slot_t                  slot;
     logic                   realign;
   } capture_t;
 
@@ -88,6 +102,7 @@ module sae_deskew
       capture_d.pending[0] = 1'b1;
       capture_d.bx         = sched.bx;
       capture_d.seq        = sched.seq;
+      capture_d.slot       = sched.slot;
       capture_d.realign    = sched.realign;
     end
   end
@@ -99,6 +114,51 @@ module sae_deskew
 
   logic unused_sched;
   assign unused_sched = ^{sched.run, sched.phase, sched.orbit};
+
+  // Delayed clear and short-period drops
+  clear_delay_t clear_line;
+  clear_delay_t clear_line_d;
+  logic         clear;
+  logic         clear_upset;
+  drop_line_t   drop_line;
+  drop_line_t   drop_line_d;
+  logic         drop_upset;
+  drop_t        drop;
+
+  assign clear_line_d = {clear_line[CLEAR_DELAY-2:0], resync};
+  assign clear        = clear_line[CLEAR_DELAY-1];
+
+  sae_tmr_reg #(
+      .T    (clear_delay_t),
+      .RESET('0)
+  ) u_clear_line (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (resync || (|clear_line)),
+      .d        (clear_line_d),
+      .q        (clear_line),
+      .upset    (clear_upset)
+  );
+
+  always_comb begin
+    drop_line_d = {drop_line[CHECK_DELAY-2:0], drop_t'(0)};
+    drop_line_d[0].valid = sched.short_end;
+    drop_line_d[0].slot  = sched.short_end ? sched.slot : '0;
+  end
+
+  assign drop = drop_line[CHECK_DELAY-1];
+
+  sae_tmr_reg #(
+      .T    (drop_line_t),
+      .RESET('0)
+  ) u_drop_line (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (drop_line_d != drop_line),
+      .d        (drop_line_d),
+      .q        (drop_line),
+      .upset    (drop_upset)
+  );
 
   assign capture_we   = sched.last || (|capture.pending);
   assign check        = capture.pending[CHECK_DELAY-1];
@@ -230,8 +290,9 @@ module sae_deskew
     always_comb begin
       slot_valid_d = slot_valid;
       if (commit_en) slot_valid_d[beat.slot] = 1'b1;
-      if (check) slot_valid_d[capture.seq] = 1'b0;
-      if (resync) slot_valid_d = '0;
+      if (check) slot_valid_d[capture.slot] = 1'b0;
+      if (drop.valid) slot_valid_d[drop.slot] = 1'b0;
+      if (clear) slot_valid_d = '0;
     end
 
     sae_tmr_reg #(
@@ -240,20 +301,20 @@ module sae_deskew
     ) u_slot_valid (
         .clk      (clk),
         .rst_tmr_n(rst_tmr_n),
-        .we       (commit_en || check || resync),
+        .we       (commit_en || check || drop.valid || clear),
         .d        (slot_valid_d),
         .q        (slot_valid),
         .upset    (valid_upset[lane])
     );
 
     // Slot check
-    assign stored_ok = slot_valid[capture.seq] && (slot_bx[capture.seq] == capture.bx);
-    assign bypass_ok = commit_en && (beat.slot == capture.seq) && (beat.bx == capture.bx);
+    assign stored_ok = slot_valid[capture.slot] && (slot_bx[capture.slot] == capture.bx);
+    assign bypass_ok = commit_en && (beat.slot == capture.slot) && (beat.bx == capture.bx);
 
     // With the unit clock off an enabled lane reports an error and sends zeros
     assign lane_ok[lane] = cfg_lane_en[lane] && clk_en && (stored_ok || bypass_ok);
     assign lane_err[lane] = cfg_lane_en[lane] && !lane_ok[lane];
-    assign lane_psum[lane] = !lane_ok[lane] ? '0 : bypass_ok ? sum_done : slot_psum[capture.seq];
+    assign lane_psum[lane] = !lane_ok[lane] ? '0 : bypass_ok ? sum_done : slot_psum[capture.slot];
 
     // Stream reads skip zero words and lanes without data
     assign zero_now[lane] = slot_zero[stream.slot];
@@ -330,7 +391,7 @@ module sae_deskew
     if (check) begin
       stream_d.active               = 1'b1;
       stream_d.step                 = '0;
-      stream_d.slot                 = capture.seq;
+      stream_d.slot                 = capture.slot;
       stream_d.lane_ok              = '0;
       stream_d.lane_ok[N_LANES-1:0] = lane_ok;
       stream_d.seq                  = capture.seq;
@@ -404,7 +465,8 @@ module sae_deskew
     end
   end
 
-  assign upset = capture_upset || start_upset || stream_upset || beat_upset || (|valid_upset);
+  assign upset = capture_upset || start_upset || stream_upset || beat_upset || clear_upset ||
+                 drop_upset || (|valid_upset);
 
 `ifndef SYNTHESIS
   // Each register file is read once per crossing, by the lane stream, and so
@@ -433,6 +495,9 @@ module sae_deskew
     check |-> !stream.active || stream.step == STEP_W'(STREAM_DELAY + N_LANES - 1));
   a_check_period :
   assert property (@(posedge clk) disable iff (!rst_n) sched.last |-> !(|capture.pending));
+  a_drop_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop.valid && check |-> drop.slot != capture.slot);
 `endif
 
 endmodule

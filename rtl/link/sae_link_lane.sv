@@ -249,8 +249,9 @@ module sae_link_lane
   end
 
   // Hazard: stage A and B hold words that came before the link-reset took
-  // effect. We apply it one cycle late, after the verdict of the frame whose CRC
-  // word came last before it.
+  // effect. We apply it one cycle late, so the frame whose CRC word came just
+  // before the period start still gets its verdict and its commit, and the
+  // lock state is in hunt for the CRC word that came at the period start.
   sae_tmr_reg #(
       .T    (logic),
       .RESET(1'b0)
@@ -334,8 +335,7 @@ module sae_link_lane
     beat_ctrl_next              = '0;
     beat_ctrl_next.energy_valid = b_stage.energy && frame.locked && frame.accept && !reset_lock;
     beat_ctrl_next.word         = b_stage.word;
-    beat_ctrl_next.commit       = b_stage.done && intact && frame.locked && frame.accept &&
-                                  !reset_lock;
+    beat_ctrl_next.commit       = b_stage.done && intact && frame.locked && frame.accept;
     if (beat_ctrl_next.energy_valid || beat_ctrl_next.commit) begin
       beat_ctrl_next.slot = frame.slot;
       beat_ctrl_next.bx   = frame.bx;

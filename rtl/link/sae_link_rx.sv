@@ -47,7 +47,7 @@ module sae_link_rx
 
   typedef struct packed {
     bx_t  bx;
-    seq_t seq;
+    seq_t slot;
   } crossing_t;
 
   crossing_t                    word_crossing;
@@ -70,8 +70,10 @@ module sae_link_rx
   logic                         align_upset;
   logic                         regs_upset;
 
-  // Crossing of the cycle in which the stage A words were at the inputs
-  assign input_crossing = '{bx: sched.bx, seq: sched.seq};
+  // Crossing of the cycle in which the stage A words were at the inputs. The
+  // slot number, not seq, counts short periods, so lead plus slot stays right
+  // across a move.
+  assign input_crossing = '{bx: sched.bx, slot: sched.slot};
 
   sae_tmr_reg #(
       .T    (crossing_t),
@@ -96,7 +98,7 @@ module sae_link_rx
         .lane_data   (lane_data[lane]),
         .lane_valid  (lane_valid[lane]),
         .word_bx     (word_crossing.bx),
-        .word_seq    (word_crossing.seq),
+        .word_seq    (word_crossing.slot),
         .link_reset  (link_reset),
         .lock_good   (lock_good),
         .lock_bad    (lock_bad),
@@ -172,9 +174,10 @@ module sae_link_rx
       .upset         (regs_upset)
   );
 
-  // Only the crossing number and sequence of the schedule matter here
+  // Only the crossing and slot numbers of the schedule matter here
   logic unused_inputs;
-  assign unused_inputs = ^{sched.run, sched.phase, sched.last, sched.realign, sched.orbit, cfg_lane_en};
+  assign unused_inputs = ^{sched.run, sched.phase, sched.last, sched.realign, sched.orbit,
+                          sched.seq, sched.short_end, cfg_lane_en};
 
   assign upset = |lane_upset || crossing_upset || align_upset || regs_upset;
 

@@ -1,8 +1,9 @@
-// Output formatter. Each period books a frame in a triplicated table, due a
-// fixed time after its last input word. When a booking comes due we assemble
-// the whole frame from the records held under its seq, then shift it out n
-// words per cycle and run the CRC over the same words, so the CRC word is
-// ready for the final frame cycle.
+// Output formatter. Each full period books a frame in a triplicated table, due
+// a fixed time after its last input word, and short periods that follow it are
+// counted in the same booking. When a booking comes due we assemble the whole
+// frame from the records held under its seq, shift it out n words per cycle and
+// run the CRC over the same words, then send one two-cycle short frame per
+// counted short period right behind it.
 module sae_formatter
   import sae_pkg::*;
 #(
@@ -38,6 +39,9 @@ module sae_formatter
   localparam int unsigned LATENT_PAIRS = MAX_LATENT / 2;
   localparam int unsigned BYP_LO_WORDS = BYP_WORDS / 2;
   localparam int unsigned BYP_HI_WORDS = BYP_WORDS - BYP_LO_WORDS;
+  localparam int unsigned SHORT_W = 4;
+  localparam int unsigned SHORT_CYCLE = PERIOD - 2;  // a short frame runs cycles 8 and 9
+  localparam bx_t LAST_BX = BX_W'(CFG.orbit_len - 1);
 
   // A booking falls due two cycles before the frame is assembled: one to read
   // the record buffers and one to assemble. The first feed cycle and the output
@@ -46,9 +50,13 @@ module sae_formatter
 
   typedef logic [TIME_W-1:0] time_t;
 
+  typedef logic [SHORT_W-1:0] short_count_t;
+
   typedef struct packed {
-    logic  valid;
-    time_t due;
+    logic         valid;
+    time_t        due;
+    short_count_t shorts;
+    bx_t          short_bx;  // BX of the first short period
   } booking_t;
   typedef booking_t [SLOTS-1:0] booking_table_t;
 
@@ -62,14 +70,19 @@ module sae_formatter
   typedef records_t [SLOTS-1:0] records_table_t;
 
   typedef struct packed {
-    logic     valid;
-    records_t records;
+    logic         valid;
+    records_t     records;
+    short_count_t shorts;
+    bx_t          short_bx;
   } assembly_t;
 
   typedef struct packed {
-    logic       active;
-    logic [3:0] cycle;
-    logic [2:0] lanes;
+    logic         active;
+    logic [3:0]   cycle;
+    logic [2:0]   lanes;
+    logic         short_frame;
+    short_count_t shorts_left;
+    bx_t          next_bx;
   } frame_ctl_t;
 
   typedef struct packed {
@@ -270,17 +283,30 @@ module sae_formatter
     end
   end
 
+  // Short frame
+  logic                         short_load;
+  logic [FRAME_WORDS-1:0][15:0] short_words;
+
+  always_comb begin
+    short_words    = '0;
+    short_words[0] = {FRAME_SYNC, frame_q.next_bx};
+    short_words[1] = {8'h00, MODE_RESERVED, 2'(frame_q.lanes - 3'd2), 4'h0};
+  end
+
   // Feed and CRC
   logic [OUT_LANES-1:0][15:0] feed_words;
   logic [          2:0]       crc_count;
   logic [         15:0]       crc_seed;
   logic [         15:0]       crc_next;
+  logic                       first_cycle;
   logic                       final_cycle;
 
   assign feed_words  = frame_buf[OUT_LANES-1:0];
+  assign first_cycle = frame_q.cycle == (frame_q.short_frame ? 4'(SHORT_CYCLE) : 4'd0);
   assign final_cycle = frame_q.cycle == 4'(LAST_CYCLE);
+  assign short_load  = frame_q.active && final_cycle && frame_q.shorts_left != '0;
   assign crc_count   = final_cycle ? frame_q.lanes - 3'd1 : frame_q.lanes;
-  assign crc_seed    = frame_q.cycle == '0 ? CRC_INIT : crc_q;
+  assign crc_seed    = first_cycle ? CRC_INIT : crc_q;
 
   sae_crc16 #(
       .WORDS(OUT_LANES)
@@ -297,6 +323,10 @@ module sae_formatter
       frame_buf   <= frame_words;
       trig_bits_q <= enc.trig;
       trig_bx_q   <= info.bx;
+    end else if (short_load) begin
+      frame_buf   <= short_words;
+      trig_bits_q <= '0;
+      trig_bx_q   <= frame_q.next_bx;
     end else if (frame_q.active) begin
       case (frame_q.lanes)
         3'd3:    frame_buf <= frame_buf >> (3 * 16);
@@ -320,8 +350,8 @@ module sae_formatter
         else if (final_cycle && l == int'(frame_q.lanes) - 1) out_data[l] <= crc_next;
         else out_data[l] <= feed_words[l];
       end
-      trig_bits <= (frame_q.active && frame_q.cycle == '0) ? trig_bits_q : '0;
-      trig_bx   <= (frame_q.active && frame_q.cycle == '0) ? trig_bx_q : '0;
+      trig_bits <= (frame_q.active && first_cycle) ? trig_bits_q : '0;
+      trig_bx   <= (frame_q.active && first_cycle) ? trig_bx_q : '0;
     end
   end
 
@@ -331,7 +361,20 @@ module sae_formatter
     booking_d = booking_q;
     records_d = records_q;
 
-    if (sched.last) booking_d[sched.seq] = '{valid: 1'b1, due: now_q + time_t'(BOOKING_LEAD)};
+    if (sched.last) begin
+      booking_d[sched.seq] = '{
+          valid: 1'b1,
+          due: now_q + time_t'(BOOKING_LEAD),
+          shorts: '0,
+          short_bx: '0
+      };
+    end
+
+    // During short periods seq still names the full period before them
+    if (sched.short_end) begin
+      booking_d[sched.seq].shorts = booking_q[sched.seq].shorts + 1'b1;
+      if (booking_q[sched.seq].shorts == '0) booking_d[sched.seq].short_bx = sched.bx;
+    end
 
     if (xing_info.valid) begin
       records_d[xing_info.tag.seq].info  = 1'b1;
@@ -342,16 +385,18 @@ module sae_formatter
     if (byp_result.valid) records_d[byp_result.seq].byp = 1'b1;
 
     if (read) begin
-      booking_d[read_seq].valid = 1'b0;
-      records_d[read_seq]       = '0;
+      booking_d[read_seq] = '0;
+      records_d[read_seq] = '0;
     end
   end
 
   always_comb begin
     assembly_d = '0;
     if (read) begin
-      assembly_d.valid   = 1'b1;
-      assembly_d.records = records_q[read_seq];
+      assembly_d.valid    = 1'b1;
+      assembly_d.records  = records_q[read_seq];
+      assembly_d.shorts   = booking_q[read_seq].shorts;
+      assembly_d.short_bx = booking_q[read_seq].short_bx;
       if (!records_q[read_seq].info) begin
         assembly_d.records.mode  = MODE_ENCODER;
         assembly_d.records.n_out = '0;
@@ -362,7 +407,19 @@ module sae_formatter
   always_comb begin
     frame_d = frame_q;
     if (fire) begin
-      frame_d = '{active: 1'b1, cycle: '0, lanes: lanes};
+      frame_d = '{
+          active: 1'b1,
+          cycle: '0,
+          lanes: lanes,
+          short_frame: 1'b0,
+          shorts_left: assembly_q.shorts,
+          next_bx: assembly_q.short_bx
+      };
+    end else if (short_load) begin
+      frame_d.cycle       = 4'(SHORT_CYCLE);
+      frame_d.short_frame = 1'b1;
+      frame_d.shorts_left = frame_q.shorts_left - 1'b1;
+      frame_d.next_bx     = frame_q.next_bx == LAST_BX ? '0 : frame_q.next_bx + 1'b1;
     end else if (frame_q.active) begin
       frame_d.cycle = frame_q.cycle + 4'd1;
       if (final_cycle) frame_d.active = 1'b0;
@@ -373,9 +430,9 @@ module sae_formatter
     marker_d = '0;
     if (frame_q.active) begin
       for (int l = 0; l < OUT_LANES; l++) marker_d.valid[l] = l < int'(frame_q.lanes);
-      marker_d.sof  = frame_q.cycle == '0;
+      marker_d.sof  = first_cycle;
       marker_d.eof  = final_cycle;
-      marker_d.trig = frame_q.cycle == '0;
+      marker_d.trig = first_cycle;
     end
   end
 
@@ -453,7 +510,7 @@ module sae_formatter
   assign upset      = |tmr_upset;
 
   logic unused_inputs;
-  assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.bx, sched.orbit};
+  assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.orbit, sched.slot};
 
 `ifndef SYNTHESIS
   initial begin
@@ -480,9 +537,15 @@ module sae_formatter
   assert property (@(posedge clk) disable iff (!rst_n)
     byp_result.valid |-> !records_q[byp_result.seq].byp);
 
-  // A frame starts only once the previous one is on its final cycle
+  // A frame starts only once the previous one and its short frames are done
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !frame_q.active || final_cycle);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire |-> !frame_q.active || (final_cycle && frame_q.shorts_left == '0));
+
+  // Short periods follow a booked full period, and the count never wraps
+  a_short_booked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched.short_end |-> booking_q[sched.seq].valid && booking_q[sched.seq].shorts != '1);
 
   // Markers follow the frame
   a_markers :

@@ -274,11 +274,13 @@ package sae_pkg;
   typedef struct packed {
     logic                   run;       // low during the added cycles of a stretched period
     logic [PHASE_W-1:0]     phase;     // 0 to 9 while run is high
-    logic                   last;      // phase 9: the crossing's last input word arrives now
+    logic                   last;      // phase 9 of a full period: the last input word arrives now
     logic                   realign;   // with last: first period after an alignment move
     bx_t                    bx;        // crossing of the current period
-    seq_t                   seq;       // crossing sequence number, modulo eight
+    seq_t                   seq;       // full periods, modulo eight
     logic [ORBIT_W-1:0]     orbit;
+    seq_t                   slot;      // deskew slot, advances with every period, short ones too
+    logic                   short_end; // last cycle of a short period
   } sae_sched_t;
 
   // Tag of a crossing, sampled when it is read out of the deskew buffer.

@@ -210,6 +210,7 @@ module tb_control
   // Observed schedule events, for the directed checks
   longint       last_start = -1;
   longint       run_low = 0;
+  longint       short_cycles = 0;
   int           last_stretch = 0;
   int           previous_period_bx = 0;
   int           cutoff_count = 0;
@@ -320,15 +321,18 @@ module tb_control
       if (sched.run && sched.phase == 0) begin
         if (last_start >= 0) begin
           check(now - last_start >= PERIOD, "shortened period");
-          check(now - last_start <= 2 * PERIOD - 1 || replaced, "period too long");
+          check(now - last_start - short_cycles <= 2 * PERIOD - 1 || replaced,
+                "period too long");
         end
         last_stretch = int'(run_low);
         run_low = 0;
+        short_cycles = 0;
         last_start = now;
         replaced = 1'b0;
       end
       if (!sched.run && align_req) replaced = 1'b1;
       if (!sched.run) run_low++;
+      if (sched.short_end) short_cycles += 2;
       if (sched.last) previous_period_bx = int'(sched.bx);
       if (sched.realign) realign_count++;
       if (swap_cutoff) begin
@@ -561,6 +565,13 @@ module tb_control
   // Move the schedule so that the next period is the given BX
   task automatic jump_to(int bx, bit strict = 1'b1);
     wait_phase(5);
+    // A target one to four crossings past the next one would give short
+    // periods, so we go there by way of the far side of the orbit
+    if ((bx - int'(sched.bx) - 2 + 2 * L) % L < 4) begin
+      request_position((bx - 1 + L / 2) % L, 5);
+      wait_phase(0);
+      wait_phase(5);
+    end
     request_position((bx - 1 + L) % L, 5);
     wait_phase(0);
     check(!strict || sched.bx == 12'(bx), $sformatf("jump to %0d landed at %0d", bx, sched.bx));
@@ -785,6 +796,8 @@ module tb_control
   // Moving the schedule
   // ---------------------------------------------------------------------------
 
+  localparam int EARLIER[6] = '{10, 25, 39, 40, 49, 50};
+
   task automatic test_alignment();
     int bx_before;
     int expect_bx;
@@ -807,8 +820,9 @@ module tb_control
         expect_bx = (bx_before + 1) % L;
         check(last_stretch == d, $sformatf("later by %0d: stretch %0d", d, last_stretch));
       end else if (d < 0) begin
-        expect_bx = (bx_before + 2) % L;
-        check(last_stretch == PERIOD + d,
+        // Short periods for P+1 (and P+2 when 9 earlier), then the requested phase 0
+        expect_bx = (bx_before + (d == -9 ? 3 : 2)) % L;
+        check(last_stretch == (d == -9 ? 7 : d == -8 ? 0 : PERIOD - 2 + d),
               $sformatf("earlier by %0d: stretch %0d", -d, last_stretch));
       end else begin
         expect_bx = (bx_before + 1) % L;
@@ -817,9 +831,9 @@ module tb_control
       check(sched.bx == 12'(expect_bx), $sformatf("shift %0d: BX %0d, expected %0d", d,
                                                   sched.bx, expect_bx));
       wait_phase(PERIOD - 1);
-      check(sched.realign == (d < 0), $sformatf("shift %0d: realign %0d", d, sched.realign));
+      check(!sched.realign, $sformatf("shift %0d: realign %0d", d, sched.realign));
       read_expect(TIMING, REGION_TIMING + REG_TM_ALIGNS, aligns + (d != 0), "ALIGNS");
-      read_expect(TIMING, REGION_TIMING + REG_TM_SKIPS, skips + (d < 0), "SKIPS");
+      read_expect(TIMING, REGION_TIMING + REG_TM_SKIPS, skips, "SKIPS");
     end
 
     // A request while the period is stretched replaces the first
@@ -830,6 +844,24 @@ module tb_control
     request_shift(-3);
     wait_phase(0);
     cycles(30);
+
+    // Moves earlier than one period, checked cycle by cycle against the model
+    foreach (EARLIER[i]) begin
+      int shorts;
+      csr_read(TIMING, REGION_TIMING + REG_TM_SKIPS, skips, rd_resp);
+      wait_phase($urandom_range(PERIOD - 1, 0));
+      shorts = 0;
+      request_shift(-EARLIER[i]);
+      do begin
+        @(negedge clk);
+        if (sched.short_end) shorts++;
+      end while (!(sched.run && sched.phase == 0));
+      check((shorts != 0) == (EARLIER[i] <= 49), $sformatf("earlier by %0d: %0d short periods",
+                                                           EARLIER[i], shorts));
+      read_expect(TIMING, REGION_TIMING + REG_TM_SKIPS, skips + (EARLIER[i] > 49 ? 5 : 0),
+                  "SKIPS");
+      cycles(30);
+    end
 
     // Two requests in one period, and a jump across many crossings
     wait_phase(2);

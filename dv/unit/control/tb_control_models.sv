@@ -32,6 +32,7 @@ package tb_control_models;
     longint unsigned orbit;
     bit          counted;
     bit          realign;
+    bit          short_period;
 
     // Requests waiting for the next period start
     bit          oz_cmd;
@@ -66,6 +67,7 @@ package tb_control_models;
 
     function void reset();
       run = 1; phase = 0; bx = 0; seq = 0; orbit = 0; counted = 1; realign = 0;
+      short_period = 0;
       oz_cmd = 0; resync_cmd = 0; link_reset_cmd = 0; bank_swap_cmd = 0; request = 0;
       anchor = 0; anchor_bx = 0;
       armed = 0; committed = 0; resync_out = 0; link_reset_out = 0;
@@ -83,7 +85,7 @@ package tb_control_models;
     endfunction
 
     function bit last();
-      return run && phase == PERIOD - 1;
+      return run && phase == PERIOD - 1 && !short_period;
     endfunction
 
     // Outputs that depend on this cycle's inputs
@@ -143,7 +145,16 @@ package tb_control_models;
         phase++;
       end else if (request && !(last() && requested_phase(now) == PERIOD - 1 &&
                                requested_bx(now) == bx)) begin
-        if (requested_phase(now + 1) == 0) begin
+        // Two-cycle short periods while the requested schedule is 0 to 4 crossings ahead
+        distance = (requested_bx(now + 1) - (bx + 1) + 2 * int'(orbit_len)) % orbit_len;
+        if (run && distance <= 4 && !(distance == 0 && requested_phase(now + 1) == 0)) begin
+          bx = (bx + 1) % orbit_len;
+          if (bx == 0) orbit = (orbit + 1) & COUNT_MAX;
+          phase = PERIOD - 2;
+          short_period = 1;
+          counted = 0;
+          realign = 0;
+        end else if (requested_phase(now + 1) == 0) begin
           start = 1;
           moved = 1;
         end else begin
@@ -180,6 +191,7 @@ package tb_control_models;
         seq = (seq + 1) % 8;
         phase = 0;
         run = 1;
+        short_period = 0;
         oz_cmd = 0; resync_cmd = 0; link_reset_cmd = 0; bank_swap_cmd = 0;
         request = 0;
       end

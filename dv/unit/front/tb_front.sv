@@ -343,6 +343,7 @@ module tb_front;
         sched_at[c]     = '0;
         sched_at[c].bx  = period_bx[p];
         sched_at[c].seq = period_seq[p];
+        sched_at[c].slot = period_seq[p];
       end
       for (int phase = 0; phase < PERIOD; phase++) begin
         int c = period_start[p] + phase;
@@ -354,6 +355,7 @@ module tb_front;
           sched_at[c].realign = (phase == PERIOD - 1) && period_realign[p];
           sched_at[c].bx      = period_bx[p];
           sched_at[c].seq     = period_seq[p];
+          sched_at[c].slot    = period_seq[p];
         end
       end
       start = period_start[p] + PERIOD;

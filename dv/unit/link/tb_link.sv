@@ -635,7 +635,9 @@ module tb_link
         realign: 1'b0,
         bx: 12'(s_bx),
         seq: 3'(s_seq),
-        orbit: '0
+        orbit: '0,
+        slot: 3'(s_seq),
+        short_end: 1'b0
     };
 
     // Lane words of the next cycle
