@@ -59,6 +59,11 @@ int sae_dpi_read(int addr, int *data, int *mask)
   return resp;
 }
 
+int sae_dpi_crc16_word(int crc, int word)
+{
+  return sae_crc16_word((uint16_t)crc, (uint16_t)word);
+}
+
 int sae_dpi_info(int key)
 {
   return (int)sae_model_info(model, key);

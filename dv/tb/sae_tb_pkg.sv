@@ -21,6 +21,7 @@ package sae_tb_pkg;
   import "DPI-C" function int sae_dpi_write_forced(input int addr, input int data, input int strb);
   import "DPI-C" function int sae_dpi_read(input int addr, output int data, output int mask);
   import "DPI-C" function int sae_dpi_info(input int key);
+  import "DPI-C" function int sae_dpi_crc16_word(input int crc, input int word);
 
   localparam int INFO_CYCLE = 0;
   localparam int INFO_ALIGNED = 1;
@@ -36,6 +37,16 @@ package sae_tb_pkg;
   localparam int INFO_LAST_READOUT = 11;
 
   localparam int ORBIT_LEN = 3564;
+
+  // Lane CRC, kept apart from the design package so that a wrong CRC there cannot agree with itself
+  function automatic logic [15:0] crc16_word(logic [15:0] crc, logic [15:0] word);
+    for (int i = 15; i >= 0; i--) begin
+      logic feedback = crc[15] ^ word[i];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ 16'h1021;
+    end
+    return crc;
+  endfunction
 
   // Check counters shared by every part of the testbench
   class sae_checks;
@@ -170,8 +181,8 @@ package sae_tb_pkg;
       else if (index <= 8) data = x.energy[8 * l + index - 1];
       else begin
         crc = 16'hFFFF;
-        crc = sae_pkg::crc16_word(crc, {4'hA, 12'(x.bx)});
-        for (int i = 0; i < 8; i++) crc = sae_pkg::crc16_word(crc, x.energy[8 * l + i]);
+        crc = crc16_word(crc, {4'hA, 12'(x.bx)});
+        for (int i = 0; i < 8; i++) crc = crc16_word(crc, x.energy[8 * l + i]);
         data = x.crc_error[l] ? crc ^ 16'h0100 : crc;
       end
       if (x.lost[l] && index == x.lost_word[l]) valid = 1'b0;

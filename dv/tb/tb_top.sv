@@ -1121,6 +1121,12 @@ module tb_top
     lanes.idle_garbage = 0;
     reference_lanes = 8'((1 << N_LANES) - 1);
     $display("test %s, %0d channels, latent %0d", name, CHANNELS, LATENT);
+    for (int i = 0; i < 256; i++) begin
+      logic [15:0] crc = 16'(i * 9973) ^ 16'hFFFF;
+      logic [15:0] word = 16'(i * 40503 + 1);
+      sae_checks::check(crc16_word(crc, word) == 16'(sae_dpi_crc16_word(int'(crc), int'(word))),
+                        $sformatf("lane CRC of %h after %h differs from the model", word, crc));
+    end
     case (name)
       "bitexact": test_bitexact();
       "first_cycle": test_first_cycle();
