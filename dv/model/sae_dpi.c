@@ -21,7 +21,7 @@ void sae_dpi_reset(void)
 
 void sae_dpi_cycle(const int *lane_data, int lane_valid, int fc_valid, int fc_cmd,
                    int *out_data, int *out_valid, int *out_sof, int *out_eof,
-                   int *trig_valid, int *trig_bits, int *trig_bx, int *loose)
+                   int *trig_valid, int *trig_bits, int *trig_bx)
 {
   uint16_t words[SAE_MAX_LANES];
   sae_ports_t expect;
@@ -36,7 +36,6 @@ void sae_dpi_cycle(const int *lane_data, int lane_valid, int fc_valid, int fc_cm
   *trig_valid = expect.trig_valid;
   *trig_bits = (int)expect.trig_bits;
   *trig_bx = (int)expect.trig_bx;
-  *loose = expect.loose;
 }
 
 int sae_dpi_write(int addr, int data, int strb)

@@ -10,10 +10,7 @@
 
 #define RING 64
 #define DRAIN_CYCLES 60
-
-/* Lane data of crossings read around a deskew clear depend on the receiver pipeline */
-#define LOOSE_BEFORE 48
-#define LOOSE_AFTER  10
+#define SHORT_MODE 3
 
 typedef struct {
   uint64_t data;
@@ -23,6 +20,7 @@ typedef struct {
 typedef struct {
   int      valid;
   int      epoch;
+  long     period;
   unsigned bx;
   uint16_t energy[8];
 } stored_frame_t;
@@ -33,6 +31,7 @@ typedef struct {
   uint16_t words[10];
   int      lost;
   unsigned header_period_bx;
+  long     header_period;
   int      header_locked;
 
   int      locked;
@@ -55,6 +54,7 @@ typedef struct {
 
 typedef struct {
   long     t_last;
+  int      is_short;
   unsigned bx;
   int      realign;
   int      bank;
@@ -65,7 +65,6 @@ typedef struct {
   unsigned lane_en;
   int      sampled;
   int      computed;
-  int      loose;
   uint16_t ped[SAE_MAX_CH];
   uint16_t gain[SAE_MAX_CH];
   unsigned qoffset;
@@ -86,13 +85,13 @@ struct sae_model {
   /* schedule */
   unsigned bx;
   int      phase;
-  long     period_end;
-  long     next_start;
+  long     period;
+  int      short_period;
+  int      added;
   int      move_pending;
   long     move_t;
   long     move_ready;
   unsigned move_b;
-  int      stretch;
   int      period_realign;
   int      period_counted;
   int      period_bank;
@@ -112,7 +111,6 @@ struct sae_model {
   /* link */
   lane_t   lane[SAE_MAX_LANES];
   int      epoch;
-  long     last_clear;
   int      trace;
 
   /* crossings */
@@ -121,6 +119,7 @@ struct sae_model {
   long     tail;
   long     frames;
   long     last_readout;
+  int      last_frame_lanes;
 
   /* weight store */
   codeword_t bank[2][SAE_SLICES][SAE_SLICE_WORDS];
@@ -649,9 +648,11 @@ static void lane_frame_done(sae_model_t *m, int l)
       align_delivery(m, l, bx);
       unsigned ahead = (bx + SAE_ORBIT_LEN - lane->header_period_bx) % SAE_ORBIT_LEN;
       if (ahead <= 4) {
-        stored_frame_t *slot = &lane->slot[bx % 8];
+        long period = lane->header_period + (long)ahead;
+        stored_frame_t *slot = &lane->slot[period % 8];
         slot->valid = 1;
         slot->epoch = m->epoch;
+        slot->period = period;
         slot->bx = bx;
         memcpy(slot->energy, &lane->words[1], sizeof slot->energy);
       } else {
@@ -684,6 +685,7 @@ static void lane_word(sae_model_t *m, int l, uint16_t data, int valid)
   if (lane->index == 0) {
     lane->lost = 0;
     lane->header_period_bx = m->bx;
+    lane->header_period = m->period;
     lane->header_locked = lane->locked;
   }
   lane->words[lane->index] = data;
@@ -739,44 +741,31 @@ static void align_check(sae_model_t *m)
 /* Schedule                                                                  */
 
 
-static void start_period(sae_model_t *m)
+static int command_pending(const sae_model_t *m)
+{
+  return (m->fc_pending & ~(1u << SAE_FC_BANK_SWAP)) != 0;
+}
+
+static int move_due(const sae_model_t *m, long cycle)
+{
+  return m->move_pending && cycle >= m->move_ready;
+}
+
+static void start_full(sae_model_t *m, unsigned next, int realign, int counted)
 {
   unsigned natural = (m->bx + 1) % SAE_ORBIT_LEN;
-  unsigned next = natural;
-  int moved = 0;
-
-  m->period_realign = 0;
-  if (m->move_pending && m->cycle > m->move_ready) {
-    long delta = m->cycle - (m->move_t + 1);
-    next = (unsigned)((m->move_b + 1 + delta / 10) % SAE_ORBIT_LEN);
-    if (next != natural || m->cycle != m->period_end + 1) {
-      m->aligns += m->aligns != 0xFFFFFFFFu;
-      m->last_move = m->cycle;
-    }
-    if (next != natural) {
-      unsigned skipped = (next + SAE_ORBIT_LEN - natural) % SAE_ORBIT_LEN;
-      m->skips = m->skips + skipped < m->skips ? 0xFFFFFFFFu : m->skips + skipped;
-      m->period_realign = 1;
-      moved = 1;
-    }
-    m->move_pending = 0;
-  }
 
   if ((m->fc_pending >> SAE_FC_ORBIT_ZERO) & 1) {
     if (natural != 0) {
       m->oz_miss += m->oz_miss != 0xFFFFFFFFu;
-      m->period_realign = 1;
+      realign = 1;
     }
     next = 0;
-    moved = 1;
+    counted = 0;
   }
   if ((m->fc_pending >> SAE_FC_RESYNC) & 1 || (m->fc_pending >> SAE_FC_LINK_RESET) & 1) {
     m->orbit = 0;
     m->epoch++;
-    m->last_clear = m->cycle;
-    for (long i = m->tail; i < m->head; i++)
-      if (m->ring[i % RING].t_last >= m->cycle - LOOSE_AFTER)
-        m->ring[i % RING].loose = 1;
     if ((m->fc_pending >> SAE_FC_LINK_RESET) & 1) {
       for (int l = 0; l < m->lanes; l++)
         lane_to_hunt(&m->lane[l]);
@@ -799,16 +788,71 @@ static void start_period(sae_model_t *m)
     m->swap_armed = 1;
   m->fc_pending = 0;
 
-  if (m->trace && (moved || m->cycle != m->period_end + 1))
-    printf("model %ld: period of bx %u starts after bx %u, %ld added cycles\n", m->cycle, next, m->bx,
-           m->cycle - m->period_end - 1);
+  if (m->trace && (next != natural || m->added || m->short_period))
+    printf("model %ld: full period of bx %u after bx %u%s\n", m->cycle, next, m->bx,
+           m->added ? " and added cycles" : "");
   m->bx = next;
   m->phase = 0;
-  m->stretch = 0;
-  m->period_counted = !moved;
+  m->period++;
+  m->short_period = 0;
+  m->added = 0;
+  m->period_realign = realign;
+  m->period_counted = counted;
   m->period_bank = m->active_bank;
   if (next == 0)
     m->orbit++;
+}
+
+static void start_short(sae_model_t *m, unsigned next)
+{
+  if (m->trace)
+    printf("model %ld: short period of bx %u\n", m->cycle, next);
+  m->bx = next;
+  m->phase = 8;
+  m->period++;
+  m->short_period = 1;
+  m->added = 0;
+  m->period_realign = 0;
+  if (next == 0)
+    m->orbit++;
+}
+
+/* Decides the cycle after the last cycle of a period or an added cycle */
+static void next_period(sae_model_t *m)
+{
+  unsigned c = (m->bx + 1) % SAE_ORBIT_LEN;
+  int at_phase_nine = !m->added && !m->short_period;
+
+  if (!move_due(m, m->cycle - 1)) {
+    start_full(m, c, 0, 1);
+    return;
+  }
+
+  long delta = m->cycle - (m->move_t + 1);
+  unsigned b = (unsigned)((m->move_b + 1 + delta / 10) % SAE_ORBIT_LEN);
+  int p = (int)(delta % 10);
+  unsigned ahead = (b + SAE_ORBIT_LEN - c) % SAE_ORBIT_LEN;
+
+  if (b == c && p == 0) {
+    if (!at_phase_nine) {
+      m->aligns += m->aligns != 0xFFFFFFFFu;
+      m->last_move = m->cycle;
+    }
+    m->move_pending = 0;
+    start_full(m, c, 0, at_phase_nine);
+  } else if (ahead <= 4 && !m->added) {
+    start_short(m, c);
+  } else if (p == 0) {
+    m->aligns += m->aligns != 0xFFFFFFFFu;
+    m->last_move = m->cycle;
+    /* a period that repeats the current crossing skips nothing */
+    if (b != c && b != m->bx)
+      m->skips = m->skips + ahead < m->skips ? 0xFFFFFFFFu : m->skips + ahead;
+    m->move_pending = 0;
+    start_full(m, b, b != c, 0);
+  } else {
+    m->added = 1;
+  }
 }
 
 static void end_period(sae_model_t *m)
@@ -818,39 +862,49 @@ static void end_period(sae_model_t *m)
   memset(x, 0, sizeof *x);
   x->t_last = m->cycle;
   x->bx = m->bx;
+  m->head++;
+
+  if (m->short_period) {
+    x->is_short = 1;
+    x->sampled = 1;
+    x->computed = 1;
+    return;
+  }
+
   x->realign = m->period_realign;
   x->bank = m->period_bank;
-  x->loose = m->last_clear >= m->cycle - LOOSE_BEFORE;
   for (int l = 0; l < m->lanes; l++) {
-    stored_frame_t *slot = &m->lane[l].slot[m->bx % 8];
-    if (slot->valid && slot->epoch == m->epoch && slot->bx == m->bx) {
+    stored_frame_t *slot = &m->lane[l].slot[m->period % 8];
+    if (slot->valid && slot->epoch == m->epoch && slot->period == m->period && slot->bx == m->bx) {
       memcpy(&x->raw[8 * l], slot->energy, sizeof slot->energy);
       slot->valid = 0;
     } else {
       x->lane_err_raw |= 1u << l;
     }
   }
-  m->head++;
 
-  if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && m->swap_armed) {
+  if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && m->swap_armed && !command_pending(m) &&
+      !move_due(m, m->cycle)) {
     m->swap_armed = 0;
     m->active_bank ^= 1;
     m->last_cutoff = m->cycle;
     m->drain_until = m->cycle + DRAIN_CYCLES;
   }
-
-  m->period_end = m->cycle;
-  m->next_start = m->cycle + 1;
 }
 
-static void plan_move(sae_model_t *m)
+/* Two cycles of a frame that has no data, on the lane count of the frame before it */
+static void short_frame(sae_model_t *m, xing_t *x)
 {
-  if (!m->move_pending || m->cycle < m->move_ready)
-    return;
-  long start = m->period_end + 1;
-  long since = start - (m->move_t + 1);
-  long rem = ((since % 10) + 10) % 10;
-  m->next_start = rem ? start + (10 - rem) : start;
+  int n = m->last_frame_lanes;
+  uint16_t crc = 0xFFFF;
+
+  memset(x->words, 0, sizeof x->words);
+  x->n_out = n;
+  x->words[0] = (uint16_t)(0x5000 | (x->bx & 0xFFF));
+  x->words[1] = (uint16_t)((SHORT_MODE << 6) | ((unsigned)(n - 2) << 4));
+  for (int i = 0; i < 2 * n - 1; i++)
+    crc = sae_crc16_word(crc, x->words[i]);
+  x->words[2 * n - 1] = crc;
 }
 
 /* ------------------------------------------------------------------------ */
@@ -885,13 +939,10 @@ void sae_model_reset(sae_model_t *m)
   m->cycle = -1;
   m->bx = 0;
   m->phase = 0;
-  m->next_start = -1;
-  m->period_end = -1;
   m->period_counted = 1;
   m->last_cutoff = -1000000;
   m->last_move = -1000000;
   m->last_readout = -1000000;
-  m->last_clear = -1000000;
   m->drain_until = 0;
   m->align_state = ALIGN_WAIT_LOCK;
   for (int l = 0; l < SAE_MAX_LANES; l++) {
@@ -900,6 +951,7 @@ void sae_model_reset(sae_model_t *m)
   }
 
   m->out_lanes = 2;
+  m->last_frame_lanes = 2;
   m->lane_en = (1u << m->lanes) - 1;
   m->clk_en = 0x1F;
   m->lock_good = 4;
@@ -921,14 +973,11 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
   if (m->cycle == 0) {
     m->bx = 0;
     m->phase = 0;
-    m->stretch = 0;
+    m->period = 0;
     m->period_counted = 1;
     m->period_bank = 0;
   } else if (m->phase == 9) {
-    if (m->cycle >= m->next_start)
-      start_period(m);
-    else
-      m->stretch = 1;
+    next_period(m);
   } else {
     m->phase++;
   }
@@ -944,10 +993,8 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
       printf("model %ld: fast command %d in phase %d of bx %u\n", m->cycle, fc_cmd, m->phase, m->bx);
   }
 
-  if (m->phase == 9 && !m->stretch) {
+  if (m->phase == 9 && !m->added)
     end_period(m);
-    plan_move(m);
-  }
 
   /* crossings in flight */
   for (long i = m->tail; i < m->head; i++) {
@@ -973,22 +1020,27 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
     m->tail++;
   if (m->tail < m->head) {
     xing_t *x = &m->ring[m->tail % RING];
-    long frame_cycle = m->cycle - (x->t_last + SAE_LATENCY - 9);
-    if (frame_cycle >= 0 && frame_cycle <= 9) {
+    long length = x->is_short ? 2 : 10;
+    long frame_cycle = m->cycle - (x->t_last + SAE_LATENCY - length + 1);
+    if (frame_cycle == 0) {
+      if (x->is_short)
+        short_frame(m, x);
+      m->last_frame_lanes = x->n_out;
+    }
+    if (frame_cycle >= 0 && frame_cycle < length) {
       int n = x->n_out;
       for (int lane = 0; lane < n; lane++)
         expect->out_data[lane] = x->words[frame_cycle * n + lane];
       expect->out_valid = (1u << n) - 1;
       expect->out_sof = frame_cycle == 0;
-      expect->out_eof = frame_cycle == 9;
+      expect->out_eof = frame_cycle == length - 1;
       if (frame_cycle == 0) {
         expect->trig_valid = 1;
         expect->trig_bits = x->trig;
         expect->trig_bx = x->bx;
       }
-      if (frame_cycle == 9)
+      if (frame_cycle == length - 1)
         m->frames++;
-      expect->loose = x->loose;
     }
   }
 }
@@ -1252,7 +1304,7 @@ long sae_model_info(sae_model_t *m, int key)
   case SAE_INFO_ACTIVE_BANK: return m->active_bank;
   case SAE_INFO_SWAP_PENDING: return m->swap_armed;
   case SAE_INFO_LAST_MOVE: return m->last_move;
-  case SAE_INFO_PHASE: return m->stretch ? 10 : m->phase;
+  case SAE_INFO_PHASE: return m->added ? 10 : m->phase;
   case SAE_INFO_BX: return m->bx;
   case SAE_INFO_LOCKED: return locked_lanes(m);
   case SAE_INFO_FRAMES: return m->frames;

@@ -33,7 +33,6 @@ typedef struct {
   int      trig_valid;
   unsigned trig_bits;
   unsigned trig_bx;
-  int      loose;     /* only framing, BX, mode and lane count are predictable */
 } sae_ports_t;
 
 typedef struct sae_model sae_model_t;

@@ -137,12 +137,97 @@ static void test_link(int channels, int latent)
   sae_model_free(m);
 }
 
+/* A resync after lane 0, the latest lane, is disabled or enabled moves the schedule by distance */
+static void test_move(int channels, int distance, int earlier, int shorts, int first_full)
+{
+  sae_model_t *m = sae_model_new(channels, channels / 4);
+  int lanes = channels / 8;
+  unsigned all = (1u << lanes) - 1;
+  long crc_cycle[8][64];
+  long sof[64] = {0};
+  long eof[64];
+  int is_short[64];
+  unsigned bxs[64];
+  int frames = 0;
+  int late = 0;
+  uint32_t data, mask;
+  uint32_t skips = 0;
+
+  sae_model_write(m, 0x0010, earlier ? all : all & ~1u, 0xF);
+  for (long cycle = 0; cycle < 4000; cycle++) {
+    uint16_t words[8] = {0};
+    sae_ports_t out;
+    int resync = cycle == 3000;
+    if (resync) {
+      sae_model_write(m, 0x0010, earlier ? all & ~1u : all, 0xF);
+      sae_model_read(m, 0x0814, &skips, &mask);
+    }
+    for (int l = 0; l < lanes; l++) {
+      long sent = cycle - 3 - (l == 0 ? 1 + distance : 1);
+      unsigned bx = (unsigned)((3400 + sent / 10) % SAE_ORBIT_LEN);
+      int index = (int)(sent % 10);
+      uint16_t crc = 0xFFFF;
+      crc = sae_crc16_word(crc, (uint16_t)(0xA000 | bx));
+      for (int i = 0; i < 8; i++)
+        crc = sae_crc16_word(crc, (uint16_t)(bx * 7 + l * 8 + i));
+      words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 7 + l * 8 + index - 1) : crc;
+      if (index == 9)
+        crc_cycle[l][bx % 64] = cycle;
+    }
+    sae_model_cycle(m, words, 0xFF, resync, SAE_FC_RESYNC, &out);
+    if (cycle < 2900)
+      continue;
+    if (out.out_sof && frames < 64) {
+      sof[frames] = cycle;
+      bxs[frames] = out.out_data[0] & 0xFFF;
+      is_short[frames] = ((out.out_data[1] >> 6) & 3) == 3;
+    }
+    if (out.out_eof && frames < 64 && sof[frames] > 0 && sof[frames] <= cycle) {
+      eof[frames] = cycle;
+      if (!is_short[frames] && cycle > 3300) {
+        long latest = 0;
+        for (int l = earlier ? 1 : 0; l < lanes; l++)
+          if (crc_cycle[l][bxs[frames] % 64] > latest)
+            latest = crc_cycle[l][bxs[frames] % 64];
+        late += cycle - latest != SAE_LATENCY;
+      }
+      frames++;
+    }
+  }
+
+  int k = 1;
+  while (k < frames && !is_short[k] && sof[k] - sof[k - 1] == 10)
+    k++;
+  int seen_shorts = 0;
+  while (k + seen_shorts < frames && is_short[k + seen_shorts])
+    seen_shorts++;
+  int order = 1;
+  for (int i = 1; i < frames; i++)
+    order = order && bxs[i] == (bxs[i - 1] + 1) % SAE_ORBIT_LEN;
+  expect(k + seen_shorts < frames && seen_shorts == shorts &&
+             sof[k + seen_shorts] - eof[k - 1] == first_full && order && late == 0,
+         "move of the schedule");
+  sae_model_read(m, 0x0814, &data, &mask);
+  expect(data == skips, "no skip in a move");
+  printf("%d/%d: %s by %d, %d short frames, first full frame %ld cycles after the last one\n", channels,
+         channels / 4, earlier ? "earlier" : "later", distance, seen_shorts,
+         k + seen_shorts < frames ? sof[k + seen_shorts] - eof[k - 1] : -1);
+  sae_model_free(m);
+}
+
 int main(void)
 {
   test_arithmetic();
   test_link(64, 16);
   test_link(32, 8);
   test_link(48, 12);
+  test_move(64, 1, 1, 1, 10);
+  test_move(64, 9, 1, 2, 12);
+  test_move(48, 10, 1, 2, 11);
+  test_move(32, 25, 1, 4, 16);
+  test_move(64, 39, 1, 5, 12);
+  test_move(64, 1, 0, 0, 2);
+  test_move(32, 9, 0, 0, 10);
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }

@@ -14,8 +14,7 @@ package sae_tb_pkg;
     output int out_eof,
     output int trig_valid,
     output int trig_bits,
-    output int trig_bx,
-    output int loose
+    output int trig_bx
   );
   import "DPI-C" function int sae_dpi_write(input int addr, input int data, input int strb);
   import "DPI-C" function int sae_dpi_write_forced(input int addr, input int data, input int strb);

@@ -126,6 +126,9 @@ module tb_top
   int  expected_bx;
   int  last_sof_tick;
   int  last_sof_bx;
+  int  last_eof_tick;
+  bit  last_short;
+  bit  in_short;
   bit  have_last_sof;
   int  frames_seen;
   int  last_frame_tick;
@@ -141,7 +144,7 @@ module tb_top
   logic [15:0] model_words[40];
   int  frame_lanes;
   int  frames_dumped;
-  int  loose_frames;
+  int  short_frames;
 
   // ---------------------------------------------------------------------------
   // Per-cycle drive and sample
@@ -326,14 +329,13 @@ module tb_top
     int e_trig_valid;
     int e_trig_bits;
     int e_trig_bx;
-    int e_loose;
     int words[8];
     bit mismatch;
     bit trig_mismatch;
 
     for (int l = 0; l < 8; l++) words[l] = (l < int'(N_LANES)) ? int'(lane_data[l]) : 0;
     sae_dpi_cycle(words, int'(lane_valid), int'(fc_valid), int'(fc_cmd), e_data, e_valid, e_sof, e_eof,
-                  e_trig_valid, e_trig_bits, e_trig_bx, e_loose);
+                  e_trig_valid, e_trig_bits, e_trig_bx);
 
     // bit-exact ports against the model
     mismatch = out_valid != 4'(e_valid) || out_sof != e_sof[0] || out_eof != e_eof[0];
@@ -347,23 +349,20 @@ module tb_top
     end
     for (int lane = 0; lane < 4; lane++) begin
       logic [15:0] expect_word = 16'(e_data[lane]);
-      logic [15:0] care = 16'hFFFF;
-      if (e_loose != 0) care = (frame_cycle == 0 && lane == 0) ? 16'hFFFF : (frame_cycle == 0 && lane == 1) ? 16'h00F0 : 16'h0000;
-      if (((out_data[lane] ^ expect_word) & care) != 0) mismatch = 1;
+      if (out_data[lane] != expect_word) mismatch = 1;
       if (in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
         seen_words[frame_cycle * frame_lanes + lane] = out_data[lane];
         model_words[frame_cycle * frame_lanes + lane] = expect_word;
       end
     end
-    trig_mismatch = trig_valid != e_trig_valid[0] ||
-                    (e_trig_valid != 0 && (trig_bx != 12'(e_trig_bx) || (e_loose == 0 && trig_bits != 2'(e_trig_bits))));
+    trig_mismatch = trig_valid != e_trig_valid[0] || trig_bits != 2'(e_trig_bits) || trig_bx != 12'(e_trig_bx);
     if (e_sof != 0) begin
       sae_checks::check(!trig_mismatch, $sformatf(
                         "trigger port cycle %0d: valid %0b bits %0d bx %0d, model bits %0d bx %0d",
                         cycle, trig_valid, trig_bits, trig_bx, e_trig_bits, e_trig_bx));
     end else if (trig_mismatch) begin
-      sae_checks::check(0, $sformatf("trigger port cycle %0d: valid %0b outside a model frame", cycle,
-                                     trig_valid));
+      sae_checks::check(0, $sformatf("trigger port cycle %0d: valid %0b bits %0d bx %0d outside a model frame",
+                                     cycle, trig_valid, trig_bits, trig_bx));
     end
     if (mismatch) begin
       mismatch_cycles++;
@@ -388,7 +387,6 @@ module tb_top
         $display("  design:%s\n  model: %s", seen_text, model_text);
         frames_dumped++;
       end
-      if (e_loose != 0) loose_frames++;
       in_expected_frame = 0;
       first_mismatch = "";
     end
@@ -400,22 +398,40 @@ module tb_top
       bit realign;
       bx = int'(out_data[0][11:0]);
       realign = out_data[1][0];
+      in_short = out_data[1][7:6] == 2'd3;
       if (have_last_sof) begin
         if (!realign)
-          sae_checks::check(bx == (last_sof_bx + 1) % ORBIT_LEN && tick - last_sof_tick == 10,
-                            $sformatf("frame order: bx %0d %0d cycles after bx %0d", bx,
-                                      tick - last_sof_tick, last_sof_bx));
+          sae_checks::check(bx == (last_sof_bx + 1) % ORBIT_LEN,
+                            $sformatf("frame order: bx %0d after bx %0d", bx, last_sof_bx));
+
+        // a short frame follows at once, a full one after 0 to 9 added cycles
+        if (in_short)
+          sae_checks::check(tick - last_eof_tick == 1,
+                            $sformatf("short frame bx %0d starts %0d cycles after the frame before it ended", bx,
+                                      tick - last_eof_tick));
+        else if (last_short)
+          sae_checks::check(tick - last_eof_tick >= 1 && tick - last_eof_tick <= 10,
+                            $sformatf("full frame bx %0d starts %0d cycles after a short frame ended", bx,
+                                      tick - last_eof_tick));
         else
           sae_checks::check(tick - last_sof_tick >= 10 && tick - last_sof_tick <= 19,
-                            $sformatf("frame spacing %0d across a move", tick - last_sof_tick));
+                            $sformatf("full frame bx %0d starts %0d cycles after the one before", bx,
+                                      tick - last_sof_tick));
       end
       have_last_sof = 1;
       last_sof_tick = tick;
       last_sof_bx = bx;
       frames_seen++;
+      if (in_short) short_frames++;
       last_frame_tick = tick;
     end
-    if (out_eof && latency_armed) begin
+    if (out_eof) begin
+      sae_checks::check(tick - last_sof_tick == (in_short ? 1 : 9),
+                        $sformatf("frame bx %0d lasts %0d cycles", last_sof_bx, tick - last_sof_tick + 1));
+      last_eof_tick = tick;
+      last_short = in_short;
+    end
+    if (out_eof && latency_armed && !in_short) begin
       int latest = -1;
       for (int l = 0; l < int'(N_LANES); l++)
         if (reference_lanes[l] && crc_tick[l][last_sof_bx] > latest) latest = crc_tick[l][last_sof_bx];
@@ -561,8 +577,8 @@ module tb_top
 
   task automatic finish();
     $display("%0d passed, %0d failed", sae_checks::passed, sae_checks::failed);
-    $display("frames %0d (%0d around a deskew clear), latency checks %0d, mismatching output cycles %0d",
-             frames_seen, loose_frames, latency_checks, mismatch_cycles);
+    $display("frames %0d (%0d short), latency checks %0d, mismatching output cycles %0d",
+             frames_seen, short_frames, latency_checks, mismatch_cycles);
     if (sae_checks::failed == 0 && sae_checks::passed > 0) begin
       $display("RESULT: PASS");
       $finish;
