@@ -1126,6 +1126,8 @@ module tb_top
     end
   endtask
 
+  `include "moves.svh"
+
   initial begin
     string name;
     int seed;
@@ -1157,6 +1159,8 @@ module tb_top
       "weights_mixed": test_weights_mixed();
       "resync_reload": test_resync_reload();
       "link_only": test_link_only();
+      "moves": test_moves();
+      "clears": test_clears();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
     finish();
