@@ -25,16 +25,25 @@ cycles, which is the input link and the schedule:
   The BX expected from a locked lane advances by one per frame whatever the
   verdict, so one frame with a bad CRC does not spoil the next.
 * A frame is accepted for crossing b when the lane was locked at its header
-  and its header arrived in a period whose BX is at most four below b. Used
-  frames are kept per lane until their crossing is read, and a deskew clear
-  drops the frames whose CRC word arrived before it.
+  and its header arrived in a period whose BX c is at most four below b. The
+  model numbers every period, full or short, and files the frame under the
+  period that comes b - c periods after the one of its header. The frame is
+  used only if that period is a full period of crossing b and the frame was
+  stored after the last deskew clear.
+* A deskew clear happens in the first cycle of the full period at which a
+  resync or link-reset takes effect. Frames whose CRC word arrives in that
+  cycle or later are kept, older ones are dropped. After a link-reset the
+  lanes are in hunt from that cycle, so the frame in flight is judged in hunt.
 * The alignment takes the first good frame of a participating lane after the
   start condition, measures frame B on every participant (with the 50-cycle
   cut-off), and asks for phase 9 of crossing B at the latest CRC word. The
-  move is applied at the end of the current period, stretching it until the
-  requested schedule reaches phase 0.
-* Fast commands are collected during a period and applied at the next period
-  start.
+  request is pending from three cycles after that word.
+* At the last cycle of every period and in every added cycle the model
+  applies the four schedule rules of the specification. A move to a later
+  schedule adds cycles, one to an earlier schedule gives the crossings that
+  no longer fit two-cycle short periods, and a move of ten or more cycles
+  later, or more than 49 earlier, changes the BX sequence.
+* Fast commands are collected and applied at the next full period start.
 
 Everything else works per crossing. At phase 9 of a period the model collects
 the used frames of the crossing, four cycles later it samples the mode, the
@@ -44,9 +53,18 @@ calibration registers, ``QOFFSET`` and ``ZS_THR`` are taken at the read-out,
 the thresholds and the prescaler at the computation. The
 frame leaves in the ten cycles ending at phase 9 plus 76.
 
+A short period is not read out and never reaches the encoder, so the
+prescaler and the trigger counters do not see it. Its frame is built when it
+leaves, in the two cycles ending 76 cycles after the period's last cycle, on
+the lane count of the frame just before it. For example, after an earlier
+move by 9 cycles the model sends the full frame of crossing P, then the short
+frames of P+1 and P+2 back to back, then the full frame of P+3 at the
+latency of the new schedule.
+
 ``dv/model/sae_model_test.c`` is a small self-test of the model (CRC check
-value, every single and double SECDED error, rounding, and lock, alignment
-and latency on lanes with fixed delays). Build it with
+value, every single and double SECDED error, rounding, lock, alignment and
+latency on lanes with fixed delays, and the moves of the specification's
+table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9). Build it with
 ``gcc -std=c99 -O2 dv/model/sae_model_test.c dv/model/sae_model.c``.
 
 The encoder arithmetic is one function, ``sae_network``, which the network
@@ -91,28 +109,28 @@ before the rising edge, so combinational READY signals are seen correctly.
    * - Fast commands
      - A queue that sends one command per cycle
    * - Scoreboard
-     - Port-by-port comparison with the model in every cycle, plus the
-       invariants below checked on the design's own outputs
+     - Every bit of every output and trigger port compared with the model in
+       every cycle, plus the invariants below checked on the design's own
+       outputs
 
 The invariants are checked on what the design sends, independently of the
 model:
 
-* A frame without the realign flag carries the BX after the previous frame
-  and starts exactly ten cycles after it. A frame with the flag starts 10 to
-  19 cycles after the previous one.
-* Once the schedule is aligned, the last word of the frame for BX b leaves
-  exactly 76 cycles after the latest reference lane delivered the CRC word of
-  b. Reference lanes are the enabled lanes that have not been slipped.
+* A frame without the realign flag carries the BX after the previous frame.
+  Short frames never carry the flag.
+* A full frame lasts ten cycles and starts 10 to 19 cycles after the full
+  frame before it, or 1 to 10 cycles after the end of a short frame before
+  it. A short frame lasts two cycles and starts in the cycle after the frame
+  before it ends.
+* Once the schedule is aligned, the last word of the full frame for BX b
+  leaves exactly 76 cycles after the latest reference lane delivered the CRC
+  word of b. Reference lanes are the enabled lanes that have not been
+  slipped.
 * Outputs and READY/VALID signals stay low during reset.
 * RDATA, RRESP and BRESP stay stable while READY is low.
 
-Which lanes of a crossing survive a resync or a link-reset depends on how
-far each frame had got through the receiver when the deskew buffer was
-cleared, which the specification does not fix to the cycle. For crossings
-whose phase 9 lies from 10 cycles before to 48 cycles after a clear, the
-scoreboard compares only the framing, the header word, the mode and the lane
-count, and the trigger BX. The run prints how many frames were compared this
-way.
+Frames next to a resync or a link-reset are compared in full like any
+other. The run prints how many frames it saw and how many of them were short.
 
 Two watchdogs end a run. An AXI access unanswered for 4000 cycles fails, and
 so does a gap of more than 60 cycles between frames once the first frames
@@ -201,6 +219,15 @@ schedule moves and the calibrated energies of every crossing.
    * - ``resync_reload``
      - Resync and link-reset while the shadow bank is being reloaded, then a
        read-back, a swap and traffic on the new weights
+   * - ``moves_<d>`` on 64/16, 48/12 and 32/8
+     - One lane placed d cycles after all others (d = 1, 9, 10, 25, 39). In
+       every mode and at two, three and four output lanes, the lane is
+       disabled and a resync moves the read point d cycles earlier, then it
+       is enabled and a resync moves it d cycles later. The same pair follows
+       once with link-resets, then the counters are read.
+   * - ``clears`` on 64/16, 48/12 and 32/8
+     - A resync, a link-reset and both in one period on a random phase in
+       mid-traffic, in every mode and at every output lane count
 
 Network check
 -------------
@@ -253,10 +280,17 @@ Known limits
 ------------
 
 The model follows the most natural reading where the specification leaves
-the cycle open. These choices are the ones most likely to differ from the
-design: the cycle in which a moved schedule takes effect, the frames that a
-resync drops from the deskew buffer (those whose header arrived before the
-period start), and the counting of a zero-length move in ``ALIGNS``.
+a case open. These choices are the ones most likely to differ from the
+design:
+
+* The swap cutoff needs a full period reached by counting. We take every
+  applied request that counts in ``ALIGNS``, and an orbit-zero, as breaking
+  the count. A fast command other than bank-swap, or a request that is due,
+  at the end of the period also blocks the cutoff.
+* A resync or link-reset drops a request that has not been applied yet.
+* The earlier moves are run only as far as 39 cycles. Moves of 40 to 49
+  cycles, which give up to six short periods, are modelled but not
+  exercised.
 
 SECDED corrections, uncorrectable words, the staging register and the
 scrubber cannot be reached through the ports without an upset, so the
