@@ -64,9 +64,19 @@ sends its lanes one per cycle, the quantizer turns them into eight activations
 per cycle, and each later unit starts on the first beat it sees. The formatter
 is the one place where the schedule comes back in: it sends each frame a fixed
 76 cycles after phase 9, taking the crossing's records from small buffers
-indexed by the crossing's sequence number. The records normally arrive about
-fifteen cycles before they are needed, which covers the nine cycles by which a
-stretched period can delay the encoder's layer two.
+indexed by the crossing's sequence number.
+
+The encoder runs layer two of a crossing in the period two full crossings
+later, so a gap between full periods delays the layer two of the two crossings
+before it. The encoder result normally arrives a few cycles before the
+formatter reads the records, and the formatter also takes a result that arrives
+in the read cycle or in the cycle after it, straight from the trigger unit.
+That is meant to cover the nine added cycles of a later schedule. A move to an earlier
+schedule can leave twenty or more cycles between full periods. For that case
+the deskew unit sends an empty stream in mode 3 on the ten-cycle grid of the
+last full period, once or twice, while no full period has started. The encoder
+takes it as a period without layer one and runs the pending layer two on time,
+and the quantizer and bypass unit pass it by without a record.
 
 Short frames have no records. The timing unit marks each short period, the
 formatter counts them against the booking of the full period before them, and

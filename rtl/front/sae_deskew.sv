@@ -4,7 +4,10 @@
 // A fixed number of cycles after sched.last we check every lane's slot for the
 // crossing, send the tag and the masked partial sums, and then stream the
 // lanes' energies out one lane per cycle, which is the only read of each slot.
-// Slots of short periods are dropped unread at the same offset.
+// Slots of short periods are dropped unread at the same offset. When a move
+// leaves ten or twenty cycles without a full period, we send a single empty
+// beat in mode 3 in its place, so that the encoder still runs layer two of the
+// crossings it holds.
 module sae_deskew
   import sae_pkg::*;
 #(
@@ -39,6 +42,10 @@ module sae_deskew
   // cycle of the previous period's check, which drops every frame whose CRC word
   // came before the period start while that check still takes its bypass.
   localparam int unsigned CLEAR_DELAY = CHECK_DELAY - 1;
+  // The encoder holds the layer two of two crossings
+  localparam int unsigned EMPTY_PERIODS = 2;
+  localparam int unsigned GAP_W = 5;
+  localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(EMPTY_PERIODS * PERIOD);
   localparam int unsigned STEP_W = 4;
 
   typedef logic [SEQ_W-1:0] slot_t;
@@ -60,7 +67,17 @@ module sae_deskew
     seq_t                   seq;
     slot_t                  slot;
     logic                   realign;
+    logic                   empty;
   } capture_t;
+
+  // Cycles since the last full period's phase 9, and whether a full period
+  // has started since
+  typedef struct packed {
+    logic [GAP_W-1:0] count;
+    logic             full;
+  } gap_t;
+
+  localparam gap_t GAP_RESET = '{count: '1, full: 1'b1};
 
   typedef struct packed {
     logic     valid;
@@ -75,7 +92,9 @@ module sae_deskew
     logic [MAX_LANES-1:0] lane_ok;
     seq_t                 seq;
     sae_mode_e            mode;
+    logic                 empty;
   } stream_t;
+
 
   typedef struct packed {
     logic      valid;
@@ -94,6 +113,36 @@ module sae_deskew
   logic     capture_we;
   logic     capture_upset;
   logic     check;
+  logic     check_full;
+  gap_t     gap;
+  gap_t     gap_d;
+  logic     gap_upset;
+  logic     full_start;
+  logic     empty_last;
+
+  // Empty periods on the grid of the last full one
+  assign full_start = sched.run && sched.phase == '0;
+  assign empty_last = !gap.full && !full_start &&
+                      (gap.count == GAP_W'(PERIOD) || gap.count == GAP_LIMIT);
+
+  always_comb begin
+    gap_d = gap;
+    if (sched.last) gap_d = '{count: GAP_W'(1), full: 1'b0};
+    else if (gap.count <= GAP_LIMIT) gap_d.count = gap.count + 1'b1;
+    if (full_start) gap_d.full = 1'b1;
+  end
+
+  sae_tmr_reg #(
+      .T    (gap_t),
+      .RESET(GAP_RESET)
+  ) u_gap (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (gap_d != gap),
+      .d        (gap_d),
+      .q        (gap),
+      .upset    (gap_upset)
+  );
 
   always_comb begin
     capture_d         = capture;
@@ -104,6 +153,10 @@ module sae_deskew
       capture_d.seq        = sched.seq;
       capture_d.slot       = sched.slot;
       capture_d.realign    = sched.realign;
+      capture_d.empty      = 1'b0;
+    end else if (empty_last) begin
+      capture_d.pending[0] = 1'b1;
+      capture_d.empty      = 1'b1;
     end
   end
 
@@ -113,7 +166,7 @@ module sae_deskew
   end
 
   logic unused_sched;
-  assign unused_sched = ^{sched.run, sched.phase, sched.orbit};
+  assign unused_sched = ^{sched.orbit};
 
   // Delayed clear and short-period drops
   clear_delay_t clear_line;
@@ -160,8 +213,9 @@ module sae_deskew
       .upset    (drop_upset)
   );
 
-  assign capture_we   = sched.last || (|capture.pending);
+  assign capture_we   = sched.last || empty_last || (|capture.pending);
   assign check        = capture.pending[CHECK_DELAY-1];
+  assign check_full   = check && !capture.empty;
 
   sae_tmr_reg #(
       .T    (capture_t),
@@ -290,7 +344,7 @@ module sae_deskew
     always_comb begin
       slot_valid_d = slot_valid;
       if (commit_en) slot_valid_d[beat.slot] = 1'b1;
-      if (check) slot_valid_d[capture.slot] = 1'b0;
+      if (check_full) slot_valid_d[capture.slot] = 1'b0;
       if (drop.valid) slot_valid_d[drop.slot] = 1'b0;
       if (clear) slot_valid_d = '0;
     end
@@ -301,7 +355,7 @@ module sae_deskew
     ) u_slot_valid (
         .clk      (clk),
         .rst_tmr_n(rst_tmr_n),
-        .we       (commit_en || check || drop.valid || clear),
+        .we       (commit_en || check_full || drop.valid || clear),
         .d        (slot_valid_d),
         .q        (slot_valid),
         .upset    (valid_upset[lane])
@@ -312,7 +366,7 @@ module sae_deskew
     assign bypass_ok = commit_en && (beat.slot == capture.slot) && (beat.bx == capture.bx);
 
     // With the unit clock off an enabled lane reports an error and sends zeros
-    assign lane_ok[lane] = cfg_lane_en[lane] && clk_en && (stored_ok || bypass_ok);
+    assign lane_ok[lane] = cfg_lane_en[lane] && clk_en && !capture.empty && (stored_ok || bypass_ok);
     assign lane_err[lane] = cfg_lane_en[lane] && !lane_ok[lane];
     assign lane_psum[lane] = !lane_ok[lane] ? '0 : bypass_ok ? sum_done : slot_psum[capture.slot];
 
@@ -337,14 +391,14 @@ module sae_deskew
 
   always_comb begin
     start_ctrl_d                           = '0;
-    start_ctrl_d.valid                     = check;
+    start_ctrl_d.valid                     = check_full;
     start_ctrl_d.tag.bx                    = capture.bx;
     start_ctrl_d.tag.seq                   = capture.seq;
     start_ctrl_d.tag.mode                  = cfg_mode;
     start_ctrl_d.tag.n_out                 = cfg_out_lanes;
     start_ctrl_d.tag.lane_err[N_LANES-1:0] = lane_err;
     start_ctrl_d.tag.realign               = capture.realign;
-    if (!check) start_ctrl_d.tag = start_ctrl.tag;
+    if (!check_full) start_ctrl_d.tag = start_ctrl.tag;
   end
 
   sae_tmr_reg #(
@@ -353,7 +407,7 @@ module sae_deskew
   ) u_start_ctrl (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (check || start_ctrl.valid),
+      .we       (check_full || start_ctrl.valid),
       .d        (start_ctrl_d),
       .q        (start_ctrl),
       .upset    (start_upset)
@@ -361,7 +415,7 @@ module sae_deskew
 
   sae_clock_gate u_psum_gate (
       .clk (clk),
-      .en  (check),
+      .en  (check_full),
       .gclk(psum_clk)
   );
 
@@ -387,6 +441,9 @@ module sae_deskew
     if (stream.active) begin
       stream_d.step = stream.step + 1'b1;
       if (stream.step == STEP_W'(STREAM_DELAY + N_LANES - 1)) stream_d = '0;
+
+      // Only the first beat, since the quantizer reports a crossing at its last beat
+      if (stream.empty && stream.step == STEP_W'(STREAM_DELAY)) stream_d = '0;
     end
     if (check) begin
       stream_d.active               = 1'b1;
@@ -395,7 +452,8 @@ module sae_deskew
       stream_d.lane_ok              = '0;
       stream_d.lane_ok[N_LANES-1:0] = lane_ok;
       stream_d.seq                  = capture.seq;
-      stream_d.mode                 = cfg_mode;
+      stream_d.mode                 = capture.empty ? MODE_RESERVED : cfg_mode;
+      stream_d.empty                = capture.empty;
     end
   end
 
@@ -466,7 +524,7 @@ module sae_deskew
   end
 
   assign upset = capture_upset || start_upset || stream_upset || beat_upset || clear_upset ||
-                 drop_upset || (|valid_upset);
+                 drop_upset || gap_upset || (|valid_upset);
 
 `ifndef SYNTHESIS
   // Each register file is read once per crossing, by the lane stream, and so
@@ -493,11 +551,16 @@ module sae_deskew
   a_stream_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     check |-> !stream.active || stream.step == STEP_W'(STREAM_DELAY + N_LANES - 1));
+  a_empty_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    energy_beat.valid && energy_beat.mode == MODE_RESERVED |-> energy_beat.first);
   a_check_period :
   assert property (@(posedge clk) disable iff (!rst_n) sched.last |-> !(|capture.pending));
+  a_empty_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_last |-> !(|capture.pending));
   a_drop_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    drop.valid && check |-> drop.slot != capture.slot);
+    drop.valid && check_full |-> drop.slot != capture.slot);
 `endif
 
 endmodule

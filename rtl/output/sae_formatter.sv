@@ -71,7 +71,9 @@ module sae_formatter
 
   typedef struct packed {
     logic         valid;
+    seq_t         seq;
     records_t     records;
+    logic         enc_late;  // the encoder result came in the read cycle
     short_count_t shorts;
     bx_t          short_bx;
   } assembly_t;
@@ -236,9 +238,30 @@ module sae_formatter
     endcase
   end
 
+  // Encoder results may arrive as late as the read cycle or the assembly cycle,
+  // which gives layer two room for the delay of a stretched or moved schedule.
+  // We take them straight from the trigger then, and they never reach the
+  // record table.
+  enc_data_t enc_now;
+  enc_data_t enc_late_q;
+  logic      enc_at_read;
+  logic      enc_at_fire;
+
+  assign enc_now     = {enc_result.latent, enc_result.score, enc_result.trig, enc_result.ded};
+  assign enc_at_read = read && enc_result.valid && enc_result.seq == read_seq;
+  assign enc_at_fire = fire && enc_result.valid && enc_result.seq == assembly_q.seq;
+
+  always_ff @(posedge clk) begin
+    if (enc_at_read) enc_late_q <= enc_now;
+  end
+
   always_comb begin
     enc = '0;
-    if (records.enc && records.mode == MODE_ENCODER) enc = enc_read;
+    if (records.mode == MODE_ENCODER) begin
+      if (enc_at_fire) enc = enc_now;
+      else if (assembly_q.enc_late) enc = enc_late_q;
+      else if (records.enc) enc = enc_read;
+    end
     for (int k = 0; k < MAX_LATENT; k++) begin
       if (k >= int'(CFG.n_latent)) enc.latent[k] = '0;
     end
@@ -381,7 +404,9 @@ module sae_formatter
       records_d[xing_info.tag.seq].mode  = xing_info.tag.mode;
       records_d[xing_info.tag.seq].n_out = xing_info.tag.n_out;
     end
-    if (enc_result.valid) records_d[enc_result.seq].enc = 1'b1;
+    if (enc_result.valid && booking_q[enc_result.seq].valid && !enc_at_fire) begin
+      records_d[enc_result.seq].enc = 1'b1;
+    end
     if (byp_result.valid) records_d[byp_result.seq].byp = 1'b1;
 
     if (read) begin
@@ -394,7 +419,9 @@ module sae_formatter
     assembly_d = '0;
     if (read) begin
       assembly_d.valid    = 1'b1;
+      assembly_d.seq      = read_seq;
       assembly_d.records  = records_q[read_seq];
+      assembly_d.enc_late = enc_at_read;
       assembly_d.shorts   = booking_q[read_seq].shorts;
       assembly_d.short_bx = booking_q[read_seq].short_bx;
       if (!records_q[read_seq].info) begin
