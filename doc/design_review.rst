@@ -107,8 +107,11 @@ R2-6.
        no crossing is skipped and the full crossings keep the latency. Deskew
        slots follow a counter that advances with every period, short ones
        included.
-     - Not run yet: top-level directed moves earlier by 1, 9, 10, 25 and 39
-       cycles and later by 1 and 9 cycles, against the model.
+     - ``top.moves_1``, ``top.moves_9``, ``top.moves_10``, ``top.moves_25`` and
+       ``top.moves_39`` in 64/16, 48/12 and 32/8 against the model: moves
+       earlier by those distances and back, in every mode and output lane
+       count. ``unit.control``: the short periods of moves earlier by 1 to 9,
+       10, 25, 39, 40, 49 and 50 cycles, cycle by cycle.
    * - R2-4
      - An upset in the score drops a low-threshold pass, and a pass-counting
        prescaler then fires one pass late for ever.
