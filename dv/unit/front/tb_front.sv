@@ -629,8 +629,11 @@ module tb_front;
       end
     end
 
-    // Energy beats
-    if (energy_beat.valid) begin
+    // Energy beats. A gap of ten cycles without a period gives an empty beat
+    // in mode 3, which carries no crossing.
+    if (energy_beat.valid && energy_beat.mode == MODE_RESERVED) begin
+      if (!energy_beat.first || energy_beat.energy != '0) fail("empty beat not first or not zero");
+    end else if (energy_beat.valid) begin
       if (energy_queue.size() == 0) fail("unexpected energy beat");
       else begin
         int        key = energy_queue.pop_front();
