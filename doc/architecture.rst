@@ -35,8 +35,28 @@ period is the cycle in which the latest input lane delivers the CRC word of
 that period's crossing. We get there by alignment: after a link-reset, and at
 each resync, the link receiver times every lane's frame of one chosen crossing
 and tells the timing unit which cycle the latest one arrived in. The timing unit
-then lets the current period finish and starts the next one late enough that
-the new phase 9 matches. A move therefore only ever stretches a period.
+then lets the current period finish and moves to the requested schedule.
+
+A move to a later schedule stretches the gap before the next period by up to
+nine cycles. A move to an earlier schedule cannot do that without losing a
+crossing, and the datapath cannot take a crossing in less than ten cycles
+either. So the crossings that no longer fit get short periods of two cycles,
+one after the other, until the requested schedule catches up, and the first
+full period after them is exactly on the requested schedule. A short crossing
+is never read out of the deskew buffer. The formatter sends a two-cycle short
+frame for it right after the frame before, so every crossing still gets one
+frame in order, and every full crossing keeps the latency. Only a real change
+of the BX sequence (an orbit-zero miss, a jump of the lanes' numbering, or a
+move of more than 49 cycles earlier or ten or more cycles later) skips
+crossings, and it sets the realign flag.
+
+Two counters follow the periods. The sequence number ``seq`` advances with
+every full period and tags a crossing through the datapath and the formatter's
+buffers, so it never has to cover more than the eight full crossings in flight.
+The slot number advances with every period, short ones included, so it moves in
+step with the BX. The link picks a lane frame's deskew slot from it, and the
+deskew read of a full period finds its frames in that slot even when short
+periods lie between the header and the read.
 
 Everything after the deskew buffer runs off the stream of beats that the deskew
 read produces. The deskew unit reads a crossing a few cycles after phase 9 and
@@ -44,9 +64,23 @@ sends its lanes one per cycle, the quantizer turns them into eight activations
 per cycle, and each later unit starts on the first beat it sees. The formatter
 is the one place where the schedule comes back in: it sends each frame a fixed
 76 cycles after phase 9, taking the crossing's records from small buffers
-indexed by the crossing's sequence number. The records normally arrive about
-fifteen cycles before they are needed, which covers the nine cycles by which a
-stretched period can delay the encoder's layer two.
+indexed by the crossing's sequence number.
+
+The encoder runs layer two of a crossing in the period two full crossings
+later, so a gap between full periods delays the layer two of the two crossings
+before it. The encoder result normally arrives a few cycles before the
+formatter reads the records, and the formatter also takes a result that arrives
+in the read cycle or in the cycle after it, straight from the trigger unit.
+That is meant to cover the nine added cycles of a later schedule. A move to an earlier
+schedule can leave twenty or more cycles between full periods. For that case
+the deskew unit sends an empty stream in mode 3 on the ten-cycle grid of the
+last full period, once or twice, while no full period has started. The encoder
+takes it as a period without layer one and runs the pending layer two on time,
+and the quantizer and bypass unit pass it by without a record.
+
+Short frames have no records. The timing unit marks each short period, the
+formatter counts them against the booking of the full period before them, and
+after that frame it sends one short frame per count, two cycles each.
 
 Input link and deskew
 ---------------------
@@ -54,11 +88,19 @@ Input link and deskew
 Each lane unit hunts for the header position one candidate at a time, with a
 running CRC, and locks after a few good frames in a row. Once locked, a lane
 decides at the header whether the frame is within four crossings of its read
-and which deskew slot it belongs to: the slot is the current period's sequence
+and which deskew slot it belongs to: the slot is the current period's slot
 number plus the distance in crossings. Energies are calibrated on arrival, one
 channel per lane per cycle, and written into the slot as they come. The CRC
 word decides whether the slot is committed. A bad frame simply never commits,
 and the read finds the slot without the expected BX and flags the lane.
+
+A resync or link-reset clears the buffer at the start of a full period, but the
+lanes' commits reach the buffer five cycles after their CRC word. We therefore
+apply the clear four cycles late, in the cycle in which the read of the period
+just before it takes its last commit. Frames whose CRC word came before the
+period start are then gone, and frames from the period start on are kept. The
+lane applies a link-reset after the verdict of the frame whose CRC word came
+just before the period start, for the same reason.
 
 Each lane also sums its eight calibrated energies while writing, and the sum is
 kept beside the slot. The read therefore needs only the partial sums to form

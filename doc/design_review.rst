@@ -102,10 +102,16 @@ R2-6.
      - A resync that moves the read point earlier can only stretch periods, so
        it either loses a frame or breaks the latency.
      - High
-     - Frames keep the latency, and a move to an earlier schedule skips one
-       crossing, which is counted. The suggested short flagged frames are not
-       built.
-     - ``unit.control``: moves earlier and later by 1 to 9 cycles, checking the stretch, the BX load and the skip count.
+     - Crossings that no longer fit after a move to an earlier schedule get
+       two-cycle short periods and two-cycle short frames marked by mode 3, so
+       no crossing is skipped and the full crossings keep the latency. Deskew
+       slots follow a counter that advances with every period, short ones
+       included.
+     - ``top.moves_1``, ``top.moves_9``, ``top.moves_10``, ``top.moves_25`` and
+       ``top.moves_39`` in 64/16, 48/12 and 32/8 against the model: moves
+       earlier by those distances and back, in every mode and output lane
+       count. ``unit.control``: the short periods of moves earlier by 1 to 9,
+       10, 25, 39, 40, 49 and 50 cycles, cycle by cycle.
    * - R2-4
      - An upset in the score drops a low-threshold pass, and a pass-counting
        prescaler then fires one pass late for ever.

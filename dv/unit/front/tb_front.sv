@@ -343,6 +343,7 @@ module tb_front;
         sched_at[c]     = '0;
         sched_at[c].bx  = period_bx[p];
         sched_at[c].seq = period_seq[p];
+        sched_at[c].slot = period_seq[p];
       end
       for (int phase = 0; phase < PERIOD; phase++) begin
         int c = period_start[p] + phase;
@@ -354,6 +355,7 @@ module tb_front;
           sched_at[c].realign = (phase == PERIOD - 1) && period_realign[p];
           sched_at[c].bx      = period_bx[p];
           sched_at[c].seq     = period_seq[p];
+          sched_at[c].slot    = period_seq[p];
         end
       end
       start = period_start[p] + PERIOD;
@@ -627,8 +629,11 @@ module tb_front;
       end
     end
 
-    // Energy beats
-    if (energy_beat.valid) begin
+    // Energy beats. A gap of ten cycles without a period gives an empty beat
+    // in mode 3, which carries no crossing.
+    if (energy_beat.valid && energy_beat.mode == MODE_RESERVED) begin
+      if (!energy_beat.first || energy_beat.energy != '0) fail("empty beat not first or not zero");
+    end else if (energy_beat.valid) begin
       if (energy_queue.size() == 0) fail("unexpected energy beat");
       else begin
         int        key = energy_queue.pop_front();
