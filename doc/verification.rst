@@ -238,7 +238,6 @@ schedule moves and the calibrated energies of every crossing.
      - Weights and biases that make hidden value 3 zero in some crossings
        while its row partner, hidden value 11, stays at 57, once with every
        other hidden value nonzero and once with most rows zero in both halves
-
    * - ``moves_<d>`` on 64/16, 48/12 and 32/8
      - One lane placed d cycles after all others (d = 1, 9, 10, 25, 39). In
        every mode and at two, three and four output lanes, the lane is
