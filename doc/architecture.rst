@@ -71,12 +71,14 @@ later, so a gap between full periods delays the layer two of the two crossings
 before it. The encoder result normally arrives a few cycles before the
 formatter reads the records, and the formatter also takes a result that arrives
 in the read cycle or in the cycle after it, straight from the trigger unit.
-That is meant to cover the nine added cycles of a later schedule. A move to an earlier
-schedule can leave twenty or more cycles between full periods. For that case
-the deskew unit sends an empty stream in mode 3 on the ten-cycle grid of the
-last full period, once or twice, while no full period has started. The encoder
-takes it as a period without layer one and runs the pending layer two on time,
-and the quantizer and bypass unit pass it by without a record.
+This covers the nine added cycles of a later schedule (``top.moves_9`` moves
+back by nine cycles). A move to an earlier schedule can leave twenty or more
+cycles between full periods. For that case the deskew unit sends a single empty
+beat in mode 3 on the ten-cycle grid of the last full period, once or twice,
+while no full period has started. The encoder takes it as a period without
+layer one and runs the pending layer two on time. The quantizer reports a
+crossing only at its last beat and the bypass unit ignores mode 3, so the beat
+leaves no record.
 
 Short frames have no records. The timing unit marks each short period, the
 formatter counts them against the booking of the full period before them, and
