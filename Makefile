@@ -3,9 +3,12 @@
 BUILDS ?= 64:16 48:12 32:8
 JOBS   ?= $(shell nproc)
 
+# Netlist that make synth writes, read by the gate-level run and the power measurement
+NETLIST ?= build/synth/sae_top.v
+
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full formal mutants onnx clean
+.PHONY: ci lint elab test test-full formal mutants onnx gate power clean
 
 ci: lint elab test formal mutants
 
@@ -30,6 +33,12 @@ mutants:
 onnx:
 	python3 -m pip install --quiet onnx onnxruntime numpy
 	python3 dv/onnx/check_network.py
+
+gate:
+	scripts/gate.sh test $(NETLIST)
+
+power:
+	scripts/gate.sh power $(NETLIST)
 
 clean:
 	rm -rf build

@@ -204,6 +204,7 @@ module tb_top
   function automatic void complete_write(sae_axi_op op, logic [1:0] resp);
     op.resp = resp;
     op.done = 1;
+    vectors_response(op);
     if (op.lenient) begin
       sae_checks::check(resp == 2'b00 || resp == 2'b10,
                         $sformatf("write %h racing a swap answered %0d", op.addr, resp));
@@ -219,6 +220,7 @@ module tb_top
     op.resp = resp;
     op.rdata = data;
     op.done = 1;
+    vectors_response(op);
     if (op.check) begin
       sae_checks::check(int'(resp) == op.exp_resp &&
                         (resp != 2'b00 || ((data ^ op.exp_data) & op.exp_mask) == 0),
@@ -355,6 +357,7 @@ module tb_top
         model_words[frame_cycle * frame_lanes + lane] = expect_word;
       end
     end
+    vectors_expect(e_data, e_valid, e_sof, e_eof, e_trig_valid, e_trig_bits, e_trig_bx, e_loose, frame_cycle);
     trig_mismatch = trig_valid != e_trig_valid[0] ||
                     (e_trig_valid != 0 && (trig_bx != 12'(e_trig_bx) || (e_loose == 0 && trig_bits != 2'(e_trig_bits))));
     if (e_sof != 0) begin
@@ -469,6 +472,7 @@ module tb_top
     end else if (!rst_n || releasing) begin
       sample_reset();
     end
+    vectors_cycle();
   end
 
   always @(posedge clk) if (releasing) edges_since_release++;
@@ -1110,6 +1114,8 @@ module tb_top
     end
   endtask
 
+  `include "vectors.svh"
+
   initial begin
     string name;
     int seed;
@@ -1135,6 +1141,7 @@ module tb_top
       "weights_mixed": test_weights_mixed();
       "resync_reload": test_resync_reload();
       "link_only": test_link_only();
+      "power": test_power();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
     finish();
