@@ -262,3 +262,79 @@ SECDED corrections, uncorrectable words, the staging register and the
 scrubber cannot be reached through the ports without an upset, so the
 top-level runs see only clean banks. Upset injection is not part of these
 runs.
+
+Gate-level simulation and power
+-------------------------------
+
+The synthesized netlist of the default build (64 channels, latent 16) is
+simulated in Icarus Verilog with the ASAP7 RVT cell models. Icarus has no DPI,
+so the model cannot run next to the netlist. Instead ``tb_top`` records a run
+with ``+vectors=FILE``: one line per cycle with the input port values it
+drives and the output values that the model expects, together with the care
+masks the scoreboard uses. ``dv/gate/tb_gate.sv`` then drives the netlist with
+those inputs, from an all-X start, and compares the outputs 1 ns after the
+falling edge, as ``tb_top`` does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Compared in the replay
+   * - Reset (``rst_n`` low or the internal reset not yet released)
+     - READY/VALID, ``out_valid``, ``out_sof``, ``out_eof`` and ``trig_valid``
+       are 0
+   * - Every cycle after the internal reset releases
+     - Every bit of every output port is 0 or 1. Frame and trigger ports
+       equal the model under the scoreboard's care masks. BRESP, RRESP and
+       RDATA equal the model at each response handshake.
+       AWREADY, WREADY, ARREADY, BVALID and RVALID equal the RTL run.
+
+The model is not cycle-accurate on the AXI handshakes, so the replay holds
+the netlist to the handshake cycles of the RTL run it was recorded from. This
+is an equivalence check against the RTL on those five ports only. It is
+needed because the replayed inputs are fixed and cannot follow a netlist that
+answers in another cycle. An X on a compared bit counts as a mismatch.
+
+``dv/gate/sim_cells.py`` writes the cell library for Icarus from the
+platform's ``verilog/stdcell`` files (``*RVT*.v`` and ``empty.v``). These
+files define the same UDPs several times, which we keep once, and we drop the
+timing checks. Flop outputs get a 10 ps clock-to-Q delay. Without it, a flop
+behind a ``sae_clock_gate`` AND gate sees its clock edge a few delta cycles
+after the ungated flops have already changed, and can sample the new values.
+Combinational cells stay zero-delay, so the activity has no glitches.
+
+The plain and asynchronous set/reset flops are replaced by ``always``
+blocks with the same function (``--fast-flops``), because their UDPs are
+evaluated on every clock and data edge. On a chain of 30,000 flops this ran
+2.6 times faster. They start at X like the UDPs, and set dominates reset on
+``DFFASRHQNx1`` as in the UDP table. Latches, the clock-gate cells and scan
+flops keep the platform models. ``GATE_UDP_FLOPS=1`` selects the unmodified
+UDP flops for both targets.
+
+``make gate`` records ``top.bitexact`` with 100 crossings of mixed traffic
+(``GATE_CROSSINGS`` sets the count) and replays it. ``make power`` runs the
+power scenario of ``tb_top`` (``+test=power``) three times with the same
+seed. Each run brings the block up and then holds one mode and occupancy for
+a measured window of 200 crossings (``POWER_WINDOW``). The bring-up writes a
+random configuration with the lanes idle, starts the lanes at BX 3386, loads
+the weights into bank 1 over AXI while the lanes align, and arms the bank
+swap, which takes effect at the orbit wrap shortly after the load. The mode
+is then written, and the window starts 15 crossings later, after the drain
+time of the other mode's clock enable (116 cycles). The pattern is the
+shower, noise and pile-up mix of ``sae_pattern`` (kind 4) in every window.
+
+The replay writes a VCD of the window alone, and OpenSTA reads it with
+``read_vcd`` and runs ``report_power`` on the typical corner (ASAP7 RVT TT
+Liberty files, 0.7 V) with a 2.5 ns clock. The replay of a power run is
+checked against the model like the gate-level test.
+
+The netlist has no clock tree before placement, so the clock is ideal. The
+clock net power counted is the internal power of the clock pins of the flops,
+latches and clock-gate AND gates, and the switching of the pin capacitance on
+the clock nets. Clock buffers and clock wiring are not counted, so the
+absolute figures are low, and the ratios are somewhat optimistic for designs
+whose clock tree burns power in every cycle.
+
+``scripts/power_report.py`` reads the three reports, fails on a missing or
+unparsed figure, and prints the totals, the two ratios against their targets
+and the power per top-level unit.

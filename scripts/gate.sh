@@ -46,8 +46,12 @@ build_testbench() {
 # Netlist, cell models and replay testbench
 build_replay() {
   echo "gate: compiling $netlist"
-  python3 dv/gate/sim_cells.py "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
-  iverilog -g2012 -o "$build/tb_gate.vvp" -s tb_gate dv/gate/tb_gate.sv "$netlist" "$build/asap7_cells.v" \
+  local fast=--fast-flops
+  [ "${GATE_UDP_FLOPS:-0}" = 1 ] && fast=""
+  python3 dv/gate/sim_cells.py $fast "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
+  # attribute lines only cost Icarus memory
+  sed -E '/^\s*\(\*.*\*\)\s*$/d' "$netlist" >"$build/netlist.v" || fail "cannot copy the netlist"
+  iverilog -g2012 -o "$build/tb_gate.vvp" -s tb_gate dv/gate/tb_gate.sv "$build/netlist.v" "$build/asap7_cells.v" \
     >"$build/logs/tb_gate.build.log" 2>&1 || fail "Icarus compile failed, see build/gate/logs/tb_gate.build.log"
 }
 

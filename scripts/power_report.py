@@ -24,8 +24,9 @@ class ReportError(Exception):
 
 
 def unit_of(instance):
+    # a flattened child keeps its path in the instance name (u_link_rx.g_lane[0].u_lane)
     name = instance.replace("\\", "")
-    return name if name.startswith("u_") else "top-level cells"
+    return re.split(r"[./]", name)[0] if name.startswith("u_") else "top-level cells"
 
 
 def parse(path):

@@ -11,15 +11,38 @@ import sys
 # still samples the values from before the edge.
 CLOCK_TO_Q = "0.01"
 
+# With --fast-flops the plain and async set/reset flops become always blocks. Their UDPs evaluate on
+# every clock and data change, which makes a 750k-cell netlist run about 2.5 times slower. Scan flops
+# and latches keep their UDPs.
+FAST_FLOP = re.compile(r"^DFF(H|L)(QN?)x\d+_ASAP7_75t_R$")
+FAST_ASYNC = "DFFASRHQNx1_ASAP7_75t_R"
+
 BLOCK = re.compile(r"^\s*(module|primitive)\s+(\w+)(.*?)^\s*end\1\b", re.S | re.M)
 SPECIFY = re.compile(r"^\s*specify\b.*?^\s*endspecify\b[^\n]*\n", re.S | re.M)
 TIMING = re.compile(r"^\s*// Timing\n.*?(^\s*endmodule)", re.S | re.M)
 DELAYED = re.compile(r"\bdelayed_(\w+)")
 
 
-def convert(kind, name, text):
+def fast_flop(name):
+    match = FAST_FLOP.match(name)
+    if match:
+        edge = "posedge" if match.group(1) == "H" else "negedge"
+        out, value = match.group(2), "~D" if match.group(2) == "QN" else "D"
+        return ("module %s (%s, D, CLK);\n\toutput reg %s;\n\tinput D, CLK;\n\n"
+                "\talways @(%s CLK) %s <= #%s %s;\nendmodule" % (name, out, out, edge, out, CLOCK_TO_Q, value))
+    if name == FAST_ASYNC:
+        return ("module %s (QN, D, RESETN, SETN, CLK);\n\toutput reg QN;\n\tinput D, RESETN, SETN, CLK;\n\n"
+                "\talways @(posedge CLK or negedge RESETN or negedge SETN)\n"
+                "\t\tif (!SETN) QN <= #%s 1'b0;\n\t\telse if (!RESETN) QN <= #%s 1'b1;\n"
+                "\t\telse QN <= #%s ~D;\nendmodule" % (name, CLOCK_TO_Q, CLOCK_TO_Q, CLOCK_TO_Q))
+    return None
+
+
+def convert(kind, name, text, fast):
     if kind == "primitive":
         return text
+    if fast and fast_flop(name):
+        return fast_flop(name)
     text = SPECIFY.sub("", text)
     trimmed = TIMING.sub(r"\1", text)
     helpers = set(re.findall(r"\b(\w+__bar|adacond\d+|int_twire_\d+)\b", trimmed))
@@ -41,9 +64,11 @@ def convert(kind, name, text):
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: sim_cells.py STDCELL_DIR OUTPUT")
-    source, output = sys.argv[1], sys.argv[2]
+    args = [a for a in sys.argv[1:] if a != "--fast-flops"]
+    fast = "--fast-flops" in sys.argv[1:]
+    if len(args) != 2:
+        sys.exit("usage: sim_cells.py [--fast-flops] STDCELL_DIR OUTPUT")
+    source, output = args
     files = sorted(glob.glob(os.path.join(source, "*RVT*.v"))) + [os.path.join(source, "empty.v")]
     missing = [f for f in files if not os.path.isfile(f)]
     if len(files) < 2 or missing:
@@ -55,7 +80,7 @@ def main():
             for match in BLOCK.finditer(f.read()):
                 kind, name = match.group(1), match.group(2)
                 if name not in seen:
-                    seen[name] = convert(kind, name, match.group(0).strip("\n"))
+                    seen[name] = convert(kind, name, match.group(0).strip("\n"), fast)
 
     os.makedirs(os.path.dirname(os.path.abspath(output)), exist_ok=True)
     with open(output, "w") as f:

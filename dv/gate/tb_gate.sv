@@ -244,8 +244,10 @@ module tb_gate;
           check_model;
           model_cycles = model_cycles + 1;
         end
-        if (cycles % 1000 == 0)
+        if (cycles % 250 == 0) begin
           $display("[%t] %0d cycles, %0d failures", $realtime, cycles, failures);
+          $fflush;
+        end
       end
     end
 

@@ -87,6 +87,26 @@
     vectors_rdata_care = 32'h0;
   endfunction
 
+  // Bring-up for the power windows, kept short because the netlist runs at a few cycles per second.
+  // The weights load while the lanes align, and the senders start so that the orbit wrap, and with
+  // it the bank swap, comes just after the load.
+  task automatic power_bring_up();
+    int swap_armed;
+    reset_design(4);
+    lanes.active = 0;
+    rush = 1;
+    configure_random();
+    make_image(1, 0, 0);
+    start_lanes(20, 3386);
+    load_image(1, 1);
+    write_reg(32'h0018, 32'h1);
+    wait_aligned();
+    swap_armed = cycle;
+    wait_swap();
+    sae_checks::check(cycle - swap_armed < 1500, "bank swap waited for a later orbit");
+    rush = 0;
+  endtask
+
   // Bring-up, then one mode and occupancy held for the measured window
   task automatic test_power();
     int mode;
@@ -95,12 +115,13 @@
     if (!$value$plusargs("power_mode=%d", mode)) mode = 0;
     if (!$value$plusargs("occupancy=%d", occupancy)) occupancy = 100;
     if (!$value$plusargs("window=%d", window)) window = 200;
-    bring_up(20);
+    power_bring_up();
+    $display("bring-up done in cycle %0d", cycle);
 
     lanes.pattern.kind = 4;
     lanes.pattern.occupancy = occupancy;
-    if (mode != 0) config_write(32'h0008, 32'(mode));
-    wait_crossings(20);
+    config_write(32'h0008, 32'(mode));
+    wait_crossings(15);
 
     vectors_window = 1;
     wait_crossings(window);
