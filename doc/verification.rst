@@ -331,10 +331,26 @@ checked against the model like the gate-level test.
 The netlist has no clock tree before placement, so the clock is ideal. The
 clock net power counted is the internal power of the clock pins of the flops,
 latches and clock-gate AND gates, and the switching of the pin capacitance on
-the clock nets. Clock buffers and clock wiring are not counted, so the
-absolute figures are low, and the ratios are somewhat optimistic for designs
-whose clock tree burns power in every cycle.
+the clock nets. Clock buffers and clock wiring are not counted. They add a
+term at the clock root that does not follow occupancy, so the ratios measured
+here will rise after clock-tree synthesis.
+
+Icarus needs about 2 minutes and 5 to 8 GB to compile the 750,000-cell
+netlist. Its stock configuration merges the clock events of the flop
+``always`` blocks pairwise in the ``nodangle`` step, which did not finish in
+ten minutes, so ``scripts/gate.sh`` compiles with a copy of the Icarus
+configuration without that step. The replay ran at about 3 cycles per
+second with the UDP flops through reset and configuration, and at about 1.1
+cycles per second with the fast flops on a fully loaded machine. A power window is 4,424 cycles (2,257 of bring-up, 15
+crossings to settle, 200 measured), so ``make power`` takes about two hours
+on two loaded cores, and ``make gate`` (4,890 cycles) a little over an hour.
+Neither runs in ``make ci``.
 
 ``scripts/power_report.py`` reads the three reports, fails on a missing or
 unparsed figure, and prints the totals, the two ratios against their targets
 and the power per top-level unit.
+
+No complete ``make gate`` or ``make power`` run exists yet, so this section
+gives no figures. The first replays on a synthesis run of the default build
+matched the model in every compared cycle through reset, configuration,
+weight loading and alignment.

@@ -49,9 +49,19 @@ build_replay() {
   local fast=--fast-flops
   [ "${GATE_UDP_FLOPS:-0}" = 1 ] && fast=""
   python3 dv/gate/sim_cells.py $fast "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
+  # Icarus merges the clock events of the flop always blocks pairwise in its nodangle step, which
+  # takes hours on 120k flops, so we compile with a copy of its configuration without that step.
+  local lib
+  lib=$(dirname "$(readlink -f "$(command -v iverilog)")")/../lib/ivl
+  [ -f "$lib/vvp.conf" ] || fail "Icarus library not found at $lib"
+  rm -rf "$build/ivl" && mkdir -p "$build/ivl"
+  for f in "$lib"/*; do ln -s "$(readlink -f "$f")" "$build/ivl/"; done
+  rm "$build/ivl/vvp.conf"
+  grep -v '^functor:nodangle' "$lib/vvp.conf" >"$build/ivl/vvp.conf"
+
   # attribute lines only cost Icarus memory
   sed -E '/^\s*\(\*.*\*\)\s*$/d' "$netlist" >"$build/netlist.v" || fail "cannot copy the netlist"
-  iverilog -g2012 -o "$build/tb_gate.vvp" -s tb_gate dv/gate/tb_gate.sv "$build/netlist.v" "$build/asap7_cells.v" \
+  iverilog -B "$build/ivl" -g2012 -o "$build/tb_gate.vvp" -s tb_gate dv/gate/tb_gate.sv "$build/netlist.v" "$build/asap7_cells.v" \
     >"$build/logs/tb_gate.build.log" 2>&1 || fail "Icarus compile failed, see build/gate/logs/tb_gate.build.log"
 }
 
