@@ -254,6 +254,8 @@ module tb_gate;
     if (dumping) $dumpflush;
     $display("cycles %0d, compared against the model %0d, in the window %0d, failures %0d", cycles,
              model_cycles, window_cycles, failures);
+    if ($value$plusargs("vcd=%s", vcd_name) && window_cycles == 0)
+      fail("no measured window in the vectors");
     if (failures == 0 && model_cycles > 0 && (limit == 0 || cycles == limit))
       $display("RESULT: PASS");
     else
