@@ -13,6 +13,7 @@ RATIOS = [
     ("encoder 5% / encoder full", "encoder_5pct", "encoder_full", 0.45),
     ("zero suppression / encoder, full", "threshold_full", "encoder_full", 0.30),
 ]
+MIN_ANNOTATED = 0.5
 NUMBER = r"([-+]?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?)"
 TOTAL = re.compile(r"^Total\s+%s\s+%s\s+%s\s+%s\s" % ((NUMBER,) * 4))
 INSTANCE = re.compile(r"^\s*%s\s+%s\s+%s\s+%s\s+(\S+)\s*$" % ((NUMBER,) * 4))
@@ -45,6 +46,10 @@ def parse(path):
             annotation[match.group(1)] = int(match.group(2))
     if annotation.get("vcd", 0) == 0 or "unannotated" not in annotation:
         raise ReportError("%s: no pin activity was annotated from the VCD" % path)
+    # a VCD whose scopes do not match the netlist leaves most pins on default activity
+    share = annotation["vcd"] / float(annotation["vcd"] + annotation["unannotated"])
+    if share < MIN_ANNOTATED:
+        raise ReportError("%s: only %.1f%% of the pins were annotated from the VCD" % (path, 100 * share))
 
     total = None
     for line in lines[total_at:units_at]:
