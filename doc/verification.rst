@@ -351,6 +351,7 @@ unparsed figure, and prints the totals, the two ratios against their targets
 and the power per top-level unit.
 
 No complete ``make gate`` or ``make power`` run exists yet, so this section
-gives no figures. The first replays on a synthesis run of the default build
-matched the model in every compared cycle through reset, configuration,
-weight loading and alignment.
+gives no figures. Two power replays on a synthesis run of the default build
+were stopped after 2,500 cycles, early in their windows. Up to there the
+netlist matched the model in every compared cycle, from the all-X start
+through reset, configuration, weight loading, alignment and the bank swap.
