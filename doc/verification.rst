@@ -352,6 +352,7 @@ and the power per top-level unit.
 
 No complete ``make gate`` or ``make power`` run exists yet, so this section
 gives no figures. Two power replays on a synthesis run of the default build
-were stopped after 2,500 cycles, early in their windows. Up to there the
-netlist matched the model in every compared cycle, from the all-X start
-through reset, configuration, weight loading, alignment and the bank swap.
+were stopped after more than 2,500 cycles, early in their windows. Up to
+there the netlist matched the model in every compared cycle, from the all-X
+start through reset, configuration, weight loading, alignment and the bank
+swap.
