@@ -341,9 +341,10 @@ netlist. Its stock configuration merges the clock events of the flop
 ten minutes, so ``scripts/gate.sh`` compiles with a copy of the Icarus
 configuration without that step. The replay ran at about 3 cycles per
 second with the UDP flops through reset and configuration, and at about 1.1
-cycles per second with the fast flops on a fully loaded machine. A power window is 4,424 cycles (2,257 of bring-up, 15
-crossings to settle, 200 measured), so ``make power`` takes about two hours
-on two loaded cores, and ``make gate`` (4,890 cycles) a little over an hour.
+cycles per second with the fast flops on a fully loaded machine, and at
+0.4 to 0.8 cycles per second while it wrote the VCD. A power window is 4,424 cycles (2,257 of bring-up, 15
+crossings to settle, 200 measured), so ``make power`` takes well over two
+hours on two loaded cores, and ``make gate`` (4,890 cycles) a little over an hour.
 Neither runs in ``make ci``.
 
 ``scripts/power_report.py`` reads the three reports, fails on a missing or
