@@ -3,9 +3,12 @@
 BUILDS ?= 64:16 48:12 32:8
 JOBS   ?= $(shell nproc)
 
+# Netlist that make synth writes, read by the gate-level run and the power measurement
+NETLIST ?= build/synth/sae_top.v
+
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full formal mutants onnx synth clean
+.PHONY: ci lint elab test test-full formal mutants onnx synth gate power clean
 
 ci: lint elab test formal mutants
 
@@ -60,6 +63,13 @@ synth:
 	  --netlist $(SYNTH_DIR)/sae_top.v --elab $(SYNTH_DIR)/elab.il --top sae_top \
 	  --liberty $$WC_LIB_FILES > $(SYNTH_DIR)/summary.md; \
 	  status=$$?; cat $(SYNTH_DIR)/summary.md; exit $$status
+
+# Gate-level replay and power, outside ci
+gate:
+	scripts/gate.sh test $(NETLIST)
+
+power:
+	scripts/gate.sh power $(NETLIST)
 
 clean:
 	rm -rf build

@@ -207,6 +207,7 @@ module tb_top
   function automatic void complete_write(sae_axi_op op, logic [1:0] resp);
     op.resp = resp;
     op.done = 1;
+    vectors_response(op);
     if (op.lenient) begin
       sae_checks::check(resp == 2'b00 || resp == 2'b10,
                         $sformatf("write %h racing a swap answered %0d", op.addr, resp));
@@ -222,6 +223,7 @@ module tb_top
     op.resp = resp;
     op.rdata = data;
     op.done = 1;
+    vectors_response(op);
     if (op.check) begin
       sae_checks::check(int'(resp) == op.exp_resp &&
                         (resp != 2'b00 || ((data ^ op.exp_data) & op.exp_mask) == 0),
@@ -355,6 +357,7 @@ module tb_top
         model_words[frame_cycle * frame_lanes + lane] = expect_word;
       end
     end
+    vectors_expect(e_data, e_valid, e_sof, e_eof, e_trig_valid, e_trig_bits, e_trig_bx);
     trig_mismatch = trig_valid != e_trig_valid[0] || trig_bits != 2'(e_trig_bits) || trig_bx != 12'(e_trig_bx);
     if (e_sof != 0) begin
       sae_checks::check(!trig_mismatch, $sformatf(
@@ -485,6 +488,7 @@ module tb_top
     end else if (!rst_n || releasing) begin
       sample_reset();
     end
+    vectors_cycle();
   end
 
   always @(posedge clk) if (releasing) edges_since_release++;
@@ -1128,6 +1132,7 @@ module tb_top
 
   `include "weights_corners.svh"
   `include "moves.svh"
+  `include "vectors.svh"
 
   initial begin
     string name;
@@ -1163,6 +1168,7 @@ module tb_top
       "weights_read_swap", "weights_read_bypass", "weights_scrub_write", "weights_hidden": run_weights_corners(name);
       "moves": test_moves();
       "clears": test_clears();
+      "power": test_power();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
     finish();
