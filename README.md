@@ -139,10 +139,6 @@ Each line is one issue and its reason.
 - A resync that moves the read point earlier skips one crossing, which gets no
   frame (counted in `SKIPS`). The short flagged frames that would keep every
   crossing are not built.
-- `top.weights_read_swap` fails: after a link-reset whose alignment moves the
-  schedule by 9 added cycles, the frames of the two crossings before the move
-  carry an all-zero encoder payload. Moves of 3 and 6 added cycles pass. The
-  same reads with a natural orbit wrap (`top.weights_read_swap_wrap`) pass.
 - The model has no scrubber. In `top.weights_scrub_write` it corrects and
   counts the flipped word at the next access instead, which matches the
   design only once the test's write has completed.
