@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Layout of each unit given (default: every syn/pnr/*.mk), one after the other.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+cores=${PNR_CORES:-2}
+work=${PNR_WORK:-$root/build/pnr}
+export TMPDIR=/tmp
+
+for shared in syn/config.mk syn/constraints.sdc syn/pnr/corner_slack.tcl; do
+  if [ ! -f "$shared" ]; then
+    echo "pnr: $shared is missing"
+    exit 1
+  fi
+done
+
+if [ $# -gt 0 ]; then
+  units=("$@")
+else
+  units=()
+  for config in syn/pnr/*.mk; do
+    units+=("$(basename "$config" .mk)")
+  done
+fi
+
+status=0
+for unit in "${units[@]}"; do
+  config=$root/syn/pnr/$unit.mk
+  if [ ! -f "$config" ]; then
+    echo "pnr: no settings for unit $unit ($config)"
+    status=1
+    continue
+  fi
+
+  # Start each unit from a clean work area so that no stale result is reported.
+  rm -rf "$work/$unit"
+  mkdir -p "$work/$unit"
+  echo "pnr: $unit on $cores cores, log $work/$unit/flow.log"
+  if ! make --no-print-directory -C "$FLOW_HOME" --file="$FLOW_HOME/Makefile" \
+      DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$cores" \
+      POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" finish > "$work/$unit/flow.log" 2>&1; then
+    echo "pnr: $unit flow FAILED, tail of $work/$unit/flow.log:"
+    tail -20 "$work/$unit/flow.log"
+    status=1
+  fi
+done
+
+python3 scripts/pnr_report.py --work "$work" "${units[@]}" || status=1
+exit "$status"
