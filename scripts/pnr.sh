@@ -9,6 +9,10 @@ cores=${PNR_CORES:-2}
 work=${PNR_WORK:-$root/build/pnr}
 export TMPDIR=/tmp
 
+# Time reset recovery and removal as well. The flow buffers the reset nets
+# after global placement, and the sign-off figures must include these checks.
+export SAE_TIME_RESETS=1
+
 for shared in syn/config.mk syn/constraints.sdc syn/pnr/corner_slack.tcl; do
   if [ ! -f "$shared" ]; then
     echo "pnr: $shared is missing"

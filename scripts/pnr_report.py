@@ -19,9 +19,12 @@ ELAPSED = re.compile(
     r"CPU time: user \S+ sys \S+ \(\d+%\)\. Peak memory: (\d+)KB\.$")
 SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?\d+\.\d+) total (-?\d+\.\d+)$")
 ROUTED = re.compile(r"routed ([01])$")
-SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$", re.MULTILINE)
 DRC_HEAD = re.compile(r"violation type: ")
 DRC_DETAIL = re.compile(r"\s+(srcs:|bbox = |congestion information:|layer )")
+
+
+SETTINGS = Path(__file__).resolve().parent.parent / "syn" / "pnr"
 
 
 class ReportError(Exception):
@@ -66,17 +69,18 @@ def run_cost(log_dir):
 
 
 def synth_cells(path, top):
-    # The first count after the top module's heading is its own flat total.
-    lines = read_text(path).splitlines()
-    heading = f"=== {top} ==="
-    if heading not in [line.strip() for line in lines]:
-        raise ReportError(f"{path}: no statistics for {top}")
-    start = [line.strip() for line in lines].index(heading)
-    for line in lines[start:]:
-        match = SYNTH_CELLS.match(line)
-        if match:
-            return int(match.group(1))
-    raise ReportError(f"{path}: no cell count for {top}")
+    # A hierarchical netlist has its total, submodules included, in the
+    # design hierarchy table. A flat one has it under the top module heading.
+    text = read_text(path)
+    if "=== design hierarchy ===" in text:
+        table = text.split("=== design hierarchy ===", 1)[1]
+        match = re.search(rf"^\s*(\d+)\s+\S+\s+{re.escape(top)}$", table, re.MULTILINE)
+    else:
+        section = text.split(f"=== {top} ===", 1)
+        match = SYNTH_CELLS.search(section[1]) if len(section) == 2 else None
+    if not match:
+        raise ReportError(f"{path}: no cell count for {top}")
+    return int(match.group(1))
 
 
 def corner_slack(path):
@@ -126,11 +130,12 @@ def unit_result(work, unit, period):
     except ValueError as error:
         raise ReportError(f"{result_dir / 'clock_period.txt'}: unparsed line: {clock}") from error
 
-    top = read_text(result_dir / "6_final.v")
-    match = re.search(r"^module (\w+)", top, re.MULTILINE)
+    settings = SETTINGS / f"{unit}.mk"
+    match = re.search(r"^export DESIGN_NAME = (\w+)$", read_text(settings), re.MULTILINE)
     if not match:
-        raise ReportError(f"{result_dir / '6_final.v'}: no module")
+        raise ReportError(f"{settings}: no DESIGN_NAME")
     design = match.group(1)
+    read_text(result_dir / "6_final.v")
 
     finish = read_metrics(log_dir / "6_report.json", [
         "finish__design__instance__area__stdcell",
