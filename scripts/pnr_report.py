@@ -20,8 +20,8 @@ ELAPSED = re.compile(
 SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?\d+\.\d+) total (-?\d+\.\d+)$")
 ROUTED = re.compile(r"routed ([01])$")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$", re.MULTILINE)
-DRC_HEAD = re.compile(r"violation type: ")
-DRC_DETAIL = re.compile(r"\s+(srcs:|bbox = |congestion information:|layer )")
+DRC_HEAD = re.compile(r"\s*violation type: \S")
+DRC_DETAIL = re.compile(r"\s+(srcs: |bbox = \(.*\) on Layer \S+$)")
 
 
 SETTINGS = Path(__file__).resolve().parent.parent / "syn" / "pnr"
