@@ -31,9 +31,9 @@ onnx:
 	python3 -m pip install --quiet onnx onnxruntime numpy
 	python3 dv/onnx/check_network.py
 
+clean:
+	rm -rf build
+
 .PHONY: pnr
 pnr:
 	scripts/pnr.sh $(PNR_UNITS)
-
-clean:
-	rm -rf build
