@@ -23,7 +23,6 @@ SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$", re.MULTILINE)
 DRC_HEAD = re.compile(r"\s*violation type: \S")
 DRC_DETAIL = re.compile(r"\s+(srcs: |bbox = \(.*\) on Layer \S+$)")
 
-
 SETTINGS = Path(__file__).resolve().parent.parent / "syn" / "pnr"
 
 
@@ -135,7 +134,8 @@ def unit_result(work, unit, period):
     if not match:
         raise ReportError(f"{settings}: no DESIGN_NAME")
     design = match.group(1)
-    read_text(result_dir / "6_final.v")
+    if not (result_dir / "6_final.v").is_file():
+        raise ReportError(f"missing {result_dir / '6_final.v'}")
 
     finish = read_metrics(log_dir / "6_report.json", [
         "finish__design__instance__area__stdcell",
