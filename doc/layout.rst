@@ -164,6 +164,10 @@ slow corner, not the fast one, because the 50 ps minimum input delay is
 measured from the ideal clock edge while the capturing flops see the full
 insertion delay of the clock tree.
 
+The run of ``axil_decoder`` (6,325 cells) had passed clock tree synthesis
+with hold repaired to +0.5 ps and was in detailed routing when these results
+were collected, so it has no final figures yet.
+
 Two units failed on their first attempt:
 
 * ``trigger`` (7,842 cells) was placed and its clock tree built with a setup
