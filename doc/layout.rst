@@ -94,7 +94,7 @@ at all yet. ``make synth`` gives the synthesized size of every unit of
    * - ``axil_decoder``
      - ``sae_axil_decoder``
      - whole unit, with its two queues
-     - not finished
+     - laid out
    * - ``timing``
      - ``sae_timing``
      - whole unit
@@ -159,14 +159,23 @@ placement and timing repair.
      - 19 min
      - 2.5 GB
      - pass
-Every net of the two passing units is routed. The worst hold slack is at the
+   * - ``axil_decoder``
+     - 6,325
+     - 1,136
+     - 51.2 %
+     - +1062.3
+     - 0.0
+     - +21.3
+     - +16.7
+     - +1357.3
+     - 0
+     - 33 min
+     - 3.8 GB
+     - pass
+Every net of the three passing units is routed. The worst hold slack is at the
 slow corner, not the fast one, because the 50 ps minimum input delay is
 measured from the ideal clock edge while the capturing flops see the full
 insertion delay of the clock tree.
-
-The run of ``axil_decoder`` (6,325 cells) had passed clock tree synthesis
-with hold repaired to +0.5 ps and was in detailed routing when these results
-were collected, so it has no final figures yet.
 
 Two units failed on their first attempt:
 
