@@ -73,3 +73,7 @@ power:
 
 clean:
 	rm -rf build
+
+.PHONY: pnr
+pnr:
+	scripts/pnr.sh $(PNR_UNITS)
