@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+"""Lists the upset targets of one sae_top build from Verilator's elaborated hierarchy."""
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+# Instance names of sae_tmr_reg that hold a register of the register map. Every other
+# triplicated register is control state.
+CONFIG_NAMES = {
+    "u_mode", "u_out_lanes", "u_lane_en", "u_clk_en", "u_scratch", "u_ped", "u_gain",
+    "u_q_offset", "u_lock_good", "u_lock_bad", "u_thr_hi", "u_thr_lo", "u_prescale",
+    "u_zs_thr", "u_scrub",
+}
+
+# Units whose own flops form the untriplicated datapath
+DATAPATH_UNITS = {
+    "u_deskew": "deskew",
+    "u_quant": "quantization",
+    "u_encoder": "array",
+    "u_requant": "requantization",
+    "u_trigger": "trigger",
+    "u_bypass": "bypass",
+    "u_formatter": "formatter",
+}
+
+# Common cells whose state is reached through their own classes
+CELLS = {"sae_tmr_reg", "sae_reset_sync", "sae_clock_gate", "sae_regfile"}
+
+# Slow-control helpers inside the datapath units hold no crossing data
+NOT_DATAPATH = {"sae_csr_slave", "sae_control_counter"}
+
+
+def elaborate(channels, latent, work):
+    cmd = ["verilator", "--json-only", "-Wno-fatal", "lint/verilator.vlt", "-f", "rtl/sae.f",
+           "--top-module", "sae_top", "-GCHANNELS=" + channels, "-GLATENT=" + latent,
+           "-Mdir", work]
+    subprocess.run(cmd, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    with open(os.path.join(work, "Vsae_top.tree.json")) as f:
+        return json.load(f)
+
+
+def index_nodes(tree):
+    nodes = {}
+    stack = [tree]
+    while stack:
+        node = stack.pop()
+        if isinstance(node, dict):
+            if "addr" in node:
+                nodes[node["addr"]] = node
+            for value in node.values():
+                if isinstance(value, list):
+                    stack.extend(value)
+    return nodes
+
+
+def unpacked_range(var, nodes):
+    """Element indices of a one-dimensional unpacked array, [] for a packed variable,
+    None for deeper arrays."""
+    dtype = nodes.get(var.get("dtypep"))
+    for _ in range(8):
+        if dtype is None:
+            return []
+        if dtype["type"] == "UNPACKARRAYDTYPE":
+            inner = nodes.get(dtype.get("refDTypep"))
+            if inner is not None and inner["type"] == "UNPACKARRAYDTYPE":
+                return None
+            left, right = (int(dtype["rangep"][0][side][0]["name"].split("h")[-1], 16)
+                           for side in ("leftp", "rightp"))
+            return list(range(min(left, right), max(left, right) + 1))
+        following = dtype.get("refDTypep") or dtype.get("dtypep")
+        if following == dtype.get("addr"):
+            return []
+        dtype = nodes.get(following)
+    return []
+
+
+def flops(module, nodes):
+    """(scope, name) of variables assigned with <= in an always block, generate scopes included."""
+    found = []
+
+    def assigned(node, names):
+        if isinstance(node, dict):
+            if node.get("type") == "ASSIGNDLY":
+                stack = list(node.get("lhsp", []))
+                while stack:
+                    part = stack.pop()
+                    if part.get("type") == "VARREF":
+                        names.add(part["name"])
+                        break
+                    stack.extend(part.get("fromp", []))
+            for value in node.values():
+                if isinstance(value, list):
+                    for child in value:
+                        assigned(child, names)
+
+    def scan(block, scope, outer):
+        stmts = block.get("stmtsp", []) + block.get("itemsp", [])
+        local = dict(outer)
+        local.update({s["name"]: (scope, s) for s in stmts if s["type"] == "VAR"})
+        names = set()
+        for stmt in stmts:
+            if stmt["type"] == "ALWAYS":
+                assigned(stmt, names)
+            elif stmt["type"] == "GENBLOCK":
+                scan(stmt, scope + "." + stmt["name"] if stmt.get("name") else scope, local)
+        for name in sorted(names):
+            if name in local and not name.startswith("_V"):
+                found.append(local[name])
+
+    scan(module, "", {})
+    return found
+
+
+def walk(tree):
+    nodes = index_nodes(tree)
+    top = next(m for m in tree["modulesp"] if m["origName"] == "sae_top")
+    instances = []
+
+    def visit(node, path):
+        for stmt in node.get("stmtsp", []) + node.get("itemsp", []):
+            if stmt["type"] == "CELL":
+                module = nodes[stmt["modp"]]
+                child = path + "." + stmt["name"]
+                instances.append((child, module))
+                visit(module, child)
+            elif stmt["type"] in ("GENBLOCK", "BEGIN"):
+                visit(stmt, path + "." + stmt["name"] if stmt.get("name") else path)
+
+    visit(top, "u_dut")
+    return nodes, instances
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("channels")
+    parser.add_argument("latent")
+    parser.add_argument("out_dir")
+    opts = parser.parse_args()
+    os.makedirs(opts.out_dir, exist_ok=True)
+    tree = elaborate(opts.channels, opts.latent, os.path.join(opts.out_dir, "hierarchy"))
+    nodes, instances = walk(tree)
+
+    lines = []
+    public = {}
+    skipped = []
+    for path, module in instances:
+        kind = module["origName"]
+        leaf = path.rsplit(".", 1)[1]
+        unit = path.split(".")[1]
+        if kind == "sae_tmr_reg":
+            group = "config" if leaf in CONFIG_NAMES else "control"
+            lines += ["%s %s.copy%d" % (group, path, c) for c in range(3)]
+        elif kind == "sae_reset_sync":
+            lines += ["reset %s.stage%d" % (path, s) for s in (1, 2)]
+        elif kind == "sae_clock_gate":
+            lines += ["gate %s.en_latch%d" % (path, c) for c in range(3)]
+        elif kind == "sae_regfile":
+            words = [s["name"] for s in module["stmtsp"] if s["type"] == "GENBLOCK"]
+            words = [w for w in words if "[" in w] or words
+            group = "weight" if unit == "u_weight_store" else "datapath"
+            for word in words:
+                lines.append("%s %s.%s.word_q" % (group, path, word))
+        elif unit in DATAPATH_UNITS and kind not in CELLS | NOT_DATAPATH:
+            for scope, var in flops(module, nodes):
+                target = "%s%s.%s" % (path, scope, var["name"])
+                elements = unpacked_range(var, nodes)
+                if elements is None:
+                    skipped.append(target)
+                    continue
+                if elements:
+                    lines += ["datapath %s[%d]" % (target, i) for i in elements]
+                else:
+                    lines.append("datapath " + target)
+                public.setdefault(kind, set()).add(var["name"])
+
+    with open(os.path.join(opts.out_dir, "upset_targets.txt"), "w") as f:
+        f.write("# Generated by dv/upset/gen_targets.py from the elaborated sae_top\n")
+        for path in skipped:
+            f.write("# multi-dimensional, not injected: %s\n" % path)
+        f.write("\n".join(sorted(set(lines), key=lines.index)) + "\n")
+    with open(os.path.join(opts.out_dir, "upset_datapath.vlt"), "w") as f:
+        f.write("`verilator_config\n// Generated by dv/upset/gen_targets.py\n")
+        for module in sorted(public):
+            for name in sorted(public[module]):
+                f.write('public_flat_rw -module "%s" -var "%s"\n' % (module, name))
+
+    counts = {}
+    lines = sorted(set(lines), key=lines.index)
+    for line in lines:
+        counts[line.split()[0]] = counts.get(line.split()[0], 0) + 1
+    print("upset targets: " + ", ".join("%s %d" % item for item in sorted(counts.items())) +
+          ", multi-dimensional datapath arrays left out %d" % len(skipped))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
