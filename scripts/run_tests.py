@@ -65,13 +65,33 @@ def top_runs(full):
             "top": "tb_top",
             "args": plusargs,
         })
+        if name.startswith("upset"):
+            upset_build(runs[-1], channels, latent)
     return runs
 
 
-def build(key, args, log):
+def upset_build(spec, channels, latent):
+    """Upset runs write design state through VPI, on a build whose targets are listed at build time."""
+    key = "top.upset_%s_%s" % (channels, latent)
+    mdir = os.path.join(BUILD, key)
+    spec["build_key"] = key
+    spec["build"] += ["--vpi", "dv/upset/upset.vlt", os.path.join(mdir, "upset_datapath.vlt")]
+    spec["prepare"] = [sys.executable, "dv/upset/gen_targets.py", channels, latent, mdir]
+    spec["args"] = spec["args"] + ["+upset_targets=" + os.path.join(mdir, "upset_targets.txt")]
+    for arg in spec["args"]:
+        if arg.startswith("+timeout="):
+            spec["timeout"] = int(arg[len("+timeout="):])
+
+
+def build(key, args, log, prepare=None):
     mdir = os.path.join(BUILD, key)
     cmd = VERILATOR + ["-Mdir", mdir] + args
     with open(log, "w") as f:
+        if prepare:
+            f.write(" ".join(prepare) + "\n")
+            f.flush()
+            if subprocess.call(prepare, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT) != 0:
+                return False, mdir
         f.write(" ".join(cmd) + "\n")
         f.flush()
         rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
@@ -83,7 +103,7 @@ def run(run_spec, mdir, log):
     start = time.time()
     try:
         out = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                             timeout=TIMEOUT, text=True, errors="replace").stdout
+                             timeout=run_spec.get("timeout", TIMEOUT), text=True, errors="replace").stdout
         timed_out = False
     except subprocess.TimeoutExpired as e:
         out = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
@@ -115,12 +135,16 @@ def main():
         return 1
 
     builds = {}
+    prepares = {}
     for r in runs:
         builds.setdefault(r["build_key"], r["build"])
+        if "prepare" in r:
+            prepares[r["build_key"]] = r["prepare"]
     workers = max(1, opts.jobs // 4)
     built = {}
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {pool.submit(build, key, args, os.path.join(BUILD, "logs", key + ".build.log")): key
+        futures = {pool.submit(build, key, args, os.path.join(BUILD, "logs", key + ".build.log"),
+                               prepares.get(key)): key
                    for key, args in builds.items()}
         for future in concurrent.futures.as_completed(futures):
             key = futures[future]
