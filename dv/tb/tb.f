@@ -1,2 +1,3 @@
++incdir+dv/tb
 dv/tb/sae_tb_pkg.sv
 dv/tb/tb_top.sv

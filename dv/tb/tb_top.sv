@@ -143,6 +143,8 @@ module tb_top
   int  frames_dumped;
   int  loose_frames;
 
+  `include "upset.svh"
+
   // ---------------------------------------------------------------------------
   // Per-cycle drive and sample
 
@@ -344,6 +346,7 @@ module tb_top
       frame_lanes = $countones(e_valid);
       expected_bx = e_trig_bx;
       first_mismatch = "";
+      upset_frame_excused = 0;
     end
     for (int lane = 0; lane < 4; lane++) begin
       logic [15:0] expect_word = 16'(e_data[lane]);
@@ -358,7 +361,7 @@ module tb_top
     trig_mismatch = trig_valid != e_trig_valid[0] ||
                     (e_trig_valid != 0 && (trig_bx != 12'(e_trig_bx) || (e_loose == 0 && trig_bits != 2'(e_trig_bits))));
     if (e_sof != 0) begin
-      sae_checks::check(!trig_mismatch, $sformatf(
+      sae_checks::check(!trig_mismatch || upset_excuse(expected_bx), $sformatf(
                         "trigger port cycle %0d: valid %0b bits %0d bx %0d, model bits %0d bx %0d",
                         cycle, trig_valid, trig_bits, trig_bx, e_trig_bits, e_trig_bx));
     end else if (trig_mismatch) begin
@@ -372,11 +375,12 @@ module tb_top
             "cycle %0d: valid %h sof %0b eof %0b data %h %h %h %h, model valid %h sof %0d eof %0d data %h %h %h %h",
             cycle, out_valid, out_sof, out_eof, out_data[0], out_data[1], out_data[2], out_data[3], e_valid,
             e_sof, e_eof, 16'(e_data[0]), 16'(e_data[1]), 16'(e_data[2]), 16'(e_data[3]));
+      if (in_expected_frame && frame_ok) upset_frame_excused = upset_excuse(expected_bx);
       if (in_expected_frame) frame_ok = 0;
       else sae_checks::check(0, $sformatf("output outside a model frame, %s", first_mismatch));
     end
     if (in_expected_frame && e_eof != 0) begin
-      sae_checks::check(frame_ok, $sformatf("frame bx %0d ending cycle %0d, first difference %s",
+      sae_checks::check(frame_ok || upset_frame_excused, $sformatf("frame bx %0d ending cycle %0d, first difference %s",
                                             expected_bx, cycle, first_mismatch));
       if (!frame_ok && frames_dumped < 8) begin
         string seen_text = "";
@@ -400,6 +404,10 @@ module tb_top
       bit realign;
       bx = int'(out_data[0][11:0]);
       realign = out_data[1][0];
+      if (upset_frame_excused) begin
+        bx = expected_bx;
+        realign = 1'(e_data[1]);
+      end
       if (have_last_sof) begin
         if (!realign)
           sae_checks::check(bx == (last_sof_bx + 1) % ORBIT_LEN && tick - last_sof_tick == 10,
@@ -1135,7 +1143,7 @@ module tb_top
       "weights_mixed": test_weights_mixed();
       "resync_reload": test_resync_reload();
       "link_only": test_link_only();
-      default: sae_checks::check(0, $sformatf("unknown test %s", name));
+      default: upset_run(name);
     endcase
     finish();
   end

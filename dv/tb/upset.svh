@@ -1,0 +1,549 @@
+// Upset injection scenarios, included once inside tb_top
+
+  import "DPI-C" function int sae_upset_load(input string file, input string scope);
+  import "DPI-C" function int sae_upset_total();
+  import "DPI-C" function string sae_upset_kind(input int index);
+  import "DPI-C" function string sae_upset_name(input int index);
+  import "DPI-C" function int sae_upset_width(input int index);
+  import "DPI-C" function int sae_upset_bit(input int index, input int bit_index);
+  import "DPI-C" function int sae_upset_flip(input int index, input int bit_index);
+
+  // Target list
+  int upset_index[string][$];
+  string upset_unit_names[13] = '{"u_clock_ctrl", "u_timing", "u_link_rx", "u_calib", "u_deskew", "u_quant",
+                                  "u_encoder", "u_weight_store", "u_requant", "u_trigger", "u_bypass",
+                                  "u_formatter", "u_axil_decoder"};
+
+  function automatic bit upset_load_targets();
+    string file;
+    int loaded;
+    if (!$value$plusargs("upset_targets=%s", file)) begin
+      sae_checks::check(0, "no +upset_targets= list given");
+      return 0;
+    end
+    loaded = sae_upset_load(file, "tb_top");
+    sae_checks::check(loaded > 0, $sformatf("upset target list %s: %0d", file, loaded));
+    if (loaded <= 0) return 0;
+    for (int i = 0; i < loaded; i++) upset_index[sae_upset_kind(i)].push_back(i);
+    foreach (upset_index[kind]) $display("upset targets %s: %0d", kind, upset_index[kind].size());
+    return 1;
+  endfunction
+
+  function automatic int upset_find(string name);
+    for (int i = 0; i < sae_upset_total(); i++)
+      if (sae_upset_name(i) == name) return i;
+    sae_checks::check(0, $sformatf("upset target %s not in the list", name));
+    return -1;
+  endfunction
+
+  // Flips land after the sampling point and before the next rising edge
+  task automatic upset_flip_now(int index, int bit_index, output bit took);
+    @(negedge clk);
+    #1.1ns;
+    took = sae_upset_flip(index, bit_index) != 0;
+  endtask
+
+  function automatic bit upset_starts(string name, string prefix);
+    return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  function automatic int upset_unit(string name);
+    foreach (upset_unit_names[u])
+      if (upset_starts(name, {"u_dut.", upset_unit_names[u], "."})) return u;
+    return -1;
+  endfunction
+
+  task automatic upset_read(logic [31:0] addr, output logic [31:0] data);
+    sae_axi_op op = post(0, addr);
+    op.check = 0;
+    wait_op(op);
+    data = op.rdata;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Campaign over weights, configuration, control state, reset synchronizers and gates
+
+  string upset_classes[5] = '{"weight", "config", "control", "reset", "gate"};
+  int    upset_flips[string];
+  int    upset_gate_flips[string];
+  int    upset_weight_flips[2];
+  int    upset_unit_expected[13];
+  int    upset_unit_seen[13];
+  int    upset_corr_expected[2];
+  bit    upset_rebase;
+  int    upset_loading_bank = -1;
+  int    upset_checkpoints;
+  int    upset_reconcile_failures;
+  int    upset_resets_moved;
+  bit    upset_done;
+
+  function automatic bit upset_word_mapped(string name, output int bank, output int slice, output int word);
+    if ($sscanf(name, "u_dut.u_weight_store.g_bank[%d].u_bank.g_slice[%d].u_regfile.g_word[%d].word_q", bank, slice,
+                word) != 3) begin
+      sae_checks::check(0, {"weight target with an unexpected name: ", name});
+      return 0;
+    end
+    return word_mapped(slice, word);
+  endfunction
+
+  function automatic string upset_gate_group(string name);
+    string unit;
+    int u = upset_unit(name);
+    unit = u < 0 ? "other" : upset_unit_names[u].substr(2, upset_unit_names[u].len() - 1);
+    return unit;
+  endfunction
+
+  // Reads the correction, detection and upset counters and compares them with the flips so far
+  task automatic upset_checkpoint(string where);
+    logic [31:0] value;
+    for (int bank = 0; bank < 2; bank++) begin
+      upset_read(32'h2008 + 32'(4 * bank), value);
+      if (value != 32'(upset_corr_expected[bank])) begin
+        sae_checks::check(0, $sformatf("%s: CORR%0d reads %0d, %0d weight flips in bank %0d", where, bank, value,
+                                       upset_corr_expected[bank], bank));
+        upset_reconcile_failures++;
+        upset_corr_expected[bank] = int'(value);
+      end
+      upset_read(32'h2010 + 32'(4 * bank), value);
+      if (value != 0) begin
+        sae_checks::check(0, $sformatf("%s: DED%0d reads %0d after single-bit flips only", where, bank, value));
+        upset_reconcile_failures++;
+      end
+    end
+    for (int u = 0; u < 13; u++) begin
+      upset_read(32'h400 + 32'(4 * u), value);
+      upset_unit_seen[u] = int'(value);
+    end
+    if (upset_rebase) begin
+      int moved = 0;
+      for (int u = 0; u < 13; u++) begin
+        if (upset_unit_seen[u] != upset_unit_expected[u]) moved++;
+        upset_unit_expected[u] = upset_unit_seen[u];
+      end
+      $display("[%0t] reset synchronizer flip moved the upset counters of %0d units", $time, moved);
+      if (moved > 0) upset_resets_moved++;
+      upset_rebase = 0;
+    end else begin
+      for (int u = 0; u < 13; u++)
+        if (upset_unit_seen[u] != upset_unit_expected[u]) begin
+          sae_checks::check(0, $sformatf("%s: upset counter of unit %0d reads %0d, expected %0d", where, u,
+                                         upset_unit_seen[u], upset_unit_expected[u]));
+          upset_reconcile_failures++;
+          upset_unit_expected[u] = upset_unit_seen[u];
+        end
+    end
+    upset_checkpoints++;
+  endtask
+
+  // One flip of the given class into a random target of it
+  task automatic upset_flip_class(string kind);
+    int index;
+    int bit_index;
+    int bank;
+    int slice;
+    int word;
+    bit took;
+    string name;
+
+    if (upset_index[kind].size() == 0) begin
+      sae_checks::check(0, {"no upset target of class ", kind});
+      return;
+    end
+    do begin
+      index = upset_index[kind][$urandom_range(upset_index[kind].size() - 1, 0)];
+      name = sae_upset_name(index);
+      if (kind != "weight") break;
+    end while (!upset_word_mapped(name, bank, slice, word) || bank == upset_loading_bank);
+
+    bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
+    // a synchronizer stage only matters when it drops from 1 to 0
+    if (kind == "reset") begin
+      @(negedge clk);
+      if (sae_upset_bit(index, bit_index) == 0) return;
+    end
+    upset_flip_now(index, bit_index, took);
+    sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", name, bit_index));
+    if (!took) return;
+    upset_flips[kind]++;
+    if (trace_axi) $display("[%0t] flip %s %s bit %0d", $time, kind, name, bit_index);
+
+    case (kind)
+      "weight": begin
+        upset_weight_flips[bank]++;
+        upset_corr_expected[bank]++;
+      end
+      "config", "control": begin
+        int u = upset_unit(name);
+        sae_checks::check(u >= 0, {"triplicated register outside every unit: ", name});
+        if (u >= 0) upset_unit_expected[u]++;
+      end
+      "reset": upset_rebase = 1;
+      "gate": upset_gate_flips[upset_gate_group(name)]++;
+      default: ;
+    endcase
+  endtask
+
+  task automatic upset_injector(int crossings, int interval);
+    string order[$];
+    int flips = crossings / interval;
+    for (int k = 0; k < flips; k++) begin
+      string kind;
+      // every class once in a shuffled order, then classes at random
+      if (order.size() == 0 && k < 5) begin
+        foreach (upset_classes[c]) order.push_back(upset_classes[c]);
+        order.shuffle();
+      end
+      kind = order.size() > 0 ? order.pop_front() : upset_classes[$urandom_range(4, 0)];
+      wait_crossings($urandom_range(interval / 4, interval / 8));
+      upset_flip_class(kind);
+      wait_crossings(interval - interval / 4 - 2);
+      upset_checkpoint($sformatf("after flip %0d", k + 1));
+    end
+    upset_done = 1;
+  endtask
+
+  // Run-time changes while the injector runs
+  task automatic upset_scenario(int first_cycle);
+    int next_load = 1200 + $urandom_range(400, 0);
+    while (!upset_done) begin
+      int action = $urandom_range(9, 0);
+      int crossing = (cycle - first_cycle) / 10;
+      lanes.pattern.kind = $urandom_range(4, 0);
+      lanes.pattern.occupancy = ($urandom_range(3, 0) == 0) ? 5 : ($urandom_range(1, 0) != 0 ? 100 : 30);
+      if (action < 3) config_write(32'h0008, 32'($urandom_range(2, 0)));
+      else if (action < 6) config_write(32'h000C, 32'($urandom_range(4, 2)));
+      else if (action < 8) config_write(32'h0010, 32'($urandom_range((1 << N_LANES) - 1, 1)));
+      if (crossing >= next_load && sae_dpi_info(INFO_SWAP_PENDING) == 0) begin
+        int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+        upset_loading_bank = shadow;
+        // the old bank drains for a short time after a swap
+        wait_crossings(10);
+        make_image(shadow, 0, 0);
+        load_image(shadow, shadow);
+        upset_loading_bank = -1;
+        write_reg(32'h0018, 32'h1);
+        next_load = crossing + 3564 + $urandom_range(400, 0);
+        $display("[%0t] shadow bank %0d loaded at crossing %0d, swap armed", $time, shadow, crossing);
+      end
+      wait_crossings($urandom_range(150, 40));
+    end
+    config_write(32'h0010, 32'((1 << N_LANES) - 1));
+  endtask
+
+  task automatic upset_report(string test, int first_cycle);
+    string line = "";
+    foreach (upset_flips[kind]) line = {line, $sformatf(" %s %0d", kind, upset_flips[kind])};
+    $display("upset %s: crossings %0d, flips%s", test, (cycle - first_cycle) / 10, line);
+    $display("upset %s: weight flips bank 0 %0d bank 1 %0d, CORR expected %0d %0d, checkpoints %0d, reconciliation %s",
+             test, upset_weight_flips[0], upset_weight_flips[1], upset_corr_expected[0], upset_corr_expected[1],
+             upset_checkpoints, upset_reconcile_failures == 0 ? "clean" : $sformatf("%0d differences",
+                                                                                   upset_reconcile_failures));
+    line = "";
+    foreach (upset_gate_flips[group]) line = {line, $sformatf(" %s %0d", group, upset_gate_flips[group])};
+    $display("upset %s: gate latch flips by unit%s", test, line);
+    line = "";
+    for (int u = 0; u < 13; u++) line = {line, $sformatf(" %0d", upset_unit_expected[u])};
+    $display("upset %s: upset counters by unit%s", test, line);
+    $display("upset %s: frames %0d, latency checks %0d, mismatching output cycles %0d", test, frames_seen,
+             latency_checks, mismatch_cycles);
+  endtask
+
+  task automatic test_upset();
+    int crossings;
+    int interval;
+    int first_cycle;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 4000;
+    if (!$value$plusargs("flip_interval=%d", interval)) interval = 500;
+    if (!upset_load_targets()) return;
+    foreach (upset_classes[c]) begin
+      upset_flips[upset_classes[c]] = 0;
+      sae_checks::check(upset_index.exists(upset_classes[c]), {"no targets of class ", upset_classes[c]});
+    end
+    bring_up(30);
+    first_cycle = cycle;
+    upset_checkpoint("before the first flip");
+    fork
+      upset_injector(crossings, interval);
+      upset_scenario(first_cycle);
+    join
+    config_write(32'h0008, 32'h0);
+    wait_crossings(20);
+    read_image(0);
+    read_image(1);
+    upset_checkpoint("at the end");
+    foreach (upset_classes[c])
+      sae_checks::check(upset_flips[upset_classes[c]] > 0, {"no flip of class ", upset_classes[c]});
+    sae_checks::check(latency_checks >= (cycle - first_cycle) / 10 - 20,
+                      $sformatf("%0d latency checks over %0d crossings", latency_checks, (cycle - first_cycle) / 10));
+    upset_report("campaign", first_cycle);
+  endtask
+
+  // One copy in several units, the formatter and bypass among them: repair and count
+  task automatic test_upset_probe();
+    string names[$] = '{"u_dut.u_clock_ctrl.u_mode.copy1", "u_dut.u_formatter.u_frame.copy0",
+                        "u_dut.u_formatter.u_booking.copy2", "u_dut.u_formatter.u_records.copy1",
+                        "u_dut.u_bypass.u_flight.copy1", "u_dut.u_bypass.u_emit.copy0",
+                        "u_dut.u_weight_store.u_swap.u_regs.copy2", "u_dut.u_timing.u_state.copy0"};
+    if (!upset_load_targets()) return;
+    bring_up(20);
+    for (int round = 0; round < 4; round++)
+      foreach (names[n]) begin
+        int index = upset_find(names[n]);
+        logic [31:0] start_count[13];
+        logic [31:0] end_count[13];
+        int unit = upset_unit(names[n]);
+        int bit_index;
+        int original;
+        bit took;
+        if (index < 0) continue;
+        if (round == 2) config_write(32'h0008, 32'h2);
+        for (int u = 0; u < 13; u++) upset_read(32'h400 + 32'(4 * u), start_count[u]);
+        bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
+        @(negedge clk);
+        original = sae_upset_bit(index, bit_index);
+        upset_flip_now(index, bit_index, took);
+        sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", names[n], bit_index));
+        wait_cycles(2);
+        sae_checks::check(sae_upset_bit(index, bit_index) == original,
+                          $sformatf("%s bit %0d not repaired two cycles after the flip", names[n], bit_index));
+        wait_crossings(5);
+        for (int u = 0; u < 13; u++) begin
+          upset_read(32'h400 + 32'(4 * u), end_count[u]);
+          sae_checks::check(end_count[u] == start_count[u] + 32'(u == unit),
+                            $sformatf("flip of %s: upset counter of unit %0d went from %0d to %0d", names[n], u,
+                                      start_count[u], end_count[u]));
+        end
+        upset_flips["control"]++;
+      end
+    config_write(32'h0008, 32'h0);
+    mixed_traffic(100);
+    $display("upset probe: %0d flips, each repaired and counted once", upset_flips["control"]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Datapath flips: only the crossing that holds the flipped flop may differ
+
+  localparam int SPOIL_WINDOW = 150;
+  string upset_datapath_units[7] = '{"deskew", "quant", "encoder", "requant", "trigger", "bypass", "formatter"};
+  int  upset_datapath_flip_cycle = -1;
+  int  upset_spoiled_bx = -1;
+  bit  upset_frame_excused;
+  int  upset_spoiled_frames[string];
+  int  upset_datapath_flips[string];
+  string upset_datapath_unit;
+
+  // Called at the first difference of a frame or of its trigger word
+  function automatic bit upset_excuse(int bx);
+    if (upset_datapath_flip_cycle < 0) return 0;
+    if (upset_spoiled_bx == bx) return 1;
+    if (upset_spoiled_bx < 0 && cycle - upset_datapath_flip_cycle <= SPOIL_WINDOW) begin
+      upset_spoiled_bx = bx;
+      upset_spoiled_frames[upset_datapath_unit]++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic test_upset_datapath();
+    int flips;
+    int first_cycle;
+    int by_unit[string][$];
+    if (!$value$plusargs("flips=%d", flips)) flips = 140;
+    if (!upset_load_targets()) return;
+    foreach (upset_index["datapath"][i]) begin
+      int index = upset_index["datapath"][i];
+      int u = upset_unit(sae_upset_name(index));
+      string unit = u < 0 ? "other" : upset_unit_names[u].substr(2, upset_unit_names[u].len() - 1);
+      by_unit[unit].push_back(index);
+    end
+    foreach (upset_datapath_units[d]) begin
+      sae_checks::check(by_unit.exists(upset_datapath_units[d]), {"no datapath targets in ", upset_datapath_units[d]});
+      upset_datapath_flips[upset_datapath_units[d]] = 0;
+      upset_spoiled_frames[upset_datapath_units[d]] = 0;
+    end
+    bring_up(30);
+    first_cycle = cycle;
+    for (int k = 0; k < flips; k++) begin
+      string unit = upset_datapath_units[k % 7];
+      int index;
+      int bit_index;
+      bit took;
+      // bypass flops only carry data in a bypass mode, the array only in encoder mode
+      if (k % 21 == 0) config_write(32'h0008, 32'((k / 21) % 3));
+      if (k % 35 == 0) config_write(32'h000C, 32'($urandom_range(4, 2)));
+      lanes.pattern.kind = $urandom_range(4, 0);
+      lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 30;
+      if (!by_unit.exists(unit)) continue;
+      index = by_unit[unit][$urandom_range(by_unit[unit].size() - 1, 0)];
+      bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
+      wait_cycles($urandom_range(9, 0));
+      upset_spoiled_bx = -1;
+      upset_datapath_unit = unit;
+      upset_flip_now(index, bit_index, took);
+      upset_datapath_flip_cycle = cycle;
+      sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
+      if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);
+      upset_datapath_flips[unit]++;
+      wait_cycles(SPOIL_WINDOW + 130);
+    end
+    upset_datapath_flip_cycle = -1;
+    wait_crossings(50);
+    begin
+      string line = "";
+      foreach (upset_datapath_flips[unit])
+        line = {line, $sformatf(" %s %0d/%0d", unit, upset_datapath_flips[unit], upset_spoiled_frames[unit])};
+      $display("upset datapath: crossings %0d, flips/spoiled frames by unit%s", (cycle - first_cycle) / 10, line);
+      $display("upset datapath: frames %0d, latency checks %0d, mismatching output cycles %0d", frames_seen,
+               latency_checks, mismatch_cycles);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases: none of these flips may change a frame or a weight
+
+  // Flips every bit of every copy of the named registers once, a few cycles apart
+  task automatic upset_sweep(string names[$], int spacing);
+    foreach (names[n]) begin
+      int index = upset_find(names[n]);
+      if (index < 0) continue;
+      for (int b = 0; b < sae_upset_width(index); b++) begin
+        bit took;
+        upset_flip_now(index, b, took);
+        sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", names[n], b));
+        upset_flips["control"]++;
+        wait_cycles(spacing);
+      end
+    end
+  endtask
+
+  function automatic void upset_copies(string base, ref string names[$]);
+    for (int c = 0; c < 3; c++) names.push_back($sformatf("%s.copy%0d", base, c));
+  endfunction
+
+  // Read-modify-writes of the shadow bank with the maintenance pipeline flipped under them
+  task automatic test_upset_merge();
+    string stages[$];
+    int shadow;
+    if (!upset_load_targets()) return;
+    foreach (upset_index["control"][i]) begin
+      string name = sae_upset_name(upset_index["control"][i]);
+      if (upset_starts(name, "u_dut.u_weight_store.u_maintenance.")) stages.push_back(name);
+    end
+    sae_checks::check(stages.size() >= 3, $sformatf("%0d maintenance copies found", stages.size()));
+    bring_up(20);
+    shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+    for (int round = 0; round < 300; round++) begin
+      int index = upset_find(stages[$urandom_range(stages.size() - 1, 0)]);
+      int slice = $urandom_range(39, 0);
+      int word = $urandom_range(9, 0);
+      bit took;
+      if (!word_mapped(slice, word)) continue;
+      void'(post(1, bank_addr(shadow, slice, word, $urandom_range(1, 0)), $urandom, 4'($urandom_range(15, 1))));
+      wait_cycles($urandom_range(8, 1));
+      upset_flip_now(index, $urandom_range(sae_upset_width(index) - 1, 0), took);
+      sae_checks::check(took, {"flip did not read back in ", sae_upset_name(index)});
+      upset_flips["control"]++;
+      drain_axi();
+    end
+    read_image(shadow);
+    read_image(shadow ^ 1);
+    mixed_traffic(100);
+    $display("upset merge: %0d flips in %0d maintenance copies", upset_flips["control"], stages.size());
+  endtask
+
+  // Bank and crossing tags of the array reads and the swap state, bit by bit under traffic
+  task automatic test_upset_bank_tag();
+    string names[$];
+    if (!upset_load_targets()) return;
+    upset_copies("u_dut.u_weight_store.u_array_port.u_read_tag", names);
+    upset_copies("u_dut.u_weight_store.u_array_port.u_result_tag", names);
+    upset_copies("u_dut.u_weight_store.u_array_port.u_written_tag", names);
+    upset_copies("u_dut.u_weight_store.u_swap.u_regs", names);
+    upset_copies("u_dut.u_encoder.u_seq.u_issue_tag", names);
+    bring_up(20);
+    lanes.pattern.occupancy = 100;
+    upset_sweep(names, 7);
+    // again across a swap to the other bank
+    make_image(sae_dpi_info(INFO_ACTIVE_BANK) ^ 1, 0, 0);
+    load_image(sae_dpi_info(INFO_ACTIVE_BANK) ^ 1, sae_dpi_info(INFO_ACTIVE_BANK) ^ 1);
+    write_reg(32'h0018, 32'h1);
+    fork
+      wait_swap();
+      upset_sweep(names, 13);
+    join
+    upset_sweep(names, 3);
+    read_image(0);
+    read_image(1);
+    $display("upset bank_tag: %0d flips", upset_flips["control"]);
+  endtask
+
+  // One stage of one reset synchronizer dropped to 0, each in turn, under traffic
+  task automatic test_upset_reset_sync();
+    if (!upset_load_targets()) return;
+    bring_up(20);
+    for (int round = 0; round < 4; round++)
+      foreach (upset_index["reset"][i]) begin
+        int index = upset_index["reset"][i];
+        bit took;
+        wait_cycles($urandom_range(9, 0));
+        upset_flip_now(index, 0, took);
+        sae_checks::check(took, {"flip did not read back in ", sae_upset_name(index)});
+        upset_flips["reset"]++;
+        if (round % 2 != 0) config_write(32'h0008, 32'($urandom_range(2, 0)));
+        mixed_traffic(100);
+      end
+    config_write(32'h0008, 32'h0);
+    read_image(0);
+    read_image(1);
+    $display("upset reset_sync: %0d flips", upset_flips["reset"]);
+  endtask
+
+  // One latch of a weight word's clock gate, in both banks, with the shadow bank being written
+  task automatic test_upset_word_gate();
+    int gates[$];
+    int shadow;
+    if (!upset_load_targets()) return;
+    foreach (upset_index["gate"][i]) begin
+      string name = sae_upset_name(upset_index["gate"][i]);
+      if (upset_starts(name, "u_dut.u_weight_store.g_bank[")) gates.push_back(upset_index["gate"][i]);
+    end
+    sae_checks::check(gates.size() > 0, "no weight word gates found");
+    bring_up(20);
+    shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+    make_image(shadow, 0, 0);
+    fork
+      load_image(shadow, shadow);
+      for (int k = 0; k < 200; k++) begin
+        bit took;
+        int index = gates[$urandom_range(gates.size() - 1, 0)];
+        upset_flip_now(index, 0, took);
+        sae_checks::check(took, {"flip did not read back in ", sae_upset_name(index)});
+        upset_flips["gate"]++;
+        wait_cycles($urandom_range(12, 1));
+      end
+    join
+    for (int k = 0; k < 200; k++) begin
+      bit took;
+      int index = gates[$urandom_range(gates.size() - 1, 0)];
+      upset_flip_now(index, 0, took);
+      sae_checks::check(took, {"flip did not read back in ", sae_upset_name(index)});
+      upset_flips["gate"]++;
+      wait_cycles($urandom_range(40, 5));
+    end
+    read_image(0);
+    read_image(1);
+    $display("upset word_gate: %0d flips in %0d gate latches", upset_flips["gate"], gates.size());
+  endtask
+
+  task automatic upset_run(string name);
+    case (name)
+      "upset_probe": test_upset_probe();
+      "upset": test_upset();
+      "upset_datapath": test_upset_datapath();
+      "upset_merge": test_upset_merge();
+      "upset_bank_tag": test_upset_bank_tag();
+      "upset_reset_sync": test_upset_reset_sync();
+      "upset_word_gate": test_upset_word_gate();
+      default: sae_checks::check(0, $sformatf("unknown test %s", name));
+    endcase
+  endtask
