@@ -770,3 +770,22 @@ Configuration registers and control state are triplicated and voted every
 cycle, and a disagreement is repaired in the next cycle and counted in the
 unit's upset counter. Weight words carry SECDED. An upset in the datapath
 corrupts at most the crossing that holds it.
+
+Datapath upsets
+~~~~~~~~~~~~~~~
+
+The datapath flops are the deskew buffer, quantization, the encoder array and
+its hidden buffer, requantization, the trigger pipeline, the bypass formats and
+the frame assembly in the formatter. An upset in one of them can spoil only
+the crossing whose data that flop holds at the time of the upset. That
+crossing's header has already arrived, at most four periods before its own
+period, and its frame has not yet left completely. Its frame therefore ends at
+most 150 cycles after the upset (four periods of early arrival, nine cycles of
+a moved schedule and L).
+
+For the spoiled crossing, any word of its frame, its trigger port word and its
+contribution to ``CNT_HI`` and ``CNT_LO`` may differ. Every other crossing's
+frame and trigger word must be as without the upset, and so must the schedule,
+the frame timing, every other register and the weights. An upset in a flop that
+holds no crossing at that time (for example an empty deskew slot) spoils
+nothing.
