@@ -76,6 +76,9 @@
   int    upset_reconcile_failures;
   int    upset_resets_moved;
   bit    upset_done;
+  bit    upset_modes_seen[3];
+  bit    upset_lane_counts_seen[5];
+  int    upset_enable_changes;
 
   function automatic bit upset_word_mapped(string name, output int bank, output int slice, output int word);
     if ($sscanf(name, "u_dut.u_weight_store.g_bank[%d].u_bank.g_slice[%d].u_regfile.g_word[%d].word_q", bank, slice,
@@ -210,9 +213,18 @@
       int crossing = (cycle - first_cycle) / 10;
       lanes.pattern.kind = $urandom_range(4, 0);
       lanes.pattern.occupancy = ($urandom_range(3, 0) == 0) ? 5 : ($urandom_range(1, 0) != 0 ? 100 : 30);
-      if (action < 3) config_write(32'h0008, 32'($urandom_range(2, 0)));
-      else if (action < 6) config_write(32'h000C, 32'($urandom_range(4, 2)));
-      else if (action < 8) config_write(32'h0010, 32'($urandom_range((1 << N_LANES) - 1, 1)));
+      if (action < 3) begin
+        int mode = $urandom_range(2, 0);
+        config_write(32'h0008, 32'(mode));
+        upset_modes_seen[mode] = 1;
+      end else if (action < 6) begin
+        int count = $urandom_range(4, 2);
+        config_write(32'h000C, 32'(count));
+        upset_lane_counts_seen[count] = 1;
+      end else if (action < 8) begin
+        config_write(32'h0010, 32'($urandom_range((1 << N_LANES) - 1, 1)));
+        upset_enable_changes++;
+      end
       if (crossing >= next_load && sae_dpi_info(INFO_SWAP_PENDING) == 0) begin
         int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
         upset_loading_bank = shadow;
@@ -244,8 +256,8 @@
     line = "";
     for (int u = 0; u < 13; u++) line = {line, $sformatf(" %0d", upset_unit_expected[u])};
     $display("upset %s: upset counters by unit%s", test, line);
-    $display("upset %s: frames %0d, latency checks %0d, mismatching output cycles %0d", test, frames_seen,
-             latency_checks, mismatch_cycles);
+    $display("upset %s: frames %0d, latency checks %0d, mismatching output cycles %0d, lane enable changes %0d",
+             test, frames_seen, latency_checks, mismatch_cycles, upset_enable_changes);
   endtask
 
   task automatic test_upset();
@@ -273,10 +285,24 @@
     upset_checkpoint("at the end");
     foreach (upset_classes[c])
       sae_checks::check(upset_flips[upset_classes[c]] > 0, {"no flip of class ", upset_classes[c]});
+    sae_checks::check(upset_modes_seen[0] && upset_modes_seen[1] && upset_modes_seen[2] &&
+                      upset_lane_counts_seen[2] && upset_lane_counts_seen[3] && upset_lane_counts_seen[4] &&
+                      upset_enable_changes > 0, "run-time changes missed a mode, a lane count or the lane enables");
     sae_checks::check(latency_checks >= (cycle - first_cycle) / 10 - 20,
                       $sformatf("%0d latency checks over %0d crossings", latency_checks, (cycle - first_cycle) / 10));
     upset_report("campaign", first_cycle);
   endtask
+
+  function automatic bit upset_copies_agree(string copy_name);
+    string base = copy_name.substr(0, copy_name.len() - 2);
+    int index[3];
+    for (int c = 0; c < 3; c++) index[c] = upset_find($sformatf("%s%0d", base, c));
+    if (index[0] < 0 || index[1] < 0 || index[2] < 0) return 0;
+    for (int b = 0; b < sae_upset_width(index[0]); b++)
+      if (sae_upset_bit(index[0], b) != sae_upset_bit(index[1], b) ||
+          sae_upset_bit(index[0], b) != sae_upset_bit(index[2], b)) return 0;
+    return 1;
+  endfunction
 
   // One copy in several units, the formatter and bypass among them: repair and count
   task automatic test_upset_probe();
@@ -293,19 +319,16 @@
         logic [31:0] end_count[13];
         int unit = upset_unit(names[n]);
         int bit_index;
-        int original;
         bit took;
         if (index < 0) continue;
         if (round == 2) config_write(32'h0008, 32'h2);
         for (int u = 0; u < 13; u++) upset_read(32'h400 + 32'(4 * u), start_count[u]);
         bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
-        @(negedge clk);
-        original = sae_upset_bit(index, bit_index);
         upset_flip_now(index, bit_index, took);
         sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", names[n], bit_index));
         wait_cycles(2);
-        sae_checks::check(sae_upset_bit(index, bit_index) == original,
-                          $sformatf("%s bit %0d not repaired two cycles after the flip", names[n], bit_index));
+        sae_checks::check(upset_copies_agree(names[n]),
+                          $sformatf("copies of %s disagree two cycles after the flip", names[n]));
         wait_crossings(5);
         for (int u = 0; u < 13; u++) begin
           upset_read(32'h400 + 32'(4 * u), end_count[u]);
