@@ -50,14 +50,14 @@ R2-6.
      - High
      - The scrubber runs in every mode and covers both banks in bypass, with a
        pass well under 100 crossings.
-     - ``unit.weights``: forced upsets scrubbed in encoder and bypass modes, counted exactly. The full upset campaign across modes is not built yet.
+     - ``unit.weights``: forced upsets scrubbed in encoder and bypass modes, counted exactly. ``top.upset`` and ``top.upset_full``: weight flips into both banks while the mode changes among all three, each reconciled with ``CORR0`` and ``CORR1``.
    * - DR-6
      - A flip in the merge register of a read-modify-write, or in a crossing's
        bank tag, writes a valid wrong word or reads the wrong bank.
      - High
      - Registers on the weight write path hold codewords or triplicated data,
        and the bank of each read comes from triplicated swap state.
-     - Design only: swap state and the write path are triplicated or hold codewords. Upset injection into the maintenance registers and the swap state is not built yet.
+     - ``top.upset_merge``: a copy of a maintenance-pipeline register flipped one to eight cycles after each of 300 shadow-bank writes, then both banks read back. ``top.upset_bank_tag``: every bit of every copy of the array port's tags, the swap registers and the issue tag flipped under traffic and across a swap.
    * - DR-7
      - With a latent of eight, one layer-two cycle carries only hidden values 0
        to 15.
@@ -91,13 +91,13 @@ R2-6.
      - High
      - Three reset synchronizers, each resetting one copy, and the rest of the
        block reset from their majority.
-     - Design only: three synchronizers in ``sae_top``, one per copy. No test injects an upset into a synchronizer yet.
+     - ``top.upset_reset_sync``: each stage of each of the three synchronizers dropped to 0 under traffic, frames and both banks checked. Reset flips also run in ``top.upset`` and ``top.upset_full``.
    * - R2-2
      - An upset in a word's clock-gate latch clocks it with another word's
        codeword, which no check can see.
      - High
      - The clock gate holds its enable in three latches voted ahead of the AND.
-     - Design only: three latches in ``sae_clock_gate``. No test injects an upset into a latch yet.
+     - ``top.upset_word_gate``: 400 flips of one latch of a weight word's gate, half during a shadow-bank load, then both banks read back. ``top.upset`` and ``top.upset_full`` flip latches of every gate.
    * - R2-3
      - A resync that moves the read point earlier can only stretch periods, so
        it either loses a frame or breaks the latency.
