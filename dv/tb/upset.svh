@@ -10,6 +10,7 @@
 
   // Target list
   int upset_index[string][$];
+  int upset_by_unit[string][string][$];
   string upset_unit_names[13] = '{"u_clock_ctrl", "u_timing", "u_link_rx", "u_calib", "u_deskew", "u_quant",
                                   "u_encoder", "u_weight_store", "u_requant", "u_trigger", "u_bypass",
                                   "u_formatter", "u_axil_decoder"};
@@ -24,7 +25,11 @@
     loaded = sae_upset_load(file, "tb_top");
     sae_checks::check(loaded > 0, $sformatf("upset target list %s: %0d", file, loaded));
     if (loaded <= 0) return 0;
-    for (int i = 0; i < loaded; i++) upset_index[sae_upset_kind(i)].push_back(i);
+    for (int i = 0; i < loaded; i++) begin
+      int u = upset_unit(sae_upset_name(i));
+      upset_index[sae_upset_kind(i)].push_back(i);
+      upset_by_unit[sae_upset_kind(i)][u < 0 ? "top" : upset_unit_names[u]].push_back(i);
+    end
     foreach (upset_index[kind]) $display("upset targets %s: %0d", kind, upset_index[kind].size());
     return 1;
   endfunction
@@ -152,8 +157,17 @@
       sae_checks::check(0, {"no upset target of class ", kind});
       return;
     end
+    // configuration, control state and gates are drawn unit first, so that small units get flips too
     do begin
-      index = upset_index[kind][$urandom_range(upset_index[kind].size() - 1, 0)];
+      if (kind == "weight" || kind == "reset") begin
+        index = upset_index[kind][$urandom_range(upset_index[kind].size() - 1, 0)];
+      end else begin
+        string units[$];
+        string unit;
+        foreach (upset_by_unit[kind][u]) units.push_back(u);
+        unit = units[$urandom_range(units.size() - 1, 0)];
+        index = upset_by_unit[kind][unit][$urandom_range(upset_by_unit[kind][unit].size() - 1, 0)];
+      end
       name = sae_upset_name(index);
       if (kind != "weight") break;
     end while (!upset_word_mapped(name, bank, slice, word) || bank == upset_loading_bank);
@@ -186,21 +200,24 @@
     endcase
   endtask
 
-  task automatic upset_injector(int crossings, int interval);
+  // One flip per interval of crossings, with the counters read at the end of each interval
+  task automatic upset_injector(int crossings, int interval, int first_cycle);
     string order[$];
-    int flips = crossings / interval;
-    for (int k = 0; k < flips; k++) begin
+    for (int k = 0; k * interval < crossings; k++) begin
       string kind;
+      int slot = first_cycle + 10 * k * interval;
+      int offset = $urandom_range(interval / 4, interval / 8);
       // every class once in a shuffled order, then classes at random
       if (order.size() == 0 && k < 5) begin
         foreach (upset_classes[c]) order.push_back(upset_classes[c]);
         order.shuffle();
       end
       kind = order.size() > 0 ? order.pop_front() : upset_classes[$urandom_range(4, 0)];
-      wait_crossings($urandom_range(interval / 4, interval / 8));
+      wait_cycles(slot + 10 * offset - cycle);
       upset_flip_class(kind);
-      wait_crossings(interval - interval / 4 - 2);
+      wait_cycles(slot + 10 * (interval - 5) - cycle);
       upset_checkpoint($sformatf("after flip %0d", k + 1));
+      wait_cycles(slot + 10 * interval - cycle);
     end
     upset_done = 1;
   endtask
@@ -264,6 +281,7 @@
     int crossings;
     int interval;
     int first_cycle;
+    int first_latency;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 4000;
     if (!$value$plusargs("flip_interval=%d", interval)) interval = 500;
     if (!upset_load_targets()) return;
@@ -273,9 +291,10 @@
     end
     bring_up(30);
     first_cycle = cycle;
+    first_latency = latency_checks;
     upset_checkpoint("before the first flip");
     fork
-      upset_injector(crossings, interval);
+      upset_injector(crossings, interval, first_cycle);
       upset_scenario(first_cycle);
     join
     config_write(32'h0008, 32'h0);
@@ -288,9 +307,11 @@
     sae_checks::check(upset_modes_seen[0] && upset_modes_seen[1] && upset_modes_seen[2] &&
                       upset_lane_counts_seen[2] && upset_lane_counts_seen[3] && upset_lane_counts_seen[4] &&
                       upset_enable_changes > 0, "run-time changes missed a mode, a lane count or the lane enables");
-    sae_checks::check(latency_checks >= (cycle - first_cycle) / 10 - 20,
-                      $sformatf("%0d latency checks over %0d crossings", latency_checks, (cycle - first_cycle) / 10));
+    sae_checks::check(latency_checks - first_latency >= crossings && (cycle - first_cycle) / 10 >= crossings,
+                      $sformatf("%0d latency checks over %0d crossings, %0d asked for", latency_checks - first_latency,
+                                (cycle - first_cycle) / 10, crossings));
     upset_report("campaign", first_cycle);
+    $display("upset campaign: latency checks during the run %0d", latency_checks - first_latency);
   endtask
 
   function automatic bit upset_copies_agree(string copy_name);
