@@ -202,6 +202,235 @@ schedule moves and the calibrated energies of every crossing.
      - Resync and link-reset while the shadow bank is being reloaded, then a
        read-back, a swap and traffic on the new weights
 
+Upset injection
+---------------
+
+The upset runs flip single bits of design state while the scoreboard keeps
+comparing every port with the model, which is never told about a flip. They
+use their own build, ``top.upset_64_16``, which adds ``--vpi``,
+``dv/upset/upset.vlt`` and a generated list of public datapath flops to the
+normal top-level build. The RTL has no injection port or switch.
+
+Targets
+~~~~~~~
+
+``dv/upset/gen_targets.py`` runs ``verilator --json-only`` on ``sae_top`` when
+the build starts and walks the elaborated instance tree, so a register added
+later is picked up without editing any list. It writes ``upset_targets.txt``
+(class and path of every target) and ``upset_datapath.vlt`` into the build
+directory. A triplicated register counts as configuration when its instance
+name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
+``u_scrub`` and so on), and as control state otherwise.
+
+.. list-table:: Targets of the 64/16 build
+   :header-rows: 1
+
+   * - Class
+     - What is flipped
+     - Targets
+   * - weight
+     - A codeword bit (data or check) of a mapped word of either bank
+     - 736 words of 72 bits
+   * - config
+     - One copy of a triplicated configuration register
+     - 426 copies of 142 registers
+   * - control
+     - One copy of any other ``sae_tmr_reg``: timing, alignment, lane lock,
+       decoder holding registers and queues, tags, swap, refresh and scrub
+       state, maintenance pipeline, init engine, counters
+     - 690 copies of 230 registers
+   * - reset
+     - ``stage1`` or ``stage2`` of one of the three ``sae_reset_sync``
+     - 6 flops
+   * - gate
+     - One of the three enable latches of any ``sae_clock_gate``
+     - 4,290 latches of 1,430 gates
+   * - datapath
+     - A flop of the deskew, quantization, encoder, requantization, trigger,
+       bypass or formatter unit outside the common cells, including the
+       deskew and formatter register files
+     - 1,331 variables
+
+``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
+when the run starts, and a path that does not resolve fails the run. A flip
+reads the variable, inverts one bit, writes it back with ``vpi_put_value``
+and reads it again, and a flip that does not read back fails the run. Flips
+land 1.1 ns after the falling edge, after the testbench has sampled and
+before the next rising edge, so a flop's next state sees the flipped value
+and a latch holds it through the high phase. A build without ``--vpi`` links
+stubs that fail every upset run.
+
+We also tried ``force`` followed by ``release`` on a ``sae_tmr_reg`` with a
+packed struct type in a small harness. Released before the next rising edge,
+it behaves like the VPI write: the copy is repaired and counted once. Held
+across an edge, it keeps the copy from being repaired and the ``a_refresh``
+assertion fires, which may be what made earlier attempts look unreliable.
+We kept VPI because ``force`` needs every target path written into the
+testbench at compile time, which the generated list avoids.
+
+Campaign
+~~~~~~~~
+
+``top.upset`` and ``top.upset_full`` load random weights and swap as the other
+runs do, then run two processes side by side. The injector waits a random
+eighth to a quarter of the flip interval, flips a random bit of a random
+target of one class, waits out the interval and then reads the counters. The
+first five flips take each class once in shuffled order, and later flips draw
+the class at random. Meanwhile the scenario changes the mode, the output lane
+count or the lane enables every 40 to 150 crossings, switches between noise,
+shower, pile-up, saturating and mixed patterns at 5%, 30% and 100%
+occupancy, and about once per orbit loads the shadow bank over AXI and arms a
+swap. No weight flip goes into a bank while it is being loaded, because a
+write-back of the load could overwrite the flipped word before any read had
+seen it.
+
+Each checkpoint compares the counters with the flips so far:
+
+* ``CORR0`` and ``CORR1`` must equal the number of weight flips into banks 0
+  and 1, and ``DED0`` and ``DED1`` must be zero. The interval leaves at least
+  three quarters of it, over 100 crossings, between a flip and its check, so
+  every flipped word has been refreshed or scrubbed.
+* Each unit's upset counter must equal the number of configuration and
+  control flips into that unit, because a flipped copy disagrees with the
+  other two for exactly one cycle.
+* A reset flip resets one copy of every triplicated register, so the counters
+  after it are taken as read and the run prints how many units moved.
+
+At the end both banks are read back against the model. A class without a
+flip, a run that never set each mode and each lane count or never changed the
+lane enables, or fewer latency checks than crossings fails the run. Disabled
+lanes keep sending, so the latency reference stays the set of lanes that were
+aligned.
+
+``top.upset_full`` is also the 100,000-crossing latency run: every frame after
+the alignment is checked against L = 76 while the mode, the lane count, the
+lane enables, the patterns and the active bank change.
+
+Datapath upsets
+~~~~~~~~~~~~~~~
+
+``top.upset_datapath`` flips one datapath flop every 30 crossings, taking the
+seven units in turn and changing the mode every 21 flips so that the array
+and the bypass both carry data. The scoreboard excuses the first frame (or
+trigger port word) that differs within 150 cycles of a flip, as the
+specification allows for the crossing that held the flop, and compares every
+other frame and trigger word as usual. A second differing frame after one
+flip, or any difference outside a frame, fails the run. The run prints the
+flips and the excused frames per unit.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What is flipped
+   * - ``top.upset_probe``
+     - One copy of registers in the global, timing, weight store, bypass and
+       formatter units, four times each. The copies must agree two cycles
+       later, and only the own unit's upset counter may move, by one.
+   * - ``top.upset_merge``
+     - A copy of a maintenance-pipeline register, one to eight cycles after
+       each of 300 shadow-bank writes with random strobes, then both banks
+       are read back against the model
+   * - ``top.upset_bank_tag``
+     - Every bit of every copy of the array port's read, result and written
+       tags, the swap registers and the sequencer's issue tag, under traffic
+       and across a swap
+   * - ``top.upset_reset_sync``
+     - Each stage of each reset synchronizer, four times, under traffic, then
+       both banks read back
+   * - ``top.upset_word_gate``
+     - 400 flips of one latch of a weight word's clock gate, half of them
+       during a shadow-bank load, then both banks read back
+
+Results
+~~~~~~~
+
+The figures below come from single runs on seed 1 in the 64/16 build, run
+directly with the same arguments that ``make test`` (short runs) and
+``make test-full`` (``top.upset_full``) use. Crossings are counted from the
+first flip's interval to the end of the run.
+
+.. list-table:: Campaign
+   :header-rows: 1
+
+   * - Figure
+     - ``top.upset`` (``make test``)
+     - ``top.upset_full`` (``make test-full``)
+   * - Crossings
+     - 4,525
+     - 100,519
+   * - Flip interval
+     - one per 200 crossings
+     - one per 500 crossings
+   * - Weight flips (bank 0, bank 1)
+     - 3 (1, 2)
+     - 52 (29, 23)
+   * - Configuration flips
+     - 5
+     - 34
+   * - Control state flips
+     - 5
+     - 47
+   * - Reset synchronizer flips
+     - 2
+     - 27
+   * - Gate latch flips
+     - 5
+     - 40
+   * - Frames compared with the model
+     - 4,865
+     - 100,859
+   * - Differing output cycles
+     - 0
+     - 0
+   * - Latency checks during the run
+     - 4,525
+     - 100,519
+   * - Counter checkpoints, reconciliation
+     - 22, clean
+     - 202, clean
+   * - Shadow-bank loads, lane enable changes
+     - 1, 8
+     - 26, 160
+
+The short run uses one flip per 200 crossings instead of 500 so that every
+class gets flips within ``make test``. Every reset synchronizer flip moved the
+upset counters of all 13 units by one. The full run took 343 s of wall time
+(292 s of CPU) on a shared machine, about 7 us of simulated time per second.
+For comparison, the normal top-level build simulates about 14 us per second,
+and the injection build takes about 14 minutes to compile on two cores
+against 6 minutes for the normal build, because of the public variables.
+
+.. list-table:: Datapath and directed runs (``make test``)
+   :header-rows: 1
+
+   * - Run
+     - Flips
+     - Result
+   * - ``top.upset_datapath``
+     - 140, 20 per unit
+     - 15 frames excused (quantization 5, deskew 2, requantization 2,
+       bypass 2, formatter 2, encoder 1, trigger 1), no other difference,
+       4,058 crossings
+   * - ``top.upset_probe``
+     - 32
+     - Every copy repaired, every flip counted once in its own unit
+   * - ``top.upset_merge``
+     - 276 in 18 maintenance copies
+     - Both banks equal to the model
+   * - ``top.upset_bank_tag``
+     - 2,259
+     - No frame or weight differs
+   * - ``top.upset_reset_sync``
+     - 24
+     - No frame or weight differs
+   * - ``top.upset_word_gate``
+     - 400 in 2,208 weight word latches
+     - Both banks equal to the model
+
 Network check
 -------------
 
@@ -259,6 +488,6 @@ resync drops from the deskew buffer (those whose header arrived before the
 period start), and the counting of a zero-length move in ``ALIGNS``.
 
 SECDED corrections, uncorrectable words, the staging register and the
-scrubber cannot be reached through the ports without an upset, so the
-top-level runs see only clean banks. Upset injection is not part of these
-runs.
+scrubber cannot be reached through the ports without an upset, so only the
+upset runs see a bank that is not clean. No run injects a double-bit error,
+so uncorrectable words are covered only by ``unit.weights``.
