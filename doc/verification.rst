@@ -398,7 +398,7 @@ first flip's interval to the end of the run.
 
 The short run uses one flip per 200 crossings instead of 500 so that every
 class gets flips within ``make test``. Every reset synchronizer flip moved the
-upset counters of all 13 units by one. The full run took 343 s of wall time
+upset counters of all 13 units. The full run took 343 s of wall time
 (292 s of CPU) on a shared machine, about 7 us of simulated time per second.
 For comparison, the normal top-level build simulates about 14 us per second,
 and the injection build takes about 14 minutes to compile on two cores
