@@ -81,6 +81,7 @@
   int    upset_reconcile_failures;
   int    upset_resets_moved;
   bit    upset_done;
+  int    upset_swaps;
   bit    upset_modes_seen[3];
   bit    upset_lane_counts_seen[5];
   int    upset_enable_changes;
@@ -296,6 +297,14 @@
     fork
       upset_injector(crossings, interval, first_cycle);
       upset_scenario(first_cycle);
+      begin
+        int bank = sae_dpi_info(INFO_ACTIVE_BANK);
+        while (!upset_done) begin
+          wait_crossings(1);
+          if (sae_dpi_info(INFO_ACTIVE_BANK) != bank) upset_swaps++;
+          bank = sae_dpi_info(INFO_ACTIVE_BANK);
+        end
+      end
     join
     config_write(32'h0008, 32'h0);
     wait_crossings(20);
@@ -306,12 +315,14 @@
       sae_checks::check(upset_flips[upset_classes[c]] > 0, {"no flip of class ", upset_classes[c]});
     sae_checks::check(upset_modes_seen[0] && upset_modes_seen[1] && upset_modes_seen[2] &&
                       upset_lane_counts_seen[2] && upset_lane_counts_seen[3] && upset_lane_counts_seen[4] &&
-                      upset_enable_changes > 0, "run-time changes missed a mode, a lane count or the lane enables");
+                      upset_enable_changes > 0 && upset_swaps > 0,
+                      "run-time changes missed a mode, a lane count, the lane enables or a swap");
     sae_checks::check(latency_checks - first_latency >= crossings && (cycle - first_cycle) / 10 >= crossings,
                       $sformatf("%0d latency checks over %0d crossings, %0d asked for", latency_checks - first_latency,
                                 (cycle - first_cycle) / 10, crossings));
     upset_report("campaign", first_cycle);
-    $display("upset campaign: latency checks during the run %0d", latency_checks - first_latency);
+    $display("upset campaign: latency checks during the run %0d, swaps under traffic %0d",
+             latency_checks - first_latency, upset_swaps);
   endtask
 
   function automatic bit upset_copies_agree(string copy_name);
