@@ -273,7 +273,8 @@
     $display("upset %s: gate latch flips by unit%s", test, line);
     line = "";
     for (int u = 0; u < 13; u++) line = {line, $sformatf(" %0d", upset_unit_expected[u])};
-    $display("upset %s: upset counters by unit%s", test, line);
+    $display("upset %s: upset counters by unit%s, reset flips that moved them %0d", test, line,
+             upset_resets_moved);
     $display("upset %s: frames %0d, latency checks %0d, mismatching output cycles %0d, lane enable changes %0d",
              test, frames_seen, latency_checks, mismatch_cycles, upset_enable_changes);
   endtask
