@@ -276,7 +276,9 @@ runs do, then run two processes side by side. The injector waits a random
 eighth to a quarter of the flip interval, flips a random bit of a random
 target of one class, waits out the interval and then reads the counters. The
 first five flips take each class once in shuffled order, and later flips draw
-the class at random. Meanwhile the scenario changes the mode, the output lane
+the class at random. For configuration, control state and gates a unit is
+drawn first and then a target in it, so that small units such as
+requantization get flips too. Meanwhile the scenario changes the mode, the output lane
 count or the lane enables every 40 to 150 crossings, switches between noise,
 shower, pile-up, saturating and mixed patterns at 5%, 30% and 100%
 occupancy, and about once per orbit loads the shadow bank over AXI and arms a
@@ -297,8 +299,9 @@ Each checkpoint compares the counters with the flips so far:
   after it are taken as read and the run prints how many units moved.
 
 At the end both banks are read back against the model. A class without a
-flip, a run that never set each mode and each lane count or never changed the
-lane enables, or fewer latency checks than crossings fails the run. Disabled
+flip, a run that never set each mode and each lane count, never changed the
+lane enables or saw no swap, or fewer latency checks than crossings fails the
+run. Disabled
 lanes keep sending, so the latency reference stays the set of lanes that were
 aligned.
 
