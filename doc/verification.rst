@@ -395,14 +395,14 @@ first flip's interval to the end of the run.
    * - Counter checkpoints, reconciliation
      - 22, clean
      - 202, clean
-   * - Shadow-bank loads, lane enable changes
-     - 1, 8
-     - 26, 160
+   * - Shadow-bank loads, swaps, lane enable changes
+     - 1, 1, 8
+     - 26, 26, 160
 
 The short run uses one flip per 200 crossings instead of 500 so that every
 class gets flips within ``make test``. Every reset synchronizer flip moved the
-upset counters of all 13 units. The full run took 343 s of wall time
-(292 s of CPU) on a shared machine, about 7 us of simulated time per second.
+upset counters of all 13 units. The full run took 264 s of wall time
+(257 s of CPU) on a shared machine, about 10 us of simulated time per second.
 For comparison, the normal top-level build simulates about 14 us per second,
 and the injection build takes about 14 minutes to compile on two cores
 against 6 minutes for the normal build, because of the public variables.
