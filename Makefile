@@ -5,9 +5,9 @@ JOBS   ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full formal mutants onnx clean
+.PHONY: ci lint elab test test-full coverage formal mutants onnx clean
 
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 lint:
 	scripts/lint.sh $(BUILDS)
@@ -16,10 +16,13 @@ elab:
 	scripts/elab.sh $(BUILDS)
 
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
 
 test-full:
-	python3 scripts/run_tests.py --jobs $(JOBS) --full
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage --full
+
+coverage:
+	python3 scripts/coverage.py
 
 formal:
 	scripts/formal.sh

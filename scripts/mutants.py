@@ -114,7 +114,7 @@ def draw(opts):
     print("drew %d rows for %s" % (len(picked), opts.unit))
 
 
-def run_one(row):
+def run_one(row, cores):
     work = os.path.join(WORK, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -130,9 +130,17 @@ def run_one(row):
     lines[index] = indent + row["new"]
     with open(path, "w") as f:
         f.write("\n".join(lines))
-    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", "4", "--only", row["test"]],
-                          cwd=work, capture_output=True, text=True)
+
+    # Every copy shares the compiler cache of the main tree, so the Verilator
+    # runtime and unchanged files compile once
+    env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
+    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--quick", "--jobs", str(cores),
+                           "--only", row["test"]],
+                          cwd=work, capture_output=True, text=True, env=env)
     out = proc.stdout
+    with open(os.path.join(WORK, row["id"] + ".log"), "w") as f:
+        f.write(out + proc.stderr)
+    shutil.rmtree(work, ignore_errors=True)
     if "FAILED" in out and "build " in out:
         return row, "no build"
     if "time-out" in out:
@@ -149,8 +157,9 @@ def run(opts):
         print("0 passed, 1 failed")
         return 1
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 4)) as pool:
-        for row, verdict in pool.map(run_one, rows):
+    cores = 2 if opts.jobs >= 2 else 1
+    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // cores)) as pool:
+        for row, verdict in pool.map(lambda row: run_one(row, cores), rows):
             results.append((row, verdict))
             print("%s %-8s %-44s %s" % (row["id"], row["unit"], row["test"], verdict), flush=True)
     waivers = {}

@@ -1,21 +1,28 @@
 #!/usr/bin/env python3
 """Builds and runs the unit and top-level testbenches with Verilator."""
 import argparse
-import concurrent.futures
+import heapq
+import json
 import os
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
+COVERAGE_DIR = os.path.join(BUILD, "coverage")
+DURATIONS = os.path.join(BUILD, "durations.json")
 TIMEOUT = 900
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "4",
-    "lint/verilator.vlt", "-f", "rtl/sae.f",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "lint/verilator.vlt", "-f", "rtl/sae.f", "-f", "dv/coverage/coverage.f",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 SEED = ["+verilator+seed+1", "+verilator+rand+reset+2"]
+BUILD_JOBS = 2
 
 
 def read_lines(path):
@@ -23,6 +30,12 @@ def read_lines(path):
         return []
     with open(path) as f:
         return [l.strip() for l in f if l.strip() and not l.lstrip().startswith("#")]
+
+
+def split_build_flags(words):
+    """Words of the form build:<flag> are Verilator flags of the run's own build."""
+    flags = [w[len("build:"):] for w in words if w.startswith("build:")]
+    return flags, [w for w in words if not w.startswith("build:")]
 
 
 def unit_runs():
@@ -36,12 +49,15 @@ def unit_runs():
         lines = read_lines(os.path.join(ROOT, "dv", "unit", unit, "runs.txt")) or [unit + " | | "]
         for line in lines:
             name, build_args, run_args = (part.strip() for part in (line.split("|") + ["", ""])[:3])
+            extra, plusargs = split_build_flags(run_args.split())
+            build_args = build_args.split() + extra
             runs.append({
                 "name": "unit." + name,
-                "build_key": "unit." + unit + "." + "_".join(build_args.split()),
-                "build": ["--top-module", "tb_" + unit, "-f", tb_f] + build_args.split(),
+                "kind": "unit",
+                "build_key": "unit." + unit + "." + "_".join(build_args),
+                "build": ["--top-module", "tb_" + unit, "-f", tb_f] + build_args,
                 "top": "tb_" + unit,
-                "args": run_args.split(),
+                "args": plusargs,
             })
     return runs
 
@@ -56,30 +72,47 @@ def top_runs(full):
                 continue
             line = line[len("full:"):].strip()
         fields = line.split()
-        name, channels, latent, plusargs = fields[0], fields[1], fields[2], fields[3:]
+        name, channels, latent = fields[0], fields[1], fields[2]
+        build_flags, plusargs = split_build_flags(fields[3:])
         runs.append({
             "name": "top." + name,
-            "build_key": "top.%s_%s" % (channels, latent),
+            "kind": "top",
+            "build_key": "top.%s_%s" % (channels, latent) + "".join("." + f.strip("-+") for f in build_flags),
             "build": ["--top-module", "tb_top", "-GCHANNELS=" + channels, "-GLATENT=" + latent,
-                      "-f", "dv/tb/tb.f", "-CFLAGS", "-O2"] + extra,
+                      "-f", "dv/tb/tb.f", "-CFLAGS", "-O2"] + build_flags + extra,
             "top": "tb_top",
             "args": plusargs,
         })
     return runs
 
 
-def build(key, args, log):
-    mdir = os.path.join(BUILD, key)
-    cmd = VERILATOR + ["-Mdir", mdir] + args
+def compiler_cache():
+    """Environment for ccache when it is installed; builds run uncached without it."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        env.setdefault("CCACHE_MAXSIZE", "4G")
+        env["CCACHE_BASEDIR"] = ROOT
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env
+
+
+def build(mdir, args, jobs, log, env):
+    cmd = VERILATOR + ["-j", str(jobs), "-Mdir", mdir] + args
+    os.makedirs(mdir, exist_ok=True)
+    start = time.time()
     with open(log, "w") as f:
         f.write(" ".join(cmd) + "\n")
         f.flush()
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
-    return rc == 0, mdir
+        rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=env)
+    return rc == 0, time.time() - start
 
 
-def run(run_spec, mdir, log):
+def run(run_spec, mdir, log, coverage_file):
     cmd = [os.path.join(mdir, "V" + run_spec["top"])] + SEED + run_spec["args"]
+    if coverage_file:
+        cmd.append("+verilator+coverage+file+" + coverage_file)
     start = time.time()
     try:
         out = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -94,14 +127,63 @@ def run(run_spec, mdir, log):
     return passed, time.time() - start, ("time-out" if timed_out else "")
 
 
+class Pool:
+    """Runs tasks on a fixed number of cores; a task takes one core, a build up to BUILD_JOBS."""
+
+    def __init__(self, cores):
+        self.cores = cores
+        self.free = cores
+        self.running = 0
+        self.queue = []
+        self.count = 0
+        self.cond = threading.Condition()
+
+    def submit(self, priority, wants, func):
+        with self.cond:
+            heapq.heappush(self.queue, (priority, self.count, wants, func))
+            self.count += 1
+            self.cond.notify_all()
+
+    def _start(self, cores, func):
+        def body():
+            try:
+                func(cores)
+            finally:
+                with self.cond:
+                    self.free += cores
+                    self.running -= 1
+                    self.cond.notify_all()
+        threading.Thread(target=body, daemon=True).start()
+
+    def wait(self):
+        with self.cond:
+            while True:
+                if self.queue and self.free > 0:
+                    _, _, wants, func = heapq.heappop(self.queue)
+                    cores = min(wants, self.free)
+                    self.free -= cores
+                    self.running += 1
+                    self._start(cores, func)
+                elif not self.queue and self.running == 0:
+                    return
+                else:
+                    self.cond.wait()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--full", action="store_true")
     parser.add_argument("--only", default="", help="run name, or a substring of the names to keep")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and keep one coverage file per run")
+    parser.add_argument("--quick", action="store_true",
+                        help="compile unit testbenches at -O0, for short runs such as mutants")
     opts = parser.parse_args()
 
-    os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
+    variant = "cov" if opts.coverage else ("quick" if opts.quick else "plain")
+    logs = os.path.join(BUILD, "logs")
+    os.makedirs(logs, exist_ok=True)
     runs = unit_runs() + top_runs(opts.full)
     exact = [r for r in runs if r["name"] == opts.only]
     runs = exact or [r for r in runs if opts.only in r["name"]]
@@ -114,31 +196,78 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Coverage files of an earlier pass would be merged with this one, so they go first
+    if opts.coverage:
+        if not opts.only:
+            shutil.rmtree(COVERAGE_DIR, ignore_errors=True)
+        os.makedirs(COVERAGE_DIR, exist_ok=True)
+
+    durations = {}
+    if os.path.exists(DURATIONS):
+        with open(DURATIONS) as f:
+            durations = json.load(f)
+
     builds = {}
     for r in runs:
-        builds.setdefault(r["build_key"], r["build"])
-    workers = max(1, opts.jobs // 4)
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {pool.submit(build, key, args, os.path.join(BUILD, "logs", key + ".build.log")): key
-                   for key, args in builds.items()}
-        for future in concurrent.futures.as_completed(futures):
-            key = futures[future]
-            built[key] = future.result()
-            print("build %-40s %s" % (key, "ok" if built[key][0] else "FAILED"), flush=True)
-
+        builds.setdefault(r["build_key"], r)
+    env = compiler_cache()
+    pool = Pool(max(1, opts.jobs))
+    lock = threading.Lock()
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futures = {}
+    build_seconds = {}
+
+    def start_runs(key, mdir):
         for r in runs:
-            ok, mdir = built[r["build_key"]]
-            if not ok:
-                results[r["name"]] = (False, 0.0, "build failed")
+            if r["build_key"] != key:
                 continue
-            log = os.path.join(BUILD, "logs", r["name"] + ".log")
-            futures[pool.submit(run, r, mdir, log)] = r["name"]
-        for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
+            coverage_file = os.path.join(COVERAGE_DIR, r["name"] + ".dat") if opts.coverage else ""
+            if coverage_file and os.path.exists(coverage_file):
+                os.remove(coverage_file)
+
+            def task(cores, r=r, coverage_file=coverage_file):
+                result = run(r, mdir, os.path.join(logs, r["name"] + ".log"), coverage_file)
+                with lock:
+                    results[r["name"]] = result
+            # longest runs first, so that they do not end the pass alone
+            pool.submit((0, -durations.get(r["name"], 60.0)), 1, task)
+
+    def build_task(key, spec):
+        mdir = os.path.join(BUILD, variant, key)
+        args = list(spec["build"])
+        if opts.coverage:
+            args += COVERAGE_FLAGS
+        make_flags = []
+        if opts.quick and spec["kind"] == "unit":
+            for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"):
+                make_flags += ["-MAKEFLAGS", name + "=-O0"]
+
+        def task(cores):
+            ok, seconds = build(mdir, args + make_flags, cores, os.path.join(logs, key + ".build.log"), env)
+            with lock:
+                build_seconds[key] = seconds
+                print("build %-40s %-6s %6.1f s" % (key, "ok" if ok else "FAILED", seconds), flush=True)
+            if ok:
+                start_runs(key, mdir)
+            else:
+                with lock:
+                    for r in runs:
+                        if r["build_key"] == key:
+                            results[r["name"]] = (False, 0.0, "build failed")
+        return task
+
+    # top-level builds are the largest, so they start first
+    for key, spec in sorted(builds.items(), key=lambda item: (item[1]["kind"] != "top",
+                                                             -durations.get("build." + item[0], 0.0))):
+        pool.submit((1, 0 if spec["kind"] == "top" else 1), BUILD_JOBS, build_task(key, spec))
+    pool.wait()
+
+    for r in runs:
+        if r["name"] in results and results[r["name"]][2] == "":
+            durations[r["name"]] = round(results[r["name"]][1], 1)
+    for key, seconds in build_seconds.items():
+        durations["build." + key] = round(seconds, 1)
+    with open(DURATIONS, "w") as f:
+        json.dump(durations, f, indent=1, sort_keys=True)
 
     passed = failed = known_failed = 0
     for r in runs:
@@ -155,6 +284,10 @@ def main():
         print("%-44s %-6s %6.1f s" % (r["name"], state, seconds))
         if not ok:
             print("    log: build/test/logs/%s.log" % r["name"])
+
+    if opts.coverage and not opts.only:
+        with open(os.path.join(COVERAGE_DIR, "runs.txt"), "w") as f:
+            f.write("".join(r["name"] + "\n" for r in runs))
 
     for name in known:
         if not opts.only and name not in results:

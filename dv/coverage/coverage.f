@@ -1,0 +1,1 @@
+dv/coverage/sae_cov_points.sv
