@@ -1110,6 +1110,8 @@ module tb_top
     end
   endtask
 
+  `include "dv/tb/cov_fast.svh"
+
   initial begin
     string name;
     int seed;
@@ -1135,6 +1137,7 @@ module tb_top
       "weights_mixed": test_weights_mixed();
       "resync_reload": test_resync_reload();
       "link_only": test_link_only();
+      "cov_fast_commands": test_cov_fast_commands();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
     finish();
