@@ -249,6 +249,84 @@ about half of the latent values are neither zero nor saturated.
 Run it with ``python3 dv/onnx/check_network.py`` after
 ``pip install onnx onnxruntime numpy``.
 
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line and user coverage
+(``--coverage-line --coverage-user``), and each run writes its own coverage
+file to ``build/test/coverage``. ``make coverage`` does not simulate. It merges
+those files with ``verilator_coverage``, writes an lcov file and annotated
+sources to ``build/coverage``, and checks the figures and the cover points.
+It fails when a run of the last ``make test`` left no coverage file.
+
+Both figures count ``rtl/`` only, summed over instances, builds and runs. A
+line is hit when any coverage point on it was hit. The branches are
+Verilator's ``if`` and ``else`` points plus every ``case`` item. The target is
+90% of lines and 90% of branches over the whole design, and the script prints
+the figures of every file.
+
+A line that no test can reach is listed in ``dv/coverage/exclusions.txt``
+with a piece of its source text and the reason, for example the default of a
+``case`` that already lists every value. An entry whose text no longer
+matches its line fails the check, so the list cannot drift when the RTL moves.
+No unit is excluded as a whole.
+
+The cover points of the test plan are SVA cover properties in
+``dv/coverage/sae_cov_points.sv``. They are bound into the design, so the RTL
+carries none of them, and every build compiles them. A point bound into a
+unit also counts when that unit's own testbench hits it. Every point must be
+hit at least once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Bound into
+     - Hit when
+   * - ``c_<mode>_<n>_lanes`` (nine)
+     - ``sae_formatter``
+     - A frame is assembled in each mode (``encoder``, ``zero_sup``,
+       ``top12``) with each output lane count from 2 to 4
+   * - ``c_<command>_<mode>`` (twelve)
+     - ``sae_top``
+     - Each fast command (orbit-zero, resync, link-reset, bank swap) arrives
+       while each mode is configured
+   * - ``c_slip_relock``
+     - ``sae_link_lane``
+     - A lane loses lock more than 100 crossings away from the orbit wrap and
+       locks again
+   * - ``c_all_saturated``
+     - ``sae_top``
+     - Every calibrated energy of one crossing is 0xFFFF
+   * - ``c_scrub_fix_and_write``
+     - ``sae_weight_maintenance``
+     - A scrub corrects a word while a slow-control write to the same word is
+       one or two stages behind it
+   * - ``c_swap_with_shadow_write``
+     - ``sae_weight_store``
+     - A bank swap happens in the cycle in which a slow-control write to the
+       shadow bank enters the maintenance pipeline
+   * - ``c_resync_reload``
+     - ``sae_top``
+     - A resync takes effect less than 32 cycles after a weight write, that
+       is while a bank is being loaded
+   * - ``c_read_queue_full``, ``c_write_queue_full``
+     - ``sae_axil_decoder``
+     - A slow-control order queue holds four requests
+   * - ``c_read_decerr_behind_stall``, ``c_write_decerr_behind_stall``
+     - ``sae_axil_decoder``
+     - A request without a child leaves the queue while the head request still
+       waits for its child
+   * - ``c_array_*``, ``c_scrub_*``, ``c_axi_read_*`` (clean, corrected,
+       uncorrectable)
+     - ``sae_weight_array_port``, ``sae_weight_maintenance``
+     - Each SECDED outcome on array reads, scrub reads and slow-control reads
+
+The corrected and uncorrectable outcomes, and the scrub correction next to a
+write, need an upset in a stored word. The top-level runs cannot make one
+through the ports, so these points are hit by the weight store testbench,
+which forces flipped codewords into the bank registers.
+
 Known limits
 ------------
 

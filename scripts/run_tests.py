@@ -79,7 +79,7 @@ def top_runs(full):
             "kind": "top",
             "build_key": "top.%s_%s" % (channels, latent) + "".join("." + f.strip("-+") for f in build_flags),
             "build": ["--top-module", "tb_top", "-GCHANNELS=" + channels, "-GLATENT=" + latent,
-                      "-f", "dv/tb/tb.f", "-CFLAGS", "-O2"] + build_flags + extra,
+                      "-f", "dv/tb/tb.f", "-MAKEFLAGS", "OPT_FAST=-O2"] + build_flags + extra,
             "top": "tb_top",
             "args": plusargs,
         })

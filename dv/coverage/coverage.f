@@ -1,1 +1,2 @@
+dv/coverage/coverage.vlt
 dv/coverage/sae_cov_points.sv
