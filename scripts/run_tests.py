@@ -13,7 +13,6 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
 COVERAGE_DIR = os.path.join(BUILD, "coverage")
-DURATIONS = os.path.join(BUILD, "durations.json")
 TIMEOUT = 900
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -98,11 +97,16 @@ def compiler_cache():
     return env
 
 
-def build(mdir, args, jobs, log, env):
+def build(mdir, args, jobs, log, env, prepare=None):
     cmd = VERILATOR + ["-j", str(jobs), "-Mdir", mdir] + args
     os.makedirs(mdir, exist_ok=True)
     start = time.time()
     with open(log, "w") as f:
+        if prepare:
+            f.write(" ".join(prepare) + "\n")
+            f.flush()
+            if subprocess.call(prepare, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT) != 0:
+                return False, time.time() - start
         f.write(" ".join(cmd) + "\n")
         f.flush()
         rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=env)
@@ -116,7 +120,7 @@ def run(run_spec, mdir, log, coverage_file):
     start = time.time()
     try:
         out = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                             timeout=TIMEOUT, text=True, errors="replace").stdout
+                             timeout=run_spec.get("timeout", TIMEOUT), text=True, errors="replace").stdout
         timed_out = False
     except subprocess.TimeoutExpired as e:
         out = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
@@ -181,7 +185,10 @@ def main():
                         help="compile unit testbenches at -O0, for short runs such as mutants")
     opts = parser.parse_args()
 
-    variant = "cov" if opts.coverage else ("quick" if opts.quick else "plain")
+    # Coverage builds are the test builds; the others get their own folders
+    global BUILD
+    if not opts.coverage:
+        BUILD = os.path.join(ROOT, "build", "test-quick" if opts.quick else "test-plain")
     logs = os.path.join(BUILD, "logs")
     os.makedirs(logs, exist_ok=True)
     runs = unit_runs() + top_runs(opts.full)
@@ -203,8 +210,9 @@ def main():
         os.makedirs(COVERAGE_DIR, exist_ok=True)
 
     durations = {}
-    if os.path.exists(DURATIONS):
-        with open(DURATIONS) as f:
+    durations_file = os.path.join(BUILD, "durations.json")
+    if os.path.exists(durations_file):
+        with open(durations_file) as f:
             durations = json.load(f)
 
     builds = {}
@@ -232,7 +240,7 @@ def main():
             pool.submit((0, -durations.get(r["name"], 60.0)), 1, task)
 
     def build_task(key, spec):
-        mdir = os.path.join(BUILD, variant, key)
+        mdir = os.path.join(BUILD, key)
         args = list(spec["build"])
         if opts.coverage:
             args += COVERAGE_FLAGS
@@ -242,7 +250,8 @@ def main():
                 make_flags += ["-MAKEFLAGS", name + "=-O0"]
 
         def task(cores):
-            ok, seconds = build(mdir, args + make_flags, cores, os.path.join(logs, key + ".build.log"), env)
+            ok, seconds = build(mdir, args + make_flags, cores, os.path.join(logs, key + ".build.log"), env,
+                                spec.get("prepare"))
             with lock:
                 build_seconds[key] = seconds
                 print("build %-40s %-6s %6.1f s" % (key, "ok" if ok else "FAILED", seconds), flush=True)
@@ -266,7 +275,7 @@ def main():
             durations[r["name"]] = round(results[r["name"]][1], 1)
     for key, seconds in build_seconds.items():
         durations["build." + key] = round(seconds, 1)
-    with open(DURATIONS, "w") as f:
+    with open(durations_file, "w") as f:
         json.dump(durations, f, indent=1, sort_keys=True)
 
     passed = failed = known_failed = 0
@@ -283,7 +292,7 @@ def main():
             state = "FAIL" + (" (%s)" % note if note else "")
         print("%-44s %-6s %6.1f s" % (r["name"], state, seconds))
         if not ok:
-            print("    log: build/test/logs/%s.log" % r["name"])
+            print("    log: %s" % os.path.relpath(os.path.join(logs, r["name"] + ".log"), ROOT))
 
     if opts.coverage and not opts.only:
         with open(os.path.join(COVERAGE_DIR, "runs.txt"), "w") as f:
