@@ -304,8 +304,8 @@ hit at least once.
        one or two stages behind it
    * - ``c_swap_with_shadow_write``
      - ``sae_weight_store``
-     - A bank swap happens in the cycle in which a slow-control write to the
-       shadow bank enters the maintenance pipeline
+     - A bank swap happens in a cycle in which a slow-control write to the
+       shadow bank is offered to the weight store
    * - ``c_resync_reload``
      - ``sae_top``
      - A resync takes effect less than 32 cycles after a weight write, that

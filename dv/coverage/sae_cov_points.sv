@@ -237,18 +237,20 @@ endmodule
 
 
 module sae_cov_swap
+  import sae_pkg::*;
   import sae_weight_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           swap_go,
-    input logic           active_bank,
-    input logic           write_valid,
-    input sae_maint_req_t write_req
+    input logic        clk,
+    input logic        rst_n,
+    input logic        swap_go,
+    input logic        active_bank,
+    input logic        write_valid,
+    input sae_wr_req_t write_req
 );
 
+  // Bank words sit at 0x8000 and up, and bit 13 selects the bank
   c_swap_with_shadow_write : cover property (@(posedge clk) disable iff (!rst_n)
-    swap_go && write_valid && write_req.addr.bank != active_bank);
+    swap_go && write_valid && write_req.addr[15] && write_req.addr[BANK_SEL_LSB] != active_bank);
 
 endmodule
 
@@ -321,6 +323,6 @@ bind sae_weight_store sae_cov_swap u_cov_swap (
     .rst_n      (rst_n),
     .swap_go    (swap_go),
     .active_bank(active_bank),
-    .write_valid(maint_write_valid),
-    .write_req  (maint_write_req)
+    .write_valid(wr_req_valid),
+    .write_req  (wr_req)
 );
