@@ -14,9 +14,11 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
 COVERAGE_DIR = os.path.join(BUILD, "coverage")
 TIMEOUT = 900
+# Verilator otherwise joins the generated C++ into one file per build job, on
+# which gcc takes many times longer than on the separate files
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique",
+    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0",
     "lint/verilator.vlt", "-f", "rtl/sae.f", "-f", "dv/coverage/coverage.f",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
