@@ -140,6 +140,9 @@ def run_one(row, cores):
     out = proc.stdout
     with open(os.path.join(WORK, row["id"] + ".log"), "w") as f:
         f.write(out + proc.stderr)
+    run_log = os.path.join(work, "build", "test-quick", "logs", row["test"] + ".log")
+    if os.path.exists(run_log):
+        shutil.copy(run_log, os.path.join(WORK, row["id"] + ".run.log"))
     shutil.rmtree(work, ignore_errors=True)
     if "FAILED" in out and "build " in out:
         return row, "no build"
