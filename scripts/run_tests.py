@@ -282,7 +282,7 @@ def main():
 
     passed = failed = known_failed = 0
     for r in runs:
-        ok, seconds, note = results[r["name"]]
+        ok, seconds, note = results.get(r["name"], (False, 0.0, "no result"))
         if ok:
             passed += 1
             state = "PASS" + (" (listed as a known issue, now passes)" if r["name"] in known else "")
