@@ -75,12 +75,14 @@ def top_runs(full):
         fields = line.split()
         name, channels, latent = fields[0], fields[1], fields[2]
         build_flags, plusargs = split_build_flags(fields[3:])
+        # -O0 compiles about eight times faster than -O2, which outweighs the
+        # slower runs (2,000 crossings take about 25 s)
         runs.append({
             "name": "top." + name,
             "kind": "top",
             "build_key": "top.%s_%s" % (channels, latent) + "".join("." + f.strip("-+") for f in build_flags),
             "build": ["--top-module", "tb_top", "-GCHANNELS=" + channels, "-GLATENT=" + latent,
-                      "-f", "dv/tb/tb.f", "-MAKEFLAGS", "OPT_FAST=-O2"] + build_flags + extra,
+                      "-f", "dv/tb/tb.f", "-MAKEFLAGS", "OPT_FAST=-O0"] + build_flags + extra,
             "top": "tb_top",
             "args": plusargs,
         })
