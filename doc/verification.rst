@@ -201,6 +201,9 @@ schedule moves and the calibrated energies of every crossing.
    * - ``resync_reload``
      - Resync and link-reset while the shadow bank is being reloaded, then a
        read-back, a swap and traffic on the new weights
+   * - ``cov_fast_commands``
+     - In each mode in turn, an orbit-zero followed by a resync, a link-reset
+       and a bank-swap command, each with traffic after it
 
 Network check
 -------------
