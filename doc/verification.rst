@@ -260,7 +260,9 @@ Coverage
 file to ``build/test/coverage``. ``make coverage`` does not simulate. It merges
 those files with ``verilator_coverage``, writes an lcov file and annotated
 sources to ``build/coverage``, and checks the figures and the cover points.
-It fails when a run of the last ``make test`` left no coverage file.
+It fails when a run of the last ``make test`` left no coverage file, unless
+that run is listed in ``dv/known_issues.txt``. Note that a run which stops on
+a failure writes no coverage file.
 
 Both figures count ``rtl/`` only, summed over instances, builds and runs. A
 line is hit when any coverage point on it was hit. The branches are
@@ -327,8 +329,8 @@ hit at least once.
 
 The corrected and uncorrectable outcomes, and the scrub correction next to a
 write, need an upset in a stored word. The top-level runs cannot make one
-through the ports, so these points are hit by the weight store testbench,
-which forces flipped codewords into the bank registers.
+through the ports, and only the weight store testbench makes one (it forces
+flipped codewords into the bank registers).
 
 Known limits
 ------------
