@@ -186,7 +186,7 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and keep one coverage file per run")
     parser.add_argument("--quick", action="store_true",
-                        help="compile unit testbenches at -O0, for short runs such as mutants")
+                        help="build without coverage in build/test-quick, for mutants")
     opts = parser.parse_args()
 
     # Coverage builds are the test builds; the others get their own folders
@@ -248,8 +248,9 @@ def main():
         args = list(spec["build"])
         if opts.coverage:
             args += COVERAGE_FLAGS
+        # Unit runs take seconds, so their builds skip optimization
         make_flags = []
-        if opts.quick and spec["kind"] == "unit":
+        if spec["kind"] == "unit":
             for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"):
                 make_flags += ["-MAKEFLAGS", name + "=-O0"]
 
