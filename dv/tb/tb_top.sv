@@ -1142,6 +1142,7 @@ module tb_top
   `include "weights_corners.svh"
   `include "moves.svh"
   `include "vectors.svh"
+  `include "cov_fast.svh"
 
   initial begin
     string name;
@@ -1178,6 +1179,7 @@ module tb_top
       "moves": test_moves();
       "clears": test_clears();
       "power": test_power();
+      "cov_fast_commands": test_cov_fast_commands();
       default: upset_run(name);
     endcase
     finish();
