@@ -475,6 +475,10 @@ is folded into that swap. The old
 bank is draining until the last crossing before the swap has finished its layer
 two and requantization, and then becomes the shadow bank.
 
+The swap-pending bit reads the same in the global, timing and weight store
+STATUS registers. It is set from the arming of a swap until the swap takes
+effect at its cutoff.
+
 Slow-control access
 ~~~~~~~~~~~~~~~~~~~
 

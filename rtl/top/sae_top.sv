@@ -427,6 +427,7 @@ module sae_top
     .swap_cutoff  (swap_cutoff),
     .swap_go      (swap_go),
     .swap_seq     (swap_seq),
+    .swap_armed   (swap_pending),
     .init_done    (init_done),
     .active_bank  (active_bank),
     .upset        (unit_upset[UNIT_WEIGHT])

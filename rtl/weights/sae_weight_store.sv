@@ -44,6 +44,7 @@ module sae_weight_store
     input logic swap_cutoff,
     input logic swap_go,
     input seq_t swap_seq,
+    input logic swap_armed,
 
     output logic init_done,
     output logic active_bank,
@@ -60,6 +61,7 @@ module sae_weight_store
   logic                                          wt_bank;
   logic                                          bias_bank;
   logic                                          swap_pending;
+  logic                                          status_swap_pending;
   logic                                          draining;
   logic           [      BANKS-1:0]              read_maint_ok;
   logic           [      BANKS-1:0]              scrub_ok;
@@ -167,6 +169,10 @@ module sae_weight_store
       .kill_bank     (kill_bank),
       .upset         (swap_upset)
   );
+
+  // The timing unit holds an armed swap until swap_go, and the swap state
+  // covers the rest until the new bank is in use
+  assign status_swap_pending = swap_armed || swap_pending;
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -328,7 +334,7 @@ module sae_weight_store
       .wr_rsp           (wr_rsp),
       .init_done        (init_done),
       .active_bank      (active_bank),
-      .swap_pending     (swap_pending),
+      .swap_pending     (status_swap_pending),
       .draining         (draining),
       .write_ok         (write_ok),
       .write_issue_ok   (write_issue_ok),

@@ -78,6 +78,7 @@ module tb_weights #(
       .swap_cutoff (swap_cutoff),
       .swap_go     (swap_go),
       .swap_seq    (swap_seq),
+      .swap_armed  (1'b0),
       .init_done   (init_done),
       .active_bank (active_bank),
       .upset       (upset)
