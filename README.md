@@ -26,8 +26,10 @@ triplicated, and slow control is an ordered-response AXI4-Lite target.
 
 The specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, the review findings are in `doc/design_review.rst`, and
-the reference model and testbench are described in `doc/verification.rst`. The
-register header for software is `sw/sae_regs.h`.
+the reference model and testbench are described in `doc/verification.rst`.
+Synthesis and timing are described in `doc/implementation.rst`, the unit
+layouts in `doc/layout.rst`. The register header for software is
+`sw/sae_regs.h`.
 
 ## Layout
 
@@ -37,10 +39,15 @@ register header for software is `sw/sae_regs.h`.
 | `dv/model/` | C reference model and its DPI layer |
 | `dv/tb/` | Top-level testbench and the list of top-level runs (`tests.txt`) |
 | `dv/unit/` | Unit testbenches |
+| `dv/axil/` | Concurrent SVA checker of the slow-control decoder, bound in simulation |
+| `dv/upset/` | Upset-injection target list generator and VPI injector |
+| `dv/coverage/` | Cover points, coverage settings and the list of exclusions |
+| `dv/gate/` | Gate-level replay testbench and power script for the netlist |
 | `dv/onnx/` | Network check against onnxruntime |
 | `dv/mutants/` | Table of deliberate test bugs (mutants) and the waived survivors |
 | `formal/` | SymbiYosys proofs of the slow-control decoder |
 | `lint/` | Verilator and slang settings, each waiver with its reason |
+| `syn/` | Synthesis configuration, the one SDC, STA script and per-unit layout settings |
 | `scripts/` | Thin wrappers that call the tools |
 | `sw/` | C register header |
 
@@ -53,13 +60,21 @@ installs missing tools and calls it.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (`-Wextra -Werror`) on the 64/16, 48/12 and 32/8 builds |
 | `make elab` | Yosys (`read_slang`) on the three builds, failing on any latch outside `sae_clock_gate`, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Unit testbenches and the top-level runs of `dv/tb/tests.txt`, with assertions on and random initial state on a fixed seed |
+| `make test` | Unit testbenches and the top-level runs of `dv/tb/tests.txt`, with assertions on, random initial state on a fixed seed and coverage collection; each testbench is built once per configuration |
 | `make formal` | SymbiYosys proofs in `formal/` |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its catching test |
+| `make coverage` | Merges the coverage of `make test` and checks lines, branches and cover points |
 
-Outside CI: `make test-full` adds the 20,000-crossing bit-exact run, and
-`make onnx` installs onnx and onnxruntime with pip and checks the model's
-network against a QLinearMatMul graph on 10,000 inputs.
+Outside CI:
+
+| Target | What it runs |
+| --- | --- |
+| `make test-full` | `make test` plus the 20,000-crossing bit-exact run and the 100,000-crossing upset and latency run |
+| `make onnx` | Installs onnx and onnxruntime with pip and checks the model's network against a QLinearMatMul graph on 10,000 inputs |
+| `make synth` | ASAP7 synthesis of the default build with the OpenROAD flow scripts, OpenSTA at the slow and fast corners, and the netlist checks of the redundant copies (`FLOW_HOME` must be set) |
+| `make gate` | The synthesized netlist in Icarus Verilog, from X, replaying a recorded top-level run with the model's expected outputs |
+| `make power` | Three power windows on the netlist in Icarus and OpenSTA `report_power` |
+| `make pnr` | Unit-by-unit layout with the OpenROAD flow on ASAP7 (`PNR_UNITS` picks units) |
 
 ## Features that work
 
@@ -69,6 +84,12 @@ against the C reference model) unless another target is named.
 - Link receiver with word lock per lane, slip and relock, CRC and lost-word
   checks, alignment of the schedule to the latest lane (lanes spread over the
   four-crossing window), per-lane counters, offsets and window results.
+- Schedule moves in both directions with one frame per crossing: a later
+  schedule stretches the gap between periods, an earlier one gives the
+  crossings that no longer fit two-cycle short periods with short flagged
+  frames, and full frames keep the exact latency. The output around a deskew
+  clear (resync or link-reset) is defined to the cycle, and every frame and
+  trigger-port word is compared with the model in every run.
 - Calibration, deskew buffer (one read per energy register file and crossing)
   and quantization with the shared exponent, in the 64, 48 and 32-channel
   builds.
@@ -77,79 +98,124 @@ against the C reference model) unless another target is named.
 - Weight store with two SECDED banks, corrected reads with write-back, refresh
   crossings, scrubbing in every mode, bank swap at the natural orbit wrap,
   active-bank reads by capture, staged repair of uncorrectable words, ordered
-  responses (unit testbench; top-level runs load weights over AXI and swap).
+  responses. Top-level runs cover active-bank reads just before a swap and
+  before a change to bypass, a scrub correction meeting a write on one word,
+  and exactly one zero half-row in layer two.
 - Trigger with the score, two thresholds, a data-independent prescaler and
   rate counters.
 - Zero-suppression and top-12 bypass formats.
 - Output frames on two to four lanes with CRC, exactly one per period, at the
-  fixed latency L = 76 on every crossing.
+  fixed latency L = 76 on every full crossing.
 - Ordered-response AXI4-Lite decoder with triplicated state, DECERR in queue
   position, and the register files of every unit with triplicated
-  configuration and upset counters (`make formal` proves ordering and DECERR
-  placement at queue depth 2).
+  configuration and upset counters. `make formal` proves ordering and DECERR
+  placement at queue depth 2, and the same properties run as concurrent SVA
+  in every simulation that contains the decoder.
 - Triplicated control state with voter refresh, three reset synchronizers,
-  and clock gates with three voted enable latches.
+  and clock gates with three voted enable latches, with single-bit upsets
+  injected into every class of protected state at the top level.
 
 ## Measured results
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Bit-exact frames and trigger port, default build | 2,000 crossings, 0 differences | 20,000 | `make test` (`top.bitexact`) |
-| Bit-exact frames and trigger port, default build | 20,000 crossings, 0 differences | 20,000 | `make test-full` (`top.full_bitexact`) |
-| Latency from the last input word to the last frame word | 76 cycles on every checked crossing | at most 80, constant over 100,000 crossings | `make test`, `make test-full` (20,000 crossings) |
+| Bit-exact frames and trigger port, default build | FULL_BITEXACT | 20,000 | `make test-full` (`top.full_bitexact`) |
+| Latency from the last input word to the last frame word | UPSET_FULL_LATENCY | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
-| Top-level runs | 22 of 22 pass | all | `make test` |
-| Unit testbench runs | 17 of 17 pass (seven testbenches, some in several builds) | all | `make test` |
+| Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
+| Top-level runs | TOP_RUNS | all | `make test` |
+| Unit testbench runs | UNIT_RUNS | all | `make test` |
+| Upset campaign, short | UPSET_SHORT | no frame differs, every weight flip counted | `make test` (`top.upset`) |
+| Upset campaign, long | UPSET_FULL | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
+| Datapath upsets | 140 flips, 20 per unit, 15 frames excused within 150 cycles of their flip, no other difference (one run on the pre-merge branch) | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
+| Coverage of `rtl/` | COVERAGE | 90% of lines and of branches | `make coverage` |
+| Cover points | COVER_POINTS | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14 | proved | `make formal` |
-| Mutants | 28 of 30 caught, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
-| Network check against onnxruntime | 10,000 inputs, 0 differences | 10,000 | `make onnx` |
-| Upset tolerance | not measured | no frame differs, one flip per 500 crossings | not built |
-| Power at 5% occupancy and in threshold mode | not measured | 45% and 30% | not built |
-| Timing at 400 MHz on ASAP7 | not measured | met | not built |
+| Mutants | MUTANTS | 30, at most 2 waived | `make mutants` |
+| Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this release's changes, which do not touch the model's network) | 10,000 | `make onnx` |
+| Synthesis, default build | SYNTH_CELLS | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | SYNTH_SETUP | no negative slack | `make synth` |
+| Worst hold slack at BC (FF), before hold repair | SYNTH_HOLD | no negative slack after layout | `make synth` |
+| Redundant copies kept by synthesis | SYNTH_COPIES | every copy | `make synth` |
+| Layout at 400 MHz, WC and BC | `link_lane` (1,919 cells, setup +1169.6 ps, hold +3.9 ps), `encoder_column` (5,620 cells, +496.5 ps, +0.2 ps) and `axil_decoder` (6,325 cells, +1062.3 ps, +16.7 ps) pass with every net routed and 0 DRC; `quant` fails hold, `trigger` was stopped; the other units are not laid out | every unit routed, 0 DRC, no negative slack | `make pnr` |
+| Gate-level run of the netlist | not complete: two replays on an earlier netlist matched the model over about 2,600 cycles each from X | bit-exact, every control output known after reset | `make gate` |
+| Power at 5% occupancy, encoder mode | 75.7% of full occupancy in a partial 144-cycle window (49.85 mW against 65.82 mW, TT corner, ideal clock) on an earlier netlist | at most 45% | `make power` (run by hand on a cut window) |
+| Power in threshold mode against encoder mode | not measured | at most 30% | `make power` |
+| `make ci` duration | CI_TIME | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Known issues
 
 Each line is one issue and its reason.
 
+- The power target is missed in the first, partial measurement: at 5%
+  occupancy the block draws 75.7% of its full-occupancy power, against 45%.
+  About 36% of the flops are clocked every cycle whatever the occupancy: every
+  `sae_tmr_reg` copy loads through an enable mux instead of a clock gate, the
+  register-file read registers, the weight store's array port and the whole
+  bypass unit have no clock gate, and the upset counters of the clock
+  controller count on an ungated clock. The threshold-mode ratio is not
+  measured. `make power` has not run end to end, because the Icarus replay of
+  the 743,000-cell netlist runs at about one cycle per second, so three
+  windows take more than two hours, and its compile needs 5 to 8 GB.
+- `make gate` has not run end to end (about 75 minutes of replay), so the
+  netlist's bit-exact run and its known control outputs after reset are shown
+  only over the first 2,600 cycles of two replays on an earlier netlist.
+- The synthesis figures come from a run with an earlier version of the keep
+  script (unused inverters left behind some kept flops), on the RTL before the
+  schedule-move changes. Timing is taken with ideal clocks and no wires.
+  A path of 45 cells crosses four units combinationally (encoder, requant,
+  weight-store capture, array-port read tag) with +363 ps of slack.
+- The synthesized design is about 743,000 cells, three times the planned
+  200,000 to 250,000. The weight store is 283,000 and the encoder 176,000.
+  Units past 40,000 cells (weight bank, array port, encoder array, bypass,
+  deskew, calibration) are not laid out whole, and paths that cross units are
+  timed only by `make synth`.
+- `make pnr`: `sae_quant` fails hold repair at clock-tree synthesis (worst
+  -106 ps after 1,071 buffers), because the 50 ps minimum input delay of the
+  SDC does not include the clock-tree delay of the launching flop. `sae_trigger`
+  was stopped by the out-of-memory killer on a shared machine and not rerun.
+  `link_rx`, `timing`, `link_align`, `requant`, `formatter` and `clock_ctrl`
+  have not been laid out.
+- Unit modules take their build as one configuration struct, so the layout
+  flow cannot lay out a unit at a reduced channel or latent count.
+- The upset runs use their own Verilator build with VPI and run only in the
+  64/16 build on one seed. The datapath upset test excuses the first frame
+  that differs within 150 cycles of a flip, because the ports do not show
+  which crossing held the flop. After a reset-synchronizer flip the upset
+  counters are re-read as a new baseline instead of being checked for an
+  exact count.
+- With Verilator seeds other than 1, most runs stop at the first clock edge
+  on `a_init_alone` in `sae_weight_bank`. The testbench holds `rst_n` low from
+  time zero without an edge, so the reset synchronizers keep their random
+  initial value until that edge and the assertion samples it. CI runs seed 1
+  only.
+- A failing run stops on `$fatal` and writes no coverage file, so a cover
+  point reached only by a failing run counts as missed.
+- Unit testbenches take some expected addresses, widths and counts from the
+  design package (`sae_pkg`) instead of their own tables. The top-level lane
+  model computes its CRC itself and checks it against the C model's.
+- The model re-arms a bank-swap command that arrives in the period of the
+  swap cutoff, where the specification folds it into that swap, and it clears
+  swap-pending at the cutoff, one period earlier than the design's STATUS
+  bits. No run reads STATUS in that window or sends the command then.
+- The model has no scrubber. In `top.weights_scrub_write` it corrects and
+  counts the flipped word at the next access instead, which matches the
+  design only once the test's write has completed.
 - The specification does not state at which cycle a lane event shows in its
   counter relative to a read's AR handshake. The model is asked at the first
   RVALID cycle, so a counter read while errored frames keep arriving could
   differ by one. No current run shows such a difference.
-- A frame whose CRC word arrives two cycles before a link-reset takes effect
-  still commits to the deskew buffer just after the clear. The model discards
-  it, and the testbench does not compare frames next to a deskew clear.
-- The link unit testbench applies a link-reset at once in its lane model, so
-  the boundary fixed in the lane (a CRC word one or two cycles before the
-  link-reset) is covered only by `top.link_reset`.
-- `make ci` took 22 and 32 minutes in two runs on 8 cores, over the ten-minute aim. Most
-  of it is Verilator builds of the testbenches and of the 30 mutants.
-- The upset target is not measured. There is no top-level campaign that flips
-  weight words, configuration and control state, and no test injects upsets
-  into the maintenance pipeline registers, the swap state, the reset
-  synchronizers or the clock-gate latches.
-- The power target is not measured, and there is no synthesis, timing or
-  layout flow yet (`make synth`, `make pnr` and `syn/` are missing). The
-  400 MHz timing rests on pipelining by inspection only, and no gate-level
-  simulation has been run.
-- The coverage target (90% of lines and branches, cover points) is not built.
-- The 100,000-crossing latency run is not built. The longest run is 20,000
-  crossings.
-- A resync that moves the read point earlier skips one crossing, which gets no
-  frame (counted in `SKIPS`). The short flagged frames that would keep every
-  crossing are not built.
-- The model has no scrubber. In `top.weights_scrub_write` it corrects and
-  counts the flipped word at the next access instead, which matches the
-  design only once the test's write has completed.
+- Layer two of the crossings before a schedule move has little slack: a
+  stretch of nine added cycles uses almost all of it. The frames are kept by
+  empty deskew beats during the gap and by taking an encoder result up to one
+  cycle late at the frame read.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, without an
   eqy or mcy proof.
-- The formatter and bypass units have no upset-injection test. Forcing a copy
-  of `sae_tmr_reg` with Verilator gave unreliable results there.
 - A failing RTL assertion stops a run without its `RESULT:` line. The runner
   counts such a run as failed.
 - The AXI write path accepts one address and data pair every two cycles.
-- The bypass unit holds about 8,300 flops, and its datapath is enabled by
-  load enables instead of clock gates.
 - The top-level test accepts either OKAY or SLVERR for a write that races a
   swap, and the model takes the draining window as 60 cycles.
