@@ -96,6 +96,9 @@ def upset_build(spec, channels, latent):
     key = "top.upset_%s_%s" % (channels, latent)
     mdir = os.path.join(BUILD, key)
     spec["build_key"] = key
+    # Public variables make the campaign several times slower than the normal
+    # build, and -O0 would multiply that again, so this build is optimized
+    spec["build"] = ["OPT_FAST=-O2" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
     spec["build"] += ["--vpi", "dv/upset/upset.vlt", os.path.join(mdir, "upset_datapath.vlt")]
     spec["prepare"] = [sys.executable, "dv/upset/gen_targets.py", channels, latent, mdir]
     spec["args"] = spec["args"] + ["+upset_targets=" + os.path.join(mdir, "upset_targets.txt")]

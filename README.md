@@ -120,31 +120,31 @@ against the C reference model) unless another target is named.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Bit-exact frames and trigger port, default build | 2,000 crossings, 0 differences | 20,000 | `make test` (`top.bitexact`) |
-| Bit-exact frames and trigger port, default build | FULL_BITEXACT | 20,000 | `make test-full` (`top.full_bitexact`) |
-| Latency from the last input word to the last frame word | UPSET_FULL_LATENCY | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
+| Bit-exact frames and trigger port, default build | 20,380 frames, 0 differences | 20,000 | `make test-full` (`top.full_bitexact`) |
+| Latency from the last input word to the last frame word | 76 cycles on every full frame: 20,102 crossings in `top.full_bitexact`, and 100,519 crossings in `top.upset_full` on the RTL before the schedule-move changes | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
-| Top-level runs | TOP_RUNS | all | `make test` |
-| Unit testbench runs | UNIT_RUNS | all | `make test` |
-| Upset campaign, short | UPSET_SHORT | no frame differs, every weight flip counted | `make test` (`top.upset`) |
-| Upset campaign, long | UPSET_FULL | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
+| Top-level runs | 54 of 55 pass, with `top.cov_fast_commands` failing as a listed known issue, in the last full pass before its fix; the fix was run on that test and eight others | all | `make test` |
+| Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds) | all | `make test` |
+| Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints | no frame differs, every weight flip counted | `make test` (`top.upset`) |
+| Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, counters reconciled at 202 checkpoints (one run, on the RTL before the schedule-move changes) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 140 flips, 20 per unit, 15 frames excused within 150 cycles of their flip, no other difference (one run on the pre-merge branch) | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
-| Coverage of `rtl/` | COVERAGE | 90% of lines and of branches | `make coverage` |
-| Cover points | COVER_POINTS | every point | `make coverage` |
+| Coverage of `rtl/` | 99.6% of lines (819/822) and 98.7% of branches (816/827), 2 exclusions, in the same pass; `sae_weight_counters.sv` is at 83.3% of branches | 90% of lines and of branches | `make coverage` |
+| Cover points | 34 of 39 hit in the same pass; the five missed are reached only by `top.cov_fast_commands` | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14 | proved | `make formal` |
-| Mutants | MUTANTS | 30, at most 2 waived | `make mutants` |
+| Mutants | 28 of 30 caught, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this release's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | SYNTH_CELLS | none | `make synth` |
-| Worst setup slack at WC (SS), ideal clock, no wires | SYNTH_SETUP | no negative slack | `make synth` |
-| Worst hold slack at BC (FF), before hold repair | SYNTH_HOLD | no negative slack after layout | `make synth` |
-| Redundant copies kept by synthesis | SYNTH_COPIES | every copy | `make synth` |
+| Synthesis, default build | 743,310 cells, 107,918 um2, 123,092 flops, 4,290 latches | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | +363 ps to flops, 0 ps to latches (met by borrowing), +1,010 ps at the clock-gating checks | no negative slack | `make synth` |
+| Worst hold slack at BC (FF), before hold repair | +32 ps | no negative slack after layout | `make synth` |
+| Redundant copies kept by synthesis | 20,097 register copies (6,699 bits x 3), 3 x 2 synchronizer flops, 1,430 x 3 gate latches, 52,992 weight flops (2 x 368 x 72) | every copy | `make synth` |
 | Layout at 400 MHz, WC and BC | `link_lane` (1,919 cells, setup +1169.6 ps, hold +3.9 ps), `encoder_column` (5,620 cells, +496.5 ps, +0.2 ps) and `axil_decoder` (6,325 cells, +1062.3 ps, +16.7 ps) pass with every net routed and 0 DRC; `quant` fails hold, `trigger` was stopped; the other units are not laid out | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | not complete: two replays on an earlier netlist matched the model over about 2,600 cycles each from X | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 75.7% of full occupancy in a partial 144-cycle window (49.85 mW against 65.82 mW, TT corner, ideal clock) on an earlier netlist | at most 45% | `make power` (run by hand on a cut window) |
 | Power in threshold mode against encoder mode | not measured | at most 30% | `make power` |
-| `make ci` duration | CI_TIME | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | 29 minutes on 8 cores up to the mutants (with `make test-full` running beside it); not measured on 2 cores | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Known issues
 
