@@ -130,11 +130,10 @@ The SDC has two exceptions:
 Results
 ~~~~~~~
 
-These figures come from ``make synth`` at the default build. Timing uses ideal
-clocks and no wire load, so it says nothing yet about clock skew or routing.
-The synthesis behind them ran with an earlier ``syn/keep.tcl`` that left the
-keep attribute on the wires as well, which keeps an unused inverter behind
-some triplicated flops, so the cell count and area are slightly high.
+These figures come from ``make synth`` at the default build, on the RTL of
+this release before a one-gate change to the weight store's STATUS register.
+Timing uses ideal clocks and no wire load, so it says nothing yet about clock
+skew or routing.
 
 .. list-table::
    :header-rows: 1
@@ -142,24 +141,29 @@ some triplicated flops, so the cell count and area are slightly high.
    * - Result
      - Figure
    * - Cells
-     - 743,310
+     - 709,043
    * - Area
-     - 107,918 um2
+     - 105,062 um2
    * - Flops, latches
-     - 123,092 flops, 4,290 latches (all in clock gates)
+     - 123,040 flops, 4,290 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +363 ps to flops, 0 ps to latches (met by borrowing), +1,010 ps at the
-       gating checks, +1,408 ps to outputs
+     - +129.6 ps to flops, 0 ps to latches (met by borrowing), +923.9 ps at
+       the gating checks, +1,638.5 ps to outputs
    * - Worst hold slack at BC
-     - +32 ps
+     - +32.3 ps
    * - Unconstrained data pins or outputs
      - none
    * - Redundant copies found
-     - all 20,097 register copies (372 ``sae_tmr_reg``), 3 x 2 synchronizer
+     - all 20,709 register copies (375 ``sae_tmr_reg``), 3 x 2 synchronizer
        flops, 1,430 x 3 enable latches, 52,992 weight-store flops
    * - Run time
-     - 44 minutes: synthesis 40 minutes (Yosys on one core, mostly ABC),
-       elaboration, STA at both corners and checks 4 minutes
+     - 58 minutes on a machine shared with other jobs, mostly ABC in Yosys
+
+The worst flop path starts at the layer-two serializer of the encoder
+(``u_encoder/u_out.u_l2_serial``), passes the requantization bias read and the
+weight store's capture logic and ends at the read registers of the weight
+banks, 48 cells deep. It crosses four units, so only ``make synth`` times it,
+and its margin is the first to watch once wires and the clock tree are added.
 
 .. list-table:: Cells, area and flops per unit
    :header-rows: 1
@@ -170,80 +174,75 @@ some triplicated flops, so the cell count and area are slightly high.
      - Flops
      - Latches
    * - top level and reset synchronizers
-     - 140
-     - 13
+     - 15
+     - 3
      - 6
      - 0
    * - ``u_axil_decoder``
-     - 7,263
-     - 1,042
+     - 6,242
+     - 992
      - 1,290
      - 0
    * - ``u_bypass``
-     - 58,483
-     - 8,087
-     - 8,826
+     - 50,122
+     - 6,965
+     - 8,161
      - 0
    * - ``u_calib``
-     - 48,100
-     - 6,474
+     - 42,821
+     - 6,240
      - 6,772
      - 48
    * - ``u_clock_ctrl``
-     - 8,902
-     - 1,256
+     - 7,430
+     - 1,191
      - 1,484
      - 0
    * - ``u_deskew``
-     - 49,671
-     - 8,214
-     - 12,614
+     - 49,936
+     - 8,290
+     - 12,719
      - 1,758
    * - ``u_encoder``
-     - 176,223
-     - 20,967
-     - 6,295
+     - 164,253
+     - 19,659
+     - 6,145
      - 132
    * - ``u_formatter``
-     - 27,974
-     - 5,017
-     - 8,391
+     - 27,620
+     - 5,231
+     - 9,037
      - 96
    * - ``u_link_rx``
-     - 34,215
-     - 4,897
+     - 28,126
+     - 4,521
      - 5,592
      - 0
    * - ``u_quant``
-     - 4,446
-     - 646
+     - 4,246
+     - 643
      - 734
      - 21
    * - ``u_requant``
-     - 32,986
-     - 3,974
+     - 33,826
+     - 4,065
      - 1,912
      - 24
    * - ``u_timing``
-     - 4,031
-     - 546
-     - 608
+     - 3,646
+     - 538
+     - 620
      - 0
    * - ``u_trigger``
-     - 7,922
-     - 1,059
+     - 7,261
+     - 1,022
      - 1,047
      - 3
    * - ``u_weight_store``
-     - 282,954
-     - 45,725
+     - 283,499
+     - 45,702
      - 67,521
      - 2,208
-   * - total
-     - 743,310
-     - 107,918
-     - 123,092
-     - 4,290
 
 Limitations
 ~~~~~~~~~~~
@@ -253,13 +252,7 @@ clock is ideal, and hold is repaired in layout once the skew is known.
 
 Logic that drives an unused output of a kept module has no register or port
 after it. OpenSTA lists its last pin as an unconstrained path, and the report
-counts these dead-end pins instead of failing on them (about 14,600 in the
-last run).
-
-The worst flop path (+363 ps, 45 cells) runs combinationally through four
-units, from the layer-two serializer in ``u_encoder`` through the bias read of
-``u_requant`` and the capture logic of the weight store to the read tag of its
-array port. It has the least margin for wires in a full-chip layout.
+counts these dead-end pins instead of failing on them (99 in the last run).
 
 The plan estimated 200,000 to 250,000 cells. Synthesis gives about three
 times that, mostly in the weight store and the encoder array, so layout takes

@@ -65,7 +65,7 @@ The cut follows the module hierarchy. A unit must stay under about 40,000
 cells, so the large units are either laid out through one representative
 part (one column of the encoder array, one lane of the link receiver) or not
 at all yet. ``make synth`` gives the synthesized size of every unit of
-``sae_top``. The whole block is about 743,000 cells, and the weight store
+``sae_top``. The whole block is about 709,000 cells, and the weight store
 (283,000) and the encoder (176,000) are most of it.
 
 .. list-table::
@@ -251,6 +251,7 @@ Each unit is timed against the port budgets of ``syn/constraints.sdc``
 that runs combinationally through several units is therefore only timed in
 ``make synth``, without wires. The longest such path in the synthesized
 netlist runs from the encoder output stage through requantization and the
-weight store registers to the array port read tag (45 cells deep). A layout
+weight store's capture logic to the read registers of the weight banks
+(48 cells deep). A layout
 of a representative part (one lane, one column) also leaves out the wiring of
 the whole unit, such as the operand fan-out to the 32 columns.

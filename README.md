@@ -136,10 +136,10 @@ against the C reference model) unless another target is named.
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14 | proved | `make formal` |
 | Mutants | 28 of 30 caught, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this release's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | 743,310 cells, 107,918 um2, 123,092 flops, 4,290 latches | none | `make synth` |
-| Worst setup slack at WC (SS), ideal clock, no wires | +363 ps to flops, 0 ps to latches (met by borrowing), +1,010 ps at the clock-gating checks | no negative slack | `make synth` |
+| Synthesis, default build | 709,043 cells, 105,062 um2, 123,040 flops, 4,290 latches; 58 minutes on a loaded machine | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | +129.6 ps to flops, 0 ps to latches (met by borrowing), +923.9 ps at the clock-gating checks | no negative slack | `make synth` |
 | Worst hold slack at BC (FF), before hold repair | +32 ps | no negative slack after layout | `make synth` |
-| Redundant copies kept by synthesis | 20,097 register copies (6,699 bits x 3), 3 x 2 synchronizer flops, 1,430 x 3 gate latches, 52,992 weight flops (2 x 368 x 72) | every copy | `make synth` |
+| Redundant copies kept by synthesis | 20,709 register copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,430 x 3 gate latches, 52,992 weight flops (2 x 368 x 72) | every copy | `make synth` |
 | Layout at 400 MHz, WC and BC | `link_lane` (1,919 cells, setup +1169.6 ps, hold +3.9 ps), `encoder_column` (5,620 cells, +496.5 ps, +0.2 ps) and `axil_decoder` (6,325 cells, +1062.3 ps, +16.7 ps) pass with every net routed and 0 DRC; `quant` fails hold, `trigger` was stopped; the other units are not laid out | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | not complete: two replays on an earlier netlist matched the model over about 2,600 cycles each from X | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 75.7% of full occupancy in a partial 144-cycle window (49.85 mW against 65.82 mW, TT corner, ideal clock) on an earlier netlist | at most 45% | `make power` (run by hand on a cut window) |
@@ -158,18 +158,20 @@ Each line is one issue and its reason.
   bypass unit have no clock gate, and the upset counters of the clock
   controller count on an ungated clock. The threshold-mode ratio is not
   measured. `make power` has not run end to end, because the Icarus replay of
-  the 743,000-cell netlist runs at about one cycle per second, so three
+  the netlist of about 750,000 cells runs at about one cycle per second, so three
   windows take more than two hours, and its compile needs 5 to 8 GB.
 - `make gate` has not run end to end (about 75 minutes of replay), so the
   netlist's bit-exact run and its known control outputs after reset are shown
   only over the first 2,600 cycles of two replays on an earlier netlist.
-- The synthesis figures come from a run with an earlier version of the keep
-  script (unused inverters left behind some kept flops), on the RTL before the
-  schedule-move changes. Timing is taken with ideal clocks and no wires.
-  A path of 45 cells crosses four units combinationally (encoder, requant,
-  weight-store capture, array-port read tag) with +363 ps of slack.
-- The synthesized design is about 743,000 cells, three times the planned
-  200,000 to 250,000. The weight store is 283,000 and the encoder 176,000.
+- The worst setup path of `make synth` has only +129.6 ps of slack with an
+  ideal clock and no wires. It runs 48 cells deep across four units, from the
+  encoder's layer-two serializer through the requantization bias read and the
+  weight store's capture logic into the register-file read registers, so it
+  is likely to fail once wires and the clock tree are added. The synthesis
+  figures were taken on this release's RTL before the one-gate change of the
+  weight store's STATUS swap-pending bit.
+- The synthesized design is about 709,000 cells, three times the planned
+  200,000 to 250,000. The weight store is 283,000 and the encoder 164,000.
   Units past 40,000 cells (weight bank, array port, encoder array, bypass,
   deskew, calibration) are not laid out whole, and paths that cross units are
   timed only by `make synth`.
