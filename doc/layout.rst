@@ -66,7 +66,7 @@ cells, so the large units are either laid out through one representative
 part (one column of the encoder array, one lane of the link receiver) or not
 at all yet. ``make synth`` gives the synthesized size of every unit of
 ``sae_top``. The whole block is about 709,000 cells, and the weight store
-(283,000) and the encoder (176,000) are most of it.
+(283,000) and the encoder (164,000) are most of it.
 
 .. list-table::
    :header-rows: 1
