@@ -87,18 +87,20 @@ def top_runs(full):
             "args": plusargs,
         })
         if name.startswith("upset"):
-            upset_build(runs[-1], channels, latent)
+            upset_build(runs[-1], channels, latent, full)
     return runs
 
 
-def upset_build(spec, channels, latent):
+def upset_build(spec, channels, latent, full):
     """Upset runs write design state through VPI, on a build whose targets are listed at build time."""
     key = "top.upset_%s_%s" % (channels, latent)
     mdir = os.path.join(BUILD, key)
     spec["build_key"] = key
     # Public variables make the campaign several times slower than the normal
-    # build, and -O0 would multiply that again, so this build is optimized
-    spec["build"] = ["OPT_FAST=-O2" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
+    # build, and -O0 would multiply that again, so the long runs of test-full
+    # get an optimized build. The short runs of make test keep the faster compile.
+    if full:
+        spec["build"] = ["OPT_FAST=-O2" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
     spec["build"] += ["--vpi", "dv/upset/upset.vlt", os.path.join(mdir, "upset_datapath.vlt")]
     spec["prepare"] = [sys.executable, "dv/upset/gen_targets.py", channels, latent, mdir]
     spec["args"] = spec["args"] + ["+upset_targets=" + os.path.join(mdir, "upset_targets.txt")]
