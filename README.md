@@ -124,17 +124,17 @@ against the C reference model) unless another target is named.
 | Latency from the last input word to the last frame word | 76 cycles on every full frame: 20,102 crossings in `top.full_bitexact`, and 100,519 crossings in `top.upset_full` on the RTL before the schedule-move changes | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
-| Top-level runs | 54 of 55 pass, with `top.cov_fast_commands` failing as a listed known issue, in the last full pass before its fix; the fix was run on that test and eight others | all | `make test` |
+| Top-level runs | 55 of 55 pass | all | `make test` |
 | Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, counters reconciled at 202 checkpoints (one run, on the RTL before the schedule-move changes) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 140 flips, 20 per unit, 15 frames excused within 150 cycles of their flip, no other difference (one run on the pre-merge branch) | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
-| Coverage of `rtl/` | 99.6% of lines (819/822) and 98.7% of branches (816/827), 2 exclusions, in the same pass; `sae_weight_counters.sv` is at 83.3% of branches | 90% of lines and of branches | `make coverage` |
-| Cover points | 34 of 39 hit in the same pass; the five missed are reached only by `top.cov_fast_commands` | every point | `make coverage` |
+| Coverage of `rtl/` | 99.6% of lines (819/822) and 98.7% of branches (816/827), 2 exclusions; `sae_encoder_out.sv` (87.5%) and `sae_weight_counters.sv` (83.3%) are below 90% of branches on their own | 90% of lines and of branches | `make coverage` |
+| Cover points | 39 of 39 hit | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14 | proved | `make formal` |
-| Mutants | 28 of 30 caught, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
+| Mutants | 28 of 30 caught, 2 waived as equivalent (M13 and M25 left the table when their lines were rewritten, M31 and M32 were drawn in their place) | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this release's changes, which do not touch the model's network) | 10,000 | `make onnx` |
 | Synthesis, default build | 709,043 cells, 105,062 um2, 123,040 flops, 4,290 latches; 58 minutes on a loaded machine | none | `make synth` |
 | Worst setup slack at WC (SS), ideal clock, no wires | +129.6 ps to flops, 0 ps to latches (met by borrowing), +923.9 ps at the clock-gating checks | no negative slack | `make synth` |
@@ -144,7 +144,7 @@ against the C reference model) unless another target is named.
 | Gate-level run of the netlist | not complete: two replays on an earlier netlist matched the model over about 2,600 cycles each from X | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 75.7% of full occupancy in a partial 144-cycle window (49.85 mW against 65.82 mW, TT corner, ideal clock) on an earlier netlist | at most 45% | `make power` (run by hand on a cut window) |
 | Power in threshold mode against encoder mode | not measured | at most 30% | `make power` |
-| `make ci` duration | 29 minutes on 8 cores up to the mutants (with `make test-full` running beside it); not measured on 2 cores | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | about 24 minutes on 8 cores (23 to the end of the mutants, then coverage); not measured on 2 cores | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Known issues
 
@@ -214,6 +214,14 @@ Each line is one issue and its reason.
   stretch of nine added cycles uses almost all of it. The frames are kept by
   empty deskew beats during the gap and by taking an encoder result up to one
   cycle late at the frame read.
+- `make ci` has not been timed on two cores, where it may run well past
+  the 30-minute aim. The runner fixes a build's compile job count when the
+  build starts, so a build that starts while others hold the cores compiles
+  on one core. The upset runs of `make test` take about seven minutes each at
+  -O0 with coverage.
+- `top.upset_full` in `make test-full` now uses an optimized injection build,
+  which has not been run. Its 100,519-crossing figure comes from the run on
+  the RTL before the schedule-move changes.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, without an
   eqy or mcy proof.
 - A failing RTL assertion stops a run without its `RESULT:` line. The runner
