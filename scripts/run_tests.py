@@ -86,6 +86,10 @@ def top_runs(full):
             "top": "tb_top",
             "args": plusargs,
         })
+        # A run's own +timeout= also bounds its wall-clock time
+        for arg in plusargs:
+            if arg.startswith("+timeout="):
+                runs[-1]["timeout"] = int(arg[len("+timeout="):])
         if name.startswith("upset"):
             upset_build(runs[-1], channels, latent, full)
     return runs
@@ -104,9 +108,6 @@ def upset_build(spec, channels, latent, full):
     spec["build"] += ["--vpi", "dv/upset/upset.vlt", os.path.join(mdir, "upset_datapath.vlt")]
     spec["prepare"] = [sys.executable, "dv/upset/gen_targets.py", channels, latent, mdir]
     spec["args"] = spec["args"] + ["+upset_targets=" + os.path.join(mdir, "upset_targets.txt")]
-    for arg in spec["args"]:
-        if arg.startswith("+timeout="):
-            spec["timeout"] = int(arg[len("+timeout="):])
 
 
 def compiler_cache():
