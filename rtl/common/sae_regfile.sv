@@ -1,6 +1,7 @@
 // Flop-based register file with one write and one read port. Every word sits
 // behind its own clock gate and is clocked only when written. Reads are
-// registered and the output holds its value on cycles without a read.
+// registered behind a gate on rd_en, so a bank that is not read draws no clock
+// and its output holds the last word read.
 module sae_regfile #(
   parameter int unsigned WORDS  = 16,
   parameter int unsigned WIDTH  = 72,
@@ -38,13 +39,23 @@ module sae_regfile #(
     assign mem[i] = word_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem[rd_addr];
+  logic rd_clk;
+
+  // Read data
+  sae_clock_gate u_gate_rd_data (
+    .clk  (clk),
+    .en   (rd_en),
+    .gclk (rd_clk)
+  );
+
+  always_ff @(posedge rd_clk) begin
+    rd_data <= mem[rd_addr];
   end
 
 `ifndef SYNTHESIS
   a_wr_addr: assert property (@(posedge clk) wr_en |-> int'(wr_addr) < WORDS);
   a_rd_addr: assert property (@(posedge clk) rd_en |-> int'(rd_addr) < WORDS);
+  a_rd_hold: assert property (@(posedge clk) !rd_en |=> $stable(rd_data));
 `endif
 
 endmodule
