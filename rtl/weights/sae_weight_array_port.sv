@@ -228,19 +228,43 @@ module sae_weight_array_port
   assign slice_valid = read_tag.read;
   assign slice_ded   = err_double;
 
-  // Data to the array, loaded only for the slices that were read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wt_data   <= '0;
-      bias_data <= '0;
-    end else begin
-      for (int s = 0; s < WT_SLICES; s++) begin
-        if (read_tag.read[s]) wt_data[s] <= slice_data[s];
-      end
-      for (int l = 0; l < BIAS_SLICES; l++) begin
-        if (read_tag.read[WT_SLICES+l]) bias_data[l] <= slice_data[WT_SLICES+l];
-      end
+  // Data to the array, clocked only for the slices that were read
+  for (genvar s = 0; s < WT_SLICES; s++) begin : g_wt_data
+    logic data_clk;
+
+    sae_clock_gate u_gate_wt_data (
+        .clk (clk),
+        .en  (read_tag.read[s]),
+        .gclk(data_clk)
+    );
+
+    dataword_t data_q;
+
+    always_ff @(posedge data_clk or negedge rst_n) begin
+      if (!rst_n) data_q <= '0;
+      else if (read_tag.read[s]) data_q <= slice_data[s];
     end
+
+    assign wt_data[s] = data_q;
+  end
+
+  for (genvar l = 0; l < BIAS_SLICES; l++) begin : g_bias_data
+    logic data_clk;
+
+    sae_clock_gate u_gate_bias_data (
+        .clk (clk),
+        .en  (read_tag.read[WT_SLICES+l]),
+        .gclk(data_clk)
+    );
+
+    dataword_t data_q;
+
+    always_ff @(posedge data_clk or negedge rst_n) begin
+      if (!rst_n) data_q <= '0;
+      else if (read_tag.read[WT_SLICES+l]) data_q <= slice_data[WT_SLICES+l];
+    end
+
+    assign bias_data[l] = data_q;
   end
 
   // Write-back and counting tags
@@ -291,15 +315,32 @@ module sae_weight_array_port
     end
   end
 
-  // Write-back codewords
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_data <= '0;
-    end else begin
-      for (int s = 0; s < SLICES; s++) begin
-        if (read_tag.read[s] && err_single[s] && !repeat_read[s]) wb_data[s] <= corrected[s];
-      end
+  // Write-back codewords, clocked only for a new single error
+  logic [SLICES-1:0] wb_load;
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      wb_load[s] = read_tag.read[s] && err_single[s] && !repeat_read[s];
     end
+  end
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_wb_data
+    logic wb_clk;
+
+    sae_clock_gate u_gate_wb_data (
+        .clk (clk),
+        .en  (wb_load[s]),
+        .gclk(wb_clk)
+    );
+
+    codeword_t code_q;
+
+    always_ff @(posedge wb_clk or negedge rst_n) begin
+      if (!rst_n) code_q <= '0;
+      else if (wb_load[s]) code_q <= corrected[s];
+    end
+
+    assign wb_data[s] = code_q;
   end
 
   assign written_tag_next = '{
@@ -323,7 +364,7 @@ module sae_weight_array_port
   );
 
   always_comb begin
-    result_tag_next.single = read_tag.read & err_single & ~repeat_read;
+    result_tag_next.single = wb_load;
     result_tag_next.uncorrectable = read_tag.read & err_double;
     result_tag_next.wt_ded = |(read_tag.used[WT_SLICES-1:0] & err_double[WT_SLICES-1:0]);
     result_tag_next.bias_ded  = |(read_tag.used[SLICES-1:WT_SLICES] & err_double[SLICES-1:WT_SLICES]);
@@ -418,6 +459,25 @@ module sae_weight_array_port
   assert property (@(posedge clk) disable iff (!rst_n) (wb_en[0] & wb_en[1]) == '0);
   a_no_read_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
+
+  // Gated groups take the word of every cycle that asked for it
+  for (genvar s = 0; s < SLICES; s++) begin : g_gate_check
+    if (s < WT_SLICES) begin : g_wt
+      a_wt_data_loaded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        read_tag.read[s] |=> wt_data[s] == $past(slice_data[s]));
+    end else begin : g_bias
+      a_bias_data_loaded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        read_tag.read[s] |=> bias_data[s-WT_SLICES] == $past(slice_data[s]));
+    end
+    a_wb_data_loaded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_load[s] |=> wb_data[s] == $past(corrected[s]));
+    a_wb_data_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !wb_load[s] |=> $stable(wb_data[s]));
+  end
 `endif
 
 endmodule

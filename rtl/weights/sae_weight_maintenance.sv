@@ -203,7 +203,16 @@ module sae_weight_maintenance
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Raw codeword
+  logic raw_clk;
+
+  sae_clock_gate u_gate_raw_code (
+      .clk (clk),
+      .en  (read_stage.valid),
+      .gclk(raw_clk)
+  );
+
+  always_ff @(posedge raw_clk or negedge rst_n) begin
     if (!rst_n) raw_code <= '0;
     else if (read_stage.valid) raw_code <= raw_word;
   end
@@ -254,7 +263,16 @@ module sae_weight_maintenance
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Fixed codeword
+  logic fixed_clk;
+
+  sae_clock_gate u_gate_fixed_code (
+      .clk (clk),
+      .en  (correct_stage.valid),
+      .gclk(fixed_clk)
+  );
+
+  always_ff @(posedge fixed_clk or negedge rst_n) begin
     if (!rst_n) fixed_code <= '0;
     else if (correct_stage.valid) fixed_code <= fixed_word;
   end
@@ -377,7 +395,16 @@ module sae_weight_maintenance
       .upset    (history_upset)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Written codeword
+  logic history_clk;
+
+  sae_clock_gate u_gate_history_code (
+      .clk (clk),
+      .en  (write_fire),
+      .gclk(history_clk)
+  );
+
+  always_ff @(posedge history_clk or negedge rst_n) begin
     if (!rst_n) history_code <= '0;
     else if (write_fire) history_code <= write_code;
   end
@@ -405,6 +432,17 @@ module sae_weight_maintenance
   a_write_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
     final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);
+
+  // Gated codewords load whenever their stage holds an operation
+  a_raw_code_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_stage.valid |=> raw_code == $past(raw_word));
+  a_fixed_code_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    correct_stage.valid |=> fixed_code == $past(fixed_word));
+  a_history_code_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_fire |=> history_code == $past(write_code));
 `endif
 
 endmodule
