@@ -73,7 +73,20 @@ module sae_encoder_array
   logic [ROWS-1:0]            low_nonzero_q;
   logic [ROWS-1:0]            high_nonzero_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Zero flags, clocked when one of them changes
+  logic flags_en;
+  logic flags_clk;
+
+  assign flags_en = clk_en && ({issue_operands.low_nonzero, issue_operands.high_nonzero}
+                               != {low_nonzero_q, high_nonzero_q});
+
+  sae_clock_gate u_gate_flags (
+      .clk (clk),
+      .en  (flags_en),
+      .gclk(flags_clk)
+  );
+
+  always_ff @(posedge flags_clk or negedge rst_n) begin
     if (!rst_n) begin
       low_nonzero_q  <= '0;
       high_nonzero_q <= '0;
@@ -171,6 +184,10 @@ module sae_encoder_array
   // Weight flags only come with a read
   a_ded_read :
   assert property (@(posedge clk) disable iff (!rst_n) wt_ded |-> mul_tag.valid);
+
+  a_flags_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !flags_en |=> $stable({low_nonzero_q, high_nonzero_q}));
 `endif
 
 endmodule

@@ -33,8 +33,10 @@ module sae_encoder_column
   logic                     data_en;
   logic                     data_clk;
 
-  // The column is clocked only while an operand or a sum is in it
-  assign data_en = clk_en && (|active || tree_busy || acc_load);
+  // The column is clocked only while an operand or a sum is in it. The
+  // activity flags of the tree share this clock, so a set sum_active must keep
+  // it open for the cycle that clears it.
+  assign data_en = clk_en && (|active || tree_busy || sum_active || acc_load);
 
   sae_clock_gate u_gate (
       .clk (clk),
@@ -43,7 +45,6 @@ module sae_encoder_column
   );
 
   sae_encoder_tree u_tree (
-      .clk       (clk),
       .data_clk  (data_clk),
       .rst_n     (rst_n),
       .clk_en    (clk_en),
@@ -68,5 +69,11 @@ module sae_encoder_column
   always_ff @(posedge data_clk) begin
     if (acc_load) acc_q <= total;
   end
+
+`ifndef SYNTHESIS
+  a_closed_tree_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clk_en && !data_en |-> !sum_active && !tree_busy && active == '0);
+`endif
 
 endmodule

@@ -48,10 +48,14 @@ module sae_encoder_hidden
       );
 
       for (genvar l = 0; l < 8; l++) begin : g_lane
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) nonzero_q[b][8*i+l] <= 1'b0;
-          else if (beat_write) nonzero_q[b][8*i+l] <= |hidden_beat.value[l];
+        logic nonzero_keep_q;
+
+        always_ff @(posedge beat_clk or negedge rst_n) begin
+          if (!rst_n) nonzero_keep_q <= 1'b0;
+          else if (beat_write) nonzero_keep_q <= |hidden_beat.value[l];
         end
+
+        assign nonzero_q[b][8*i+l] = nonzero_keep_q;
 
         logic [ACT_W-1:0] keep_q;
 

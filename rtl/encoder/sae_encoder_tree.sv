@@ -3,7 +3,6 @@ module sae_encoder_tree
   import sae_pkg::*;
   import sae_encoder_pkg::*;
 (
-    input  logic                                 clk,
     input  logic                                 data_clk,
     input  logic                                 rst_n,
     input  logic                                 clk_en,
@@ -32,7 +31,7 @@ module sae_encoder_tree
 
     assign pair_active = active[2*p] || active[2*p+1];
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge data_clk or negedge rst_n) begin
       if (!rst_n) pair_active_q[p] <= 1'b0;
       else if (clk_en) pair_active_q[p] <= pair_active;
     end
@@ -59,7 +58,7 @@ module sae_encoder_tree
 
   assign any_active = |pair_active_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge data_clk or negedge rst_n) begin
     if (!rst_n) sum_active <= 1'b0;
     else if (clk_en) sum_active <= any_active;
   end

@@ -112,7 +112,6 @@ module sae_requant
 
   // Lanes
   logic [LANES-1:0][ACT_W-1:0] lane_value;
-  logic [LANES-1:0]            live_q     [3:5];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     sae_bias_word_t word;
@@ -124,12 +123,13 @@ module sae_requant
     assign unused_reserved = ^word.reserved;
 
     // The lane is clocked only while a live value is in it
-    logic live;
-    logic lane_en;
-    logic lane_clk;
+    logic       live;
+    logic [5:3] live_q;
+    logic       lane_en;
+    logic       lane_clk;
 
-    assign lane_en = clk_en && (used[0][l] || used[1][l] || live || live_q[3][l] || live_q[4][l]
-                             || used[5][l]);
+    assign lane_en = clk_en && (used[0][l] || used[1][l] || live || live_q[3] || live_q[4]
+                             || live_q[5] || used[5][l]);
 
     sae_clock_gate u_gate (
         .clk (clk),
@@ -161,9 +161,9 @@ module sae_requant
     logic        [ MULT_W-1:0] mult_q;
     logic        [SHIFT_W-1:0] shift3_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) live_q[3][l] <= 1'b0;
-      else if (clk_en) live_q[3][l] <= live;
+    always_ff @(posedge lane_clk or negedge rst_n) begin
+      if (!rst_n) live_q[3] <= 1'b0;
+      else if (clk_en) live_q[3] <= live;
     end
 
     always_ff @(posedge lane_clk) begin
@@ -181,23 +181,23 @@ module sae_requant
     logic signed [PRODUCT_W-1:0] product_q;
     logic        [  SHIFT_W-1:0] shift5_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        live_q[4][l] <= 1'b0;
-        live_q[5][l] <= 1'b0;
+        live_q[4] <= 1'b0;
+        live_q[5] <= 1'b0;
       end else if (clk_en) begin
-        live_q[4][l] <= live_q[3][l];
-        live_q[5][l] <= live_q[4][l];
+        live_q[4] <= live_q[3];
+        live_q[5] <= live_q[4];
       end
     end
 
     always_ff @(posedge lane_clk) begin
-      if (clk_en && live_q[3][l]) begin
+      if (clk_en && live_q[3]) begin
         part_low_q  <= PART_W'(t_q) * $signed({1'b0, mult_q[HALF_W-1:0]});
         part_high_q <= PART_W'(t_q) * $signed({1'b0, mult_q[MULT_W-1:HALF_W]});
         shift4_q    <= shift3_q;
       end
-      if (clk_en && live_q[4][l]) begin
+      if (clk_en && live_q[4]) begin
         product_q <= PRODUCT_W'(part_low_q) + (PRODUCT_W'(part_high_q) <<< HALF_W);
         shift5_q  <= shift4_q;
       end
@@ -229,7 +229,7 @@ module sae_requant
     logic [ACT_W-1:0] out_q;
 
     always_ff @(posedge lane_clk) begin
-      if (clk_en && used[5][l]) out_q <= live_q[5][l] ? rounded : '0;
+      if (clk_en && used[5][l]) out_q <= live_q[5] ? rounded : '0;
     end
 
     assign lane_value[l] = out_q;
@@ -255,6 +255,13 @@ module sae_requant
 `ifndef SYNTHESIS
   a_bias_ded :
   assert property (@(posedge clk) disable iff (!rst_n) bias_ded |-> tag[2].valid);
+
+  // A closed lane gate must find nothing to clear in the live flags
+  for (genvar l = 0; l < LANES; l++) begin : g_live_check
+    a_closed_lane_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clk_en && !g_lane[l].lane_en |-> g_lane[l].live_q == '0 && !g_lane[l].live);
+  end
 `endif
 
 endmodule
