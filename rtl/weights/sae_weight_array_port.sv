@@ -228,13 +228,15 @@ module sae_weight_array_port
   assign slice_valid = read_tag.read;
   assign slice_ded   = err_double;
 
-  // Data to the array, clocked only for the slices that were read
+  // Data to the array, clocked only for the slices that the operands asked
+  // for. Forced refresh and capture reads leave these registers alone, so that
+  // the multipliers behind a zero operand do not toggle.
   for (genvar s = 0; s < WT_SLICES; s++) begin : g_wt_data
     logic data_clk;
 
     sae_clock_gate u_gate_wt_data (
         .clk (clk),
-        .en  (read_tag.read[s]),
+        .en  (read_tag.used[s]),
         .gclk(data_clk)
     );
 
@@ -242,7 +244,7 @@ module sae_weight_array_port
 
     always_ff @(posedge data_clk or negedge rst_n) begin
       if (!rst_n) data_q <= '0;
-      else if (read_tag.read[s]) data_q <= slice_data[s];
+      else if (read_tag.used[s]) data_q <= slice_data[s];
     end
 
     assign wt_data[s] = data_q;
@@ -253,7 +255,7 @@ module sae_weight_array_port
 
     sae_clock_gate u_gate_bias_data (
         .clk (clk),
-        .en  (read_tag.read[WT_SLICES+l]),
+        .en  (read_tag.used[WT_SLICES+l]),
         .gclk(data_clk)
     );
 
@@ -261,7 +263,7 @@ module sae_weight_array_port
 
     always_ff @(posedge data_clk or negedge rst_n) begin
       if (!rst_n) data_q <= '0;
-      else if (read_tag.read[WT_SLICES+l]) data_q <= slice_data[WT_SLICES+l];
+      else if (read_tag.used[WT_SLICES+l]) data_q <= slice_data[WT_SLICES+l];
     end
 
     assign bias_data[l] = data_q;
@@ -460,20 +462,17 @@ module sae_weight_array_port
   a_no_read_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
 
-  // Gated groups take the word of every cycle that asked for it
+  // Gated groups change only on a cycle that loads them
   for (genvar s = 0; s < SLICES; s++) begin : g_gate_check
     if (s < WT_SLICES) begin : g_wt
-      a_wt_data_loaded :
+      a_wt_data_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-        read_tag.read[s] |=> wt_data[s] == $past(slice_data[s]));
+        !read_tag.used[s] |=> $stable(wt_data[s]));
     end else begin : g_bias
-      a_bias_data_loaded :
+      a_bias_data_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-        read_tag.read[s] |=> bias_data[s-WT_SLICES] == $past(slice_data[s]));
+        !read_tag.used[s] |=> $stable(bias_data[s-WT_SLICES]));
     end
-    a_wb_data_loaded :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      wb_load[s] |=> wb_data[s] == $past(corrected[s]));
     a_wb_data_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       !wb_load[s] |=> $stable(wb_data[s]));

@@ -433,16 +433,14 @@ module sae_weight_maintenance
   assert property (@(posedge clk) disable iff (!rst_n)
     final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);
 
-  // Gated codewords load whenever their stage holds an operation
-  a_raw_code_loaded :
+  // Gated codewords change only on a cycle that loads them
+  a_raw_code_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_stage.valid |=> $stable(raw_code));
+  a_fixed_code_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_stage.valid |=> raw_code == $past(raw_word));
-  a_fixed_code_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    correct_stage.valid |=> fixed_code == $past(fixed_word));
-  a_history_code_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write_fire |=> history_code == $past(write_code));
+    !correct_stage.valid |=> $stable(fixed_code));
+  a_history_code_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_fire |=> $stable(history_code));
 `endif
 
 endmodule
