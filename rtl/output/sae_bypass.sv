@@ -67,6 +67,8 @@ module sae_bypass
 
   // Input stage
   logic                                   accept;
+  logic                                   input_active;
+  logic                                   input_clk;
   logic                                   beat_valid;
   logic                                   beat_top;
   logic                                   beat_first;
@@ -77,12 +79,20 @@ module sae_bypass
   assign accept = clk_en && byp_beat.valid &&
                   (byp_beat.mode == MODE_ZERO_SUP || byp_beat.mode == MODE_TOP12);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign input_active = accept || (clk_en && beat_valid);
+
+  sae_clock_gate u_gate_input (
+      .clk (clk),
+      .en  (input_active),
+      .gclk(input_clk)
+  );
+
+  always_ff @(posedge input_clk or negedge rst_n) begin
     if (!rst_n) beat_valid <= 1'b0;
     else if (clk_en) beat_valid <= accept;
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge input_clk) begin
     if (accept) begin
       beat_top    <= byp_beat.mode == MODE_TOP12;
       beat_first  <= byp_beat.first;
@@ -100,14 +110,25 @@ module sae_bypass
   end
 
   // Zero suppression
+  logic                                             zs_active;
+  logic                                             zs_clk;
+  logic                                             zs_busy;
   logic [                ZS_LIST-1:0][ENERGY_W-1:0] zs_energy;
   logic [MAX_LANES*LANE_CHANNELS-1:0]               zs_map;
   logic [                        6:0]               zs_count;
 
+  assign zs_active = clk_en && ((beat_valid && !beat_top) || zs_busy);
+
+  sae_clock_gate u_gate_zero_sup (
+      .clk (clk),
+      .en  (zs_active),
+      .gclk(zs_clk)
+  );
+
   sae_zero_sup #(
       .LIST_LEN(ZS_LIST)
   ) u_zero_sup (
-      .clk       (clk),
+      .clk       (zs_clk),
       .rst_n     (rst_n),
       .en        (clk_en),
       .in_valid  (beat_valid && !beat_top),
@@ -117,19 +138,32 @@ module sae_bypass
       .threshold (zs_threshold),
       .hit_energy(zs_energy),
       .hit_map   (zs_map),
-      .hit_count (zs_count)
+      .hit_count (zs_count),
+      .busy      (zs_busy)
   );
 
   // Top-12 sort and merge tree
+  logic                                  top_active;
+  logic                                  top_clk;
+  logic                                  sort_busy;
+  logic [  TREE_LEVELS-1:0]              merge_busy;
   logic                                  sorted_valid;
   logic [              2:0]              sorted_index;
   logic                                  sorted_last;
   logic [LANE_CHANNELS-1:0][ENTRY_W-1:0] sorted_list;
 
+  assign top_active = clk_en && ((beat_valid && beat_top) || sort_busy || |merge_busy);
+
+  sae_clock_gate u_gate_top (
+      .clk (clk),
+      .en  (top_active),
+      .gclk(top_clk)
+  );
+
   sae_sort8 #(
       .ENTRY_W(ENTRY_W)
   ) u_sort8 (
-      .clk      (clk),
+      .clk      (top_clk),
       .rst_n    (rst_n),
       .en       (clk_en),
       .in_valid (beat_valid && beat_top),
@@ -139,7 +173,8 @@ module sae_bypass
       .out_valid(sorted_valid),
       .out_index(sorted_index),
       .out_last (sorted_last),
-      .out_list (sorted_list)
+      .out_list (sorted_list),
+      .busy     (sort_busy)
   );
 
   logic [TREE_LEVELS:0]                              node_valid;
@@ -162,7 +197,7 @@ module sae_bypass
         .WIDTH  (NODE_WIDTH),
         .KEEP   (TOP_COUNT)
     ) u_merge (
-        .clk      (clk),
+        .clk      (top_clk),
         .rst_n    (rst_n),
         .en       (clk_en),
         .in_valid (node_valid[level]),
@@ -172,7 +207,8 @@ module sae_bypass
         .out_valid(node_valid[level+1]),
         .out_index(node_index[level+1]),
         .out_last (node_last[level+1]),
-        .out_list (node_list[level+1])
+        .out_list (node_list[level+1]),
+        .busy     (merge_busy[level])
     );
   end
 
@@ -291,10 +327,17 @@ module sae_bypass
   );
 
   // Result register
+  logic                       result_clk;
   logic [          6:0]       result_hits;
   logic [BYP_WORDS-1:0][15:0] result_payload;
 
-  always_ff @(posedge clk) begin
+  sae_clock_gate u_gate_result (
+      .clk (clk),
+      .en  (top_emit || zs_emit),
+      .gclk(result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
     if (top_emit) begin
       result_hits    <= '0;
       result_payload <= top_payload;
@@ -348,6 +391,20 @@ module sae_bypass
   a_defer_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     emit_q.deferred.valid |-> !top_emit && !(|zs_due));
+
+  // Gated groups hold while their gate is shut, and no beat enters a shut group
+  a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !input_active |=> $stable({beat_valid, beat_top, beat_index, beat_energy}));
+  a_top_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !top_active |=> $stable({sorted_valid, sorted_list, node_valid, node_list}));
+  a_zero_sup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !zs_active |=> $stable({zs_energy, zs_map, zs_count}));
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(top_emit || zs_emit) |=> $stable({result_hits, result_payload}));
 `endif
 
 endmodule

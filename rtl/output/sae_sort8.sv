@@ -12,7 +12,8 @@ module sae_sort8 #(
     output logic                    out_valid,
     output logic [2:0]              out_index,
     output logic                    out_last,
-    output logic [7:0][ENTRY_W-1:0] out_list
+    output logic [7:0][ENTRY_W-1:0] out_list,
+    output logic                    busy
 );
 
   localparam int unsigned SIZE = 8;
@@ -79,5 +80,8 @@ module sae_sort8 #(
   assign out_index = index[LEVELS];
   assign out_last  = last[LEVELS];
   assign out_list  = list[LEVELS];
+
+  // Pipeline occupied
+  assign busy = |valid[LEVELS:1];
 
 endmodule

@@ -18,7 +18,8 @@ module sae_top_merge #(
     output logic                          out_valid,
     output logic [      2:0]              out_index,
     output logic                          out_last,
-    output logic [WIDTH-1:0][ENTRY_W-1:0] out_list
+    output logic [WIDTH-1:0][ENTRY_W-1:0] out_list,
+    output logic                          busy
 );
 
   localparam int unsigned LEVELS = $clog2(WIDTH);
@@ -94,6 +95,10 @@ module sae_top_merge #(
   assign out_valid = valid[STAGES];
   assign out_index = index[STAGES];
   assign out_last  = last[STAGES];
+
+  // Pipeline occupied. The hold register is left out because it loads only on
+  // a valid input, which the parent already counts as activity.
+  assign busy = |valid[STAGES:1];
 
   // Entries past KEEP are dropped, so the next node sees empties there
   always_comb begin

@@ -17,7 +17,8 @@ module sae_zero_sup
     input  logic [               ENERGY_W-1:0]               threshold,
     output logic [               LIST_LEN-1:0][ENERGY_W-1:0] hit_energy,
     output logic [MAX_LANES*LANE_CHANNELS-1:0]               hit_map,
-    output logic [                        6:0]               hit_count
+    output logic [                        6:0]               hit_count,
+    output logic                                             busy
 );
 
   localparam int unsigned CH = LANE_CHANNELS;
@@ -82,6 +83,9 @@ module sae_zero_sup
       packed_count  <= compact_count;
     end
   end
+
+  // Pipeline occupied
+  assign busy = hit_valid || packed_valid;
 
   // Stage 3: placement at the running count
   logic [6:0] base;
