@@ -251,7 +251,15 @@ module sae_formatter
   assign enc_at_read = read && enc_result.valid && enc_result.seq == read_seq;
   assign enc_at_fire = fire && enc_result.valid && enc_result.seq == assembly_q.seq;
 
-  always_ff @(posedge clk) begin
+  logic late_clk;
+
+  sae_clock_gate u_gate_late (
+      .clk (clk),
+      .en  (enc_at_read),
+      .gclk(late_clk)
+  );
+
+  always_ff @(posedge late_clk) begin
     if (enc_at_read) enc_late_q <= enc_now;
   end
 
@@ -341,7 +349,18 @@ module sae_formatter
   );
 
   // Frame buffer
-  always_ff @(posedge clk) begin
+  logic frame_load;
+  logic frame_clk;
+
+  assign frame_load = fire || short_load || frame_q.active;
+
+  sae_clock_gate u_gate_frame (
+      .clk (clk),
+      .en  (frame_load),
+      .gclk(frame_clk)
+  );
+
+  always_ff @(posedge frame_clk) begin
     if (fire) begin
       frame_buf   <= frame_words;
       trig_bits_q <= enc.trig;
@@ -361,8 +380,20 @@ module sae_formatter
     if (frame_q.active) crc_q <= crc_next;
   end
 
-  // Output lanes
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Output lanes. The lanes clear on the cycle after a frame, so the gate also
+  // stays open while any of them is still nonzero.
+  logic lanes_load;
+  logic lanes_clk;
+
+  assign lanes_load = frame_q.active || (|{out_data, trig_bits, trig_bx});
+
+  sae_clock_gate u_gate_lanes (
+      .clk (clk),
+      .en  (lanes_load),
+      .gclk(lanes_clk)
+  );
+
+  always_ff @(posedge lanes_clk or negedge rst_n) begin
     if (!rst_n) begin
       out_data  <= '0;
       trig_bits <= '0;
@@ -580,6 +611,16 @@ module sae_formatter
   a_idle_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
     !out_valid[OUT_LANES-1] |-> out_data[OUT_LANES-1] == '0);
+
+  // Gated groups hold while their gate is shut, and lanes clear after a frame
+  a_frame_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !frame_load |=> $stable({frame_buf, crc_q, trig_bits_q, trig_bx_q}));
+  a_late_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !enc_at_read |=> $stable(enc_late_q));
+  a_lanes_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !frame_q.active |=> out_data == '0 && trig_bits == '0 && trig_bx == '0);
 `endif
 
 endmodule
