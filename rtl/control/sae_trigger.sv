@@ -85,14 +85,7 @@ module sae_trigger
     return merged;
   endfunction
 
-  logic       gclk;
   logic [9:0] tmr_upset;
-
-  sae_clock_gate u_clock_gate (
-    .clk  (clk),
-    .en   (clk_en),
-    .gclk (gclk)
-  );
 
   // ---------------------------------------------------------------------------
   // Configuration registers
@@ -191,7 +184,15 @@ module sae_trigger
     .upset     (tmr_upset[4])
   );
 
-  always_ff @(posedge gclk) begin
+  logic square_clk;
+
+  sae_clock_gate u_gate_square (
+    .clk  (clk),
+    .en   (accept),
+    .gclk (square_clk)
+  );
+
+  always_ff @(posedge square_clk) begin
     if (accept) begin
       for (int l = 0; l < HALF; l++) begin
         square_value[l] <= q_beat.value[l] & beat_mask[l];
@@ -228,7 +229,15 @@ module sae_trigger
     .upset     (tmr_upset[5])
   );
 
-  always_ff @(posedge gclk) begin
+  logic sum_clk;
+
+  sae_clock_gate u_gate_sum (
+    .clk  (clk),
+    .en   (clk_en && square_tag.valid),
+    .gclk (sum_clk)
+  );
+
+  always_ff @(posedge sum_clk) begin
     if (square_tag.valid) begin
       sum_value   <= square_value;
       sum_ded     <= square_ded;
@@ -262,7 +271,15 @@ module sae_trigger
     .upset     (tmr_upset[6])
   );
 
-  always_ff @(posedge gclk) begin
+  logic hold_clk;
+
+  sae_clock_gate u_gate_hold (
+    .clk  (clk),
+    .en   (clk_en && hold_load),
+    .gclk (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
     if (hold_load) begin
       hold_value   <= sum_value;
       hold_ded     <= sum_ded;
@@ -327,7 +344,15 @@ module sae_trigger
     .upset     (tmr_upset[8])
   );
 
-  always_ff @(posedge gclk) begin
+  logic result_clk;
+
+  sae_clock_gate u_gate_result (
+    .clk  (clk),
+    .en   (clk_en && complete),
+    .gclk (result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
     if (complete) begin
       result_score     <= score;
       result_hi        <= score >= thr_hi;
@@ -486,6 +511,8 @@ module sae_trigger
 `ifndef SYNTHESIS
   a_result_pulse: assert property (@(posedge clk) disable iff (!rst_n)
     enc_result.valid |=> !enc_result.valid);
+  a_result_held: assert property (@(posedge clk) disable iff (!rst_n)
+    !(clk_en && complete) |=> $stable({result_score, result_hi, result_lo, result_high_half}));
   a_halves_paired: assert property (@(posedge clk) disable iff (!rst_n)
     complete && hold_tag.valid |-> hold_match);
   a_beat_index: assert property (@(posedge clk) disable iff (!rst_n)
