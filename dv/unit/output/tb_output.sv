@@ -98,6 +98,32 @@ module tb_output;
     if (rst_n && u_bypass.emit_q.deferred.valid) deferred <= deferred + 1;
   end
 
+  // Bypass clock gates. A group's gate must be shut once its mode has sent no
+  // beat for GATE_WINDOW cycles, which is well past the deepest pipeline.
+  localparam int unsigned GATE_WINDOW = 64;
+
+  int unsigned since_top = GATE_WINDOW + 1;
+  int unsigned since_zs = GATE_WINDOW + 1;
+  int unsigned top_open;
+  int unsigned zs_open;
+  int unsigned gate_errors;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_bypass.u_gate_top.en) top_open++;
+      if (u_bypass.u_gate_zero_sup.en) zs_open++;
+      if (u_bypass.u_gate_top.en && since_top > GATE_WINDOW) begin
+        if (gate_errors++ < 5) $display("top-12 gate open %0d cycles after a top-12 beat", since_top);
+      end
+      if (u_bypass.u_gate_zero_sup.en && since_zs > GATE_WINDOW) begin
+        if (gate_errors++ < 5)
+          $display("zero-suppression gate open %0d cycles after a zero-suppression beat", since_zs);
+      end
+    end
+    since_top <= (byp_beat.valid && byp_beat.mode == MODE_TOP12) ? 0 : since_top + 1;
+    since_zs  <= (byp_beat.valid && byp_beat.mode == MODE_ZERO_SUP) ? 0 : since_zs + 1;
+  end
+
   // Energies with exactly `hits` channels above the threshold
   function automatic void fill_hits(ref crossing_t x, input int hits);
     int order[$];
@@ -391,6 +417,11 @@ module tb_output;
     if (deferred == 0) begin
       errors++;
       $display("no deferred zero-suppression result was exercised");
+    end
+    $display("top-12 gate open %0d cycles, zero-suppression gate open %0d cycles", top_open, zs_open);
+    if (top_open == 0 || zs_open == 0 || gate_errors != 0) begin
+      errors++;
+      $display("bypass clock gates: %0d cycles open outside their mode", gate_errors);
     end
     if (frames_checked != crossings.size()) begin
       errors++;
