@@ -926,6 +926,20 @@ void sae_model_free(sae_model_t *m)
   free(m);
 }
 
+/* The instance holds no pointers, so a copy is a plain assignment */
+sae_model_t *sae_model_clone(const sae_model_t *m)
+{
+  sae_model_t *c = (sae_model_t *)malloc(sizeof *c);
+  if (c)
+    *c = *m;
+  return c;
+}
+
+void sae_model_copy(sae_model_t *to, const sae_model_t *from)
+{
+  *to = *from;
+}
+
 void sae_model_reset(sae_model_t *m)
 {
   int channels = m->channels;

@@ -51,6 +51,8 @@ void     sae_network(int channels, int latent,
 /* Model instance */
 sae_model_t *sae_model_new(int channels, int latent);
 void     sae_model_free(sae_model_t *m);
+sae_model_t *sae_model_clone(const sae_model_t *m);
+void     sae_model_copy(sae_model_t *to, const sae_model_t *from);
 void     sae_model_reset(sae_model_t *m);
 void     sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_valid,
                          int fc_valid, int fc_cmd, sae_ports_t *expect);

@@ -1143,6 +1143,7 @@ module tb_top
   `include "moves.svh"
   `include "vectors.svh"
   `include "cov_fast.svh"
+  `include "mode_phase.svh"
 
   initial begin
     string name;
@@ -1180,6 +1181,7 @@ module tb_top
       "clears": test_clears();
       "power": test_power();
       "cov_fast_commands": test_cov_fast_commands();
+      "mode_phase": test_mode_phase();
       default: upset_run(name);
     endcase
     finish();
