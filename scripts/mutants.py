@@ -114,7 +114,7 @@ def draw(opts):
     print("drew %d rows for %s" % (len(picked), opts.unit))
 
 
-def run_one(row, cores):
+def run_one(row, jobserver):
     work = os.path.join(WORK, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -134,9 +134,9 @@ def run_one(row, cores):
     # Every copy shares the compiler cache of the main tree, so the Verilator
     # runtime and unchanged files compile once
     env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
-    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--quick", "--jobs", str(cores),
-                           "--only", row["test"]],
-                          cwd=work, capture_output=True, text=True, env=env)
+    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--quick",
+                           "--jobserver", "%d,%d" % jobserver, "--only", row["test"]],
+                          cwd=work, capture_output=True, text=True, env=env, pass_fds=jobserver)
     out = proc.stdout
     with open(os.path.join(WORK, row["id"] + ".log"), "w") as f:
         f.write(out + proc.stderr)
@@ -159,10 +159,14 @@ def run(opts):
         print("no mutant in the table")
         print("0 passed, 1 failed")
         return 1
+    # One token per core, shared by the builds and runs of every mutant copy
+    jobs = max(1, opts.jobs)
+    jobserver = os.pipe()
+    os.write(jobserver[1], b"+" * jobs)
+
     results = []
-    cores = 2 if opts.jobs >= 2 else 1
-    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // cores)) as pool:
-        for row, verdict in pool.map(lambda row: run_one(row, cores), rows):
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for row, verdict in pool.map(lambda row: run_one(row, jobserver), rows):
             results.append((row, verdict))
             print("%s %-8s %-44s %s" % (row["id"], row["unit"], row["test"], verdict), flush=True)
     waivers = {}

@@ -4,6 +4,7 @@ import argparse
 import heapq
 import json
 import os
+import select
 import shutil
 import subprocess
 import sys
@@ -17,13 +18,12 @@ TIMEOUT = 900
 # Verilator otherwise joins the generated C++ into one file per build job, on
 # which gcc takes many times longer than on the separate files
 VERILATOR = [
-    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+    "verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0",
     "lint/verilator.vlt", "-f", "rtl/sae.f", "-f", "dv/coverage/coverage.f",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 SEED = ["+verilator+seed+1", "+verilator+rand+reset+2"]
-BUILD_JOBS = 2
 
 
 def read_lines(path):
@@ -122,20 +122,29 @@ def compiler_cache():
     return env
 
 
-def build(mdir, args, jobs, log, env, prepare=None):
-    cmd = VERILATOR + ["-j", str(jobs), "-Mdir", mdir] + args
+def build(mdir, top, args, log, env, pool, prepare=None):
+    """Verilates, then compiles with make, whose compile jobs draw cores from the pool."""
+    verilate = VERILATOR + ["-Mdir", mdir]
+    compile_cmd = ["make", "-C", mdir, "-f", "V%s.mk" % top]
+    words = iter(args)
+    for word in words:
+        if word == "-MAKEFLAGS":
+            compile_cmd.append(next(words))
+        else:
+            verilate.append(word)
+    verilate_env = {name: value for name, value in env.items() if name not in ("MAKEFLAGS", "MFLAGS")}
+    env = dict(env, MAKEFLAGS=pool.makeflags)
     os.makedirs(mdir, exist_ok=True)
     start = time.time()
+    steps = ([(prepare, None)] if prepare else []) + [(verilate, verilate_env), (compile_cmd, env)]
     with open(log, "w") as f:
-        if prepare:
-            f.write(" ".join(prepare) + "\n")
+        for cmd, cmd_env in steps:
+            f.write(" ".join(cmd) + "\n")
             f.flush()
-            if subprocess.call(prepare, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT) != 0:
+            if subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=cmd_env,
+                               pass_fds=(pool.read_fd, pool.write_fd)) != 0:
                 return False, time.time() - start
-        f.write(" ".join(cmd) + "\n")
-        f.flush()
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=env)
-    return rc == 0, time.time() - start
+    return True, time.time() - start
 
 
 def run(run_spec, mdir, log, coverage_file):
@@ -157,46 +166,69 @@ def run(run_spec, mdir, log, coverage_file):
 
 
 class Pool:
-    """Runs tasks on a fixed number of cores; a task takes one core, a build up to BUILD_JOBS."""
+    """Cores are tokens in a GNU make jobserver pipe.
 
-    def __init__(self, cores):
-        self.cores = cores
-        self.free = cores
+    The runner takes one token for every build or run it starts, and the make of
+    a running build takes further tokens for its compile jobs, so a core that
+    frees up goes to whichever build or run asks first, however late the build
+    started. Mutant runs pass one pool to every copy with --jobserver.
+    """
+
+    def __init__(self, cores=0, fds=None):
+        if fds:
+            self.read_fd, self.write_fd = fds
+        else:
+            self.read_fd, self.write_fd = os.pipe()
+            os.write(self.write_fd, b"+" * cores)
+        for fd in (self.read_fd, self.write_fd):
+            os.set_inheritable(fd, True)
+        self.makeflags = "-j --jobserver-auth=%d,%d" % (self.read_fd, self.write_fd)
         self.running = 0
         self.queue = []
         self.count = 0
         self.cond = threading.Condition()
 
-    def submit(self, priority, wants, func):
+    def submit(self, priority, func):
         with self.cond:
-            heapq.heappush(self.queue, (priority, self.count, wants, func))
+            heapq.heappush(self.queue, (priority, self.count, func))
             self.count += 1
             self.cond.notify_all()
 
-    def _start(self, cores, func):
-        def body():
+    def _body(self, func):
+        try:
+            func()
+        finally:
+            os.write(self.write_fd, b"+")
+            with self.cond:
+                self.running -= 1
+                self.cond.notify_all()
+
+    def _take_token(self):
+        # make 4.4 sets the shared read end non-blocking, so we wait in select
+        # and read again when another reader has taken the token first
+        while True:
+            select.select([self.read_fd], [], [])
             try:
-                func(cores)
-            finally:
-                with self.cond:
-                    self.free += cores
-                    self.running -= 1
-                    self.cond.notify_all()
-        threading.Thread(target=body, daemon=True).start()
+                if os.read(self.read_fd, 1):
+                    return
+            except BlockingIOError:
+                pass
 
     def wait(self):
-        with self.cond:
-            while True:
-                if self.queue and self.free > 0:
-                    _, _, wants, func = heapq.heappop(self.queue)
-                    cores = min(wants, self.free)
-                    self.free -= cores
-                    self.running += 1
-                    self._start(cores, func)
-                elif not self.queue and self.running == 0:
-                    return
-                else:
+        while True:
+            with self.cond:
+                while not self.queue and self.running:
                     self.cond.wait()
+                if not self.queue:
+                    return
+
+            # Only this loop takes tasks off the queue, so it still holds one
+            # when the token arrives
+            self._take_token()
+            with self.cond:
+                _, _, func = heapq.heappop(self.queue)
+                self.running += 1
+            threading.Thread(target=self._body, args=(func,), daemon=True).start()
 
 
 def main():
@@ -208,6 +240,8 @@ def main():
                         help="build with line and user coverage and keep one coverage file per run")
     parser.add_argument("--quick", action="store_true",
                         help="build without coverage in build/test-quick, for mutants")
+    parser.add_argument("--jobserver", default="",
+                        help="R,W descriptors of a shared token pipe, used instead of --jobs")
     opts = parser.parse_args()
 
     # Coverage builds are the test builds; the others get their own folders
@@ -244,7 +278,10 @@ def main():
     for r in runs:
         builds.setdefault(r["build_key"], r)
     env = compiler_cache()
-    pool = Pool(max(1, opts.jobs))
+    if opts.jobserver:
+        pool = Pool(fds=[int(fd) for fd in opts.jobserver.split(",")])
+    else:
+        pool = Pool(max(1, opts.jobs))
     lock = threading.Lock()
     results = {}
     build_seconds = {}
@@ -257,12 +294,12 @@ def main():
             if coverage_file and os.path.exists(coverage_file):
                 os.remove(coverage_file)
 
-            def task(cores, r=r, coverage_file=coverage_file):
+            def task(r=r, coverage_file=coverage_file):
                 result = run(r, mdir, os.path.join(logs, r["name"] + ".log"), coverage_file)
                 with lock:
                     results[r["name"]] = result
             # longest runs first, so that they do not end the pass alone
-            pool.submit((0, -durations.get(r["name"], 60.0)), 1, task)
+            pool.submit((0, -durations.get(r["name"], 60.0)), task)
 
     def build_task(key, spec):
         mdir = os.path.join(BUILD, key)
@@ -275,9 +312,9 @@ def main():
             for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"):
                 make_flags += ["-MAKEFLAGS", name + "=-O0"]
 
-        def task(cores):
-            ok, seconds = build(mdir, args + make_flags, cores, os.path.join(logs, key + ".build.log"), env,
-                                spec.get("prepare"))
+        def task():
+            ok, seconds = build(mdir, spec["top"], args + make_flags, os.path.join(logs, key + ".build.log"),
+                                env, pool, spec.get("prepare"))
             with lock:
                 build_seconds[key] = seconds
                 print("build %-40s %-6s %6.1f s" % (key, "ok" if ok else "FAILED", seconds), flush=True)
@@ -293,7 +330,7 @@ def main():
     # top-level builds are the largest, so they start first
     for key, spec in sorted(builds.items(), key=lambda item: (item[1]["kind"] != "top",
                                                              -durations.get("build." + item[0], 0.0))):
-        pool.submit((1, 0 if spec["kind"] == "top" else 1), BUILD_JOBS, build_task(key, spec))
+        pool.submit((1, 0 if spec["kind"] == "top" else 1), build_task(key, spec))
     pool.wait()
 
     for r in runs:
