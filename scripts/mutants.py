@@ -148,9 +148,15 @@ def run_one(row, jobserver):
         return row, "no build"
     if "time-out" in out:
         return row, "survived (time-out)"
-    if re.search(r"^0 passed, [1-9]", out, re.M):
+
+    # A test name that matches no run also ends in "0 passed, 1 failed", so the
+    # catching test must show its own FAIL line
+    caught = re.search(r"^%s\s+FAIL" % re.escape(row["test"]), out, re.M)
+    if caught and re.search(r"^0 passed, 1 failed$", out, re.M):
         return row, "killed"
-    return row, "survived"
+    if re.search(r"^1 passed, 0 failed$", out, re.M):
+        return row, "survived"
+    return row, "no result"
 
 
 def run(opts):
