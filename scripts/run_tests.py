@@ -6,6 +6,7 @@ import json
 import os
 import select
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -15,6 +16,10 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
 COVERAGE_DIR = os.path.join(BUILD, "coverage")
 TIMEOUT = 900
+# A run's time-out counts the CPU seconds of its simulation, so a loaded
+# machine cannot stop a run that only waits for its core. Wall-clock time is
+# bounded at this multiple, for a run that hangs without computing.
+WALL_FACTOR = 4
 # Verilator otherwise joins the generated C++ into one file per build job, on
 # which gcc takes many times longer than on the separate files
 VERILATOR = [
@@ -86,7 +91,7 @@ def top_runs(full):
             "top": "tb_top",
             "args": plusargs,
         })
-        # A run's own +timeout= also bounds its wall-clock time
+        # A run's own +timeout= also sets its time-out in the runner
         for arg in plusargs:
             if arg.startswith("+timeout="):
                 runs[-1]["timeout"] = int(arg[len("+timeout="):])
@@ -151,11 +156,14 @@ def run(run_spec, mdir, log, coverage_file):
     cmd = [os.path.join(mdir, "V" + run_spec["top"])] + SEED + run_spec["args"]
     if coverage_file:
         cmd.append("+verilator+coverage+file+" + coverage_file)
+    limit = run_spec.get("timeout", TIMEOUT)
+    limited = ["sh", "-c", 'ulimit -t %d && exec "$0" "$@"' % limit] + cmd
     start = time.time()
     try:
-        out = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                             timeout=run_spec.get("timeout", TIMEOUT), text=True, errors="replace").stdout
-        timed_out = False
+        proc = subprocess.run(limited, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=limit * WALL_FACTOR, text=True, errors="replace")
+        out = proc.stdout
+        timed_out = proc.returncode in (-signal.SIGXCPU, -signal.SIGKILL)
     except subprocess.TimeoutExpired as e:
         out = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
         timed_out = True
