@@ -134,6 +134,33 @@ def walk(tree):
     return nodes, instances
 
 
+def latch_modules(tree):
+    """Names of the modules that contain an always_latch block."""
+    found = set()
+    for module in tree["modulesp"]:
+        stack = [module]
+        while stack:
+            node = stack.pop()
+            if isinstance(node, dict):
+                if node.get("type") == "ALWAYS" and node.get("keyword") == "always_latch":
+                    found.add(module["origName"])
+                    break
+                for value in node.values():
+                    if isinstance(value, list):
+                        stack.extend(value)
+    return found
+
+
+def enclosing(path, kinds):
+    """Module of the nearest instance above path, generate scopes skipped."""
+    parts = path.split(".")
+    for end in range(len(parts) - 1, 0, -1):
+        scope = ".".join(parts[:end])
+        if scope in kinds:
+            return kinds[scope]
+    return "sae_top"
+
+
 def write_if_changed(path, text):
     # keeps the timestamp of an unchanged file, so that make has nothing to redo
     if os.path.exists(path):
@@ -154,6 +181,14 @@ def main():
     tree = elaborate(opts.channels, opts.latent, os.path.join(opts.out_dir, "hierarchy"))
     nodes, instances = walk(tree)
 
+    # A latch outside the clock gate would be state that no class covers
+    stray = sorted(latch_modules(tree) - {"sae_clock_gate"})
+    if stray:
+        print("latches outside sae_clock_gate, no upset class for them: " + ", ".join(stray))
+        return 1
+    kinds = {path: module["origName"] for path, module in instances}
+    gate_parents = {}
+
     lines = []
     public = {}
     skipped = []
@@ -168,6 +203,8 @@ def main():
             lines += ["reset %s.stage%d" % (path, s) for s in (1, 2)]
         elif kind == "sae_clock_gate":
             lines += ["gate %s.en_latch%d" % (path, c) for c in range(3)]
+            parent = enclosing(path, kinds)
+            gate_parents[parent] = gate_parents.get(parent, 0) + 1
         elif kind == "sae_regfile":
             words = [s["name"] for s in module["stmtsp"] if s["type"] == "GENBLOCK"]
             words = [w for w in words if "[" in w] or words
@@ -202,6 +239,8 @@ def main():
         counts[line.split()[0]] = counts.get(line.split()[0], 0) + 1
     print("upset targets: " + ", ".join("%s %d" % item for item in sorted(counts.items())) +
           ", multi-dimensional datapath arrays left out %d" % len(skipped))
+    print("clock gates by enclosing module: " +
+          ", ".join("%s %d" % item for item in sorted(gate_parents.items())))
     return 0
 
 
