@@ -18,7 +18,7 @@ module tb_top
 
   // Clock, reset and DUT ports
   logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
+  logic                     rst_n = 1'b1;
   logic [N_LANES-1:0][15:0] lane_data;
   logic [N_LANES-1:0]       lane_valid;
   logic                     fc_valid;
@@ -477,6 +477,10 @@ module tb_top
     s_axi_wdata = '0;
     s_axi_wstrb = '0;
     s_axi_araddr = '0;
+
+    // A reset that is already low at time zero gives no falling edge, so the
+    // synchronizers would keep their random start value up to the first clock edge
+    #0.5ns rst_n = 1'b0;
   end
 
   always @(negedge clk) begin
