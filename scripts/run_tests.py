@@ -98,13 +98,16 @@ def top_runs(full):
 def upset_build(spec, channels, latent, full):
     """Upset runs write design state through VPI, on a build whose targets are listed at build time."""
     key = "top.upset_%s_%s" % (channels, latent)
-    mdir = os.path.join(BUILD, key)
-    spec["build_key"] = key
     # Public variables make the campaign several times slower than the normal
-    # build, and -O0 would multiply that again, so the long runs of test-full
-    # get an optimized build. The short runs of make test keep the faster compile.
+    # build, so the long runs of test-full get an optimized build in a folder of
+    # its own. We use -O1 because gcc at -O2 spends minutes on each of the
+    # generated functions of 10,000 lines and more, and the testbench's initial
+    # process becomes one coroutine of over 100,000 lines that did not finish at -O2.
     if full:
-        spec["build"] = ["OPT_FAST=-O2" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
+        key += ".O1"
+        spec["build"] = ["OPT_FAST=-O1" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
+    spec["build_key"] = key
+    mdir = os.path.join(BUILD, key)
     spec["build"] += ["--vpi", "dv/upset/upset.vlt", os.path.join(mdir, "upset_datapath.vlt")]
     spec["prepare"] = [sys.executable, "dv/upset/gen_targets.py", channels, latent, mdir]
     spec["args"] = spec["args"] + ["+upset_targets=" + os.path.join(mdir, "upset_targets.txt")]
