@@ -64,3 +64,51 @@ if {![info exists ::env(SAE_TIME_RESETS)] || $::env(SAE_TIME_RESETS) != 1} {
     }
   }
 }
+
+# Layout only: port delays from the clock tree
+#
+# In layout the clock is propagated, and a flop that captures straight from
+# an input port sees the whole insertion delay of its tree (about 200 ps at WC
+# and 110 ps at BC in sae_quant). In the block the neighbour that drives the
+# port sits on the same tree, so we measure every port delay from the clock
+# pin of one of the unit's own flops on the ungated clock instead of from the
+# ideal edge. The budgets above keep their values, and the reference follows
+# each corner's insertion delay. Before clock tree synthesis the clock is
+# ideal and the reference adds nothing.
+if {[info exists ::env(SAE_TIME_RESETS)] && $::env(SAE_TIME_RESETS) == 1
+    && [llength $clk_port]} {
+  set clock_net [get_full_name $clk_port]
+  set clock_pins [all_registers -clock_pins -edge_triggered]
+  set ungated {}
+  foreach pin $clock_pins {
+    if {[get_full_name [get_nets -of_objects $pin]] eq $clock_net} {
+      lappend ungated $pin
+    }
+  }
+
+  # A unit whose flops all sit behind clock gates is measured from a gated
+  # flop, which moves the gate delay from the setup to the hold margin.
+  if {![llength $ungated]} {
+    set ungated $clock_pins
+  }
+
+  set reference_pin {}
+  foreach pin $ungated {
+    if {![llength $reference_pin]
+        || [string compare [get_full_name $pin] [get_full_name $reference_pin]] < 0} {
+      set reference_pin $pin
+    }
+  }
+
+  if {[llength $reference_pin]} {
+    puts "constraints: port delays from [get_full_name $reference_pin]"
+    if {[llength $inputs]} {
+      set_input_delay -clock clk -max $in_max -reference_pin $reference_pin $inputs
+      set_input_delay -clock clk -min $in_min -reference_pin $reference_pin $inputs
+    }
+    if {[llength $outputs]} {
+      set_output_delay -clock clk -max $out_max -reference_pin $reference_pin $outputs
+      set_output_delay -clock clk -min $out_min -reference_pin $reference_pin $outputs
+    }
+  }
+}
