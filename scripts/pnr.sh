@@ -41,6 +41,13 @@ for unit in "${units[@]}"; do
   # Start each unit from a clean work area so that no stale result is reported.
   rm -rf "$work/$unit"
   mkdir -p "$work/$unit"
+
+  # Commit of the sources, with a mark when the worktree differs from it
+  commit=$(git rev-parse --short=7 HEAD)
+  if [ -n "$(git status --porcelain --untracked-files=no -- rtl syn scripts/pnr.sh)" ]; then
+    commit="$commit+"
+  fi
+  echo "$commit" > "$work/$unit/commit.txt"
   echo "pnr: $unit on $cores cores, log $work/$unit/flow.log"
   if ! make --no-print-directory -C "$FLOW_HOME" --file="$FLOW_HOME/Makefile" \
       DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$cores" \

@@ -147,6 +147,9 @@ def unit_result(work, unit, period):
     slack, routed = corner_slack(report_dir / "6_corner_slack.rpt")
     drc = drc_count(report_dir / "5_route_drc.rpt")
     seconds, peak_kb = run_cost(log_dir)
+    commit = read_text(work / unit / "commit.txt").strip()
+    if not re.fullmatch(r"[0-9a-f]{7,40}\+?", commit):
+        raise ReportError(f"{work / unit / 'commit.txt'}: unparsed line: {commit}")
 
     failures = []
     if clock != period:
@@ -179,6 +182,7 @@ def unit_result(work, unit, period):
         "drc": drc,
         "minutes": seconds / 60,
         "memory": peak_kb / 1024 / 1024,
+        "commit": commit,
         "failures": failures,
     }
 
@@ -191,7 +195,8 @@ def main():
     args = parser.parse_args()
 
     header = ("unit", "top", "cells", "area um2", "util %", "WC WNS ps", "WC TNS ps",
-              "BC hold ps", "WC hold ps", "BC setup ps", "DRC", "run min", "peak GB", "result")
+              "BC hold ps", "WC hold ps", "BC setup ps", "DRC", "run min", "peak GB", "commit",
+              "result")
     rows = []
     status = 0
     for unit in args.units:
@@ -211,7 +216,7 @@ def main():
             f"{result['util']:.1f}", f"{result['wc_wns']:.1f}", f"{result['wc_tns']:.1f}",
             f"{result['bc_hold']:.1f}", f"{result['wc_hold']:.1f}", f"{result['bc_setup']:.1f}",
             str(result["drc"]), f"{result['minutes']:.0f}", f"{result['memory']:.1f}",
-            "FAIL" if result["failures"] else "pass"))
+            result["commit"], "FAIL" if result["failures"] else "pass"))
 
     widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
     for row in [header] + rows:
