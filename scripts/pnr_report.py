@@ -19,6 +19,7 @@ ELAPSED = re.compile(
     r"CPU time: user \S+ sys \S+ \(\d+%\)\. Peak memory: (\d+)KB\.$")
 SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?\d+\.\d+) total (-?\d+\.\d+)$")
 ROUTED = re.compile(r"routed ([01])$")
+UNROUTED = re.compile(r"unrouted (\d+) of (\d+)$")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$", re.MULTILINE)
 DRC_HEAD = re.compile(r"\s*violation type: \S")
 DRC_DETAIL = re.compile(r"\s+(srcs: |bbox = \(.*\) on Layer \S+$)")
@@ -85,6 +86,7 @@ def synth_cells(path, top):
 def corner_slack(path):
     slack = {}
     routed = None
+    unrouted = None
     for line in read_text(path).splitlines():
         match = SLACK.match(line)
         if match:
@@ -95,13 +97,19 @@ def corner_slack(path):
         if match:
             routed = match.group(1) == "1"
             continue
+        match = UNROUTED.match(line)
+        if match:
+            unrouted = int(match.group(1))
+            continue
         raise ReportError(f"{path}: unparsed line: {line}")
     for key in [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]:
         if key not in slack:
             raise ReportError(f"{path}: no {key[1]} slack at {key[0]}")
-    if routed is None:
+    if routed is None or unrouted is None:
         raise ReportError(f"{path}: no routing state")
-    return slack, routed
+    if routed != (unrouted == 0):
+        raise ReportError(f"{path}: {unrouted} unrouted nets, but routed {int(routed)}")
+    return slack, unrouted
 
 
 def drc_count(path):
@@ -144,7 +152,7 @@ def unit_result(work, unit, period):
         "finish__timing__hold__ws",
     ])
     route = read_metrics(log_dir / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    slack, routed = corner_slack(report_dir / "6_corner_slack.rpt")
+    slack, unrouted = corner_slack(report_dir / "6_corner_slack.rpt")
     drc = drc_count(report_dir / "5_route_drc.rpt")
     seconds, peak_kb = run_cost(log_dir)
     commit = read_text(work / unit / "commit.txt").strip()
@@ -159,8 +167,8 @@ def unit_result(work, unit, period):
                         f"{route['detailedroute__route__drc_errors']}")
     if drc:
         failures.append(f"{drc} router DRC violations")
-    if not routed:
-        failures.append("unrouted nets")
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets")
     for (corner, check), (worst, _) in sorted(slack.items()):
         if worst < 0:
             failures.append(f"negative {check} slack at {corner} ({worst:.1f} ps)")
@@ -180,6 +188,7 @@ def unit_result(work, unit, period):
         "wc_hold": slack[("WC", "hold")][0],
         "bc_setup": slack[("BC", "setup")][0],
         "drc": drc,
+        "unrouted": unrouted,
         "minutes": seconds / 60,
         "memory": peak_kb / 1024 / 1024,
         "commit": commit,
@@ -195,8 +204,8 @@ def main():
     args = parser.parse_args()
 
     header = ("unit", "top", "cells", "area um2", "util %", "WC WNS ps", "WC TNS ps",
-              "BC hold ps", "WC hold ps", "BC setup ps", "DRC", "run min", "peak GB", "commit",
-              "result")
+              "BC hold ps", "WC hold ps", "BC setup ps", "DRC", "unrouted", "run min",
+              "peak GB", "commit", "result")
     rows = []
     status = 0
     for unit in args.units:
@@ -215,7 +224,7 @@ def main():
             unit, result["design"], f"{result['cells']:,}", f"{result['area']:,.0f}",
             f"{result['util']:.1f}", f"{result['wc_wns']:.1f}", f"{result['wc_tns']:.1f}",
             f"{result['bc_hold']:.1f}", f"{result['wc_hold']:.1f}", f"{result['bc_setup']:.1f}",
-            str(result["drc"]), f"{result['minutes']:.0f}", f"{result['memory']:.1f}",
+            str(result["drc"]), str(result["unrouted"]), f"{result['minutes']:.0f}", f"{result['memory']:.1f}",
             result["commit"], "FAIL" if result["failures"] else "pass"))
 
     widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]

@@ -8,5 +8,22 @@ foreach corner [sta::scenes] {
     puts $stream [format "slack %s %s worst %.3f total %.3f" $corner $check $worst $total]
   }
 }
+
+# Signal nets with two or more pins and no routed wire
+set signal_nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $stream "unrouted $unrouted of $signal_nets"
 puts $stream "routed [design_is_routed]"
 close $stream
