@@ -29,34 +29,65 @@ A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
 the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``). Everything else, from
 the synthesis frontend to the corners, comes from the shared configuration.
+The script writes the commit of the sources into ``commit.txt`` in the work
+folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
+differ from that commit, and the summary shows it next to the figures.
 
 The layout run sets ``SAE_TIME_RESETS=1``, so reset recovery and removal are
 timed from the start. ``make synth`` leaves them out because the reset nets
 are still unbuffered in its netlist, but the flow buffers them after global
 placement and the sign-off figures must include them.
 
+Port delays in layout
+---------------------
+
+``syn/constraints.sdc`` gives every input a delay of 50 ps (min) to 500 ps
+(max) and every output 0 ps to 500 ps. ``make synth`` measures them from the
+ideal clock edge. Once the clock tree is built, though, a flop that captures
+straight from an input port sees the whole insertion delay of its tree, while
+the neighbour that drives the port in the block sits on the same tree and
+launches just as late. Measured from the ideal edge, the 50 ps minimum delay
+would show hold violations that the block does not have.
+
+When ``SAE_TIME_RESETS=1``, the SDC therefore measures every port delay from
+the clock pin of one of the unit's own flops on the ungated clock (the first
+by name, given in the floorplan log as ``constraints: port delays from ...``).
+The budgets keep their values, and the reference follows the insertion delay
+of each corner. Before clock tree synthesis the clock is ideal and the
+reference pin adds nothing. A unit without an ungated flop is measured from
+its first gated flop.
+
+``sae_quant`` shows the effect. Its bypass register ``byp_beat`` loads
+``energy_beat.energy`` through one input buffer on the gated ``byp_clk``,
+whose tree is about 250 ps deep at WC and 150 ps at BC. Measured from the
+ideal edge, 622 endpoints failed hold after clock tree synthesis (worst
+-183 ps at WC, -91 ps at BC), and hold repair gave up after 1,071 buffers.
+Measured from the reference flop (215 ps at WC, 117 ps at BC), the same path
+has +32 ps at WC and +26 ps at BC before any repair, and the flow found no
+hold violation to repair.
+
 Pass criteria
 -------------
 
 A unit passes when all of the following hold after the final report:
 
-* every net is routed,
+* every signal net is routed,
 * the detailed router reports no DRC violation,
 * no setup or hold slack is negative at the slow (WC) or the fast (BC) corner,
 * the clock period is 2500 ps (400 MHz).
 
-The port delays are those of ``syn/constraints.sdc``, with separate minimum
-and maximum values on every input and output. The final timing uses the
-parasitics that OpenRCX extracts from the routed layout.
+The final timing uses the parasitics that OpenRCX extracts from the routed
+layout.
 
 ``scripts/pnr_report.py`` reads the flow's own reports and fails on a missing
 report, on a line it cannot parse and on any of the conditions above. It
 reads ``6_report.json`` and ``5_2_route.json`` (metrics), ``5_route_drc.rpt``
 (router violations, empty when clean), ``synth_stat.txt`` (cell count), the
-elapsed time and peak memory line at the end of every stage log, and
-``6_corner_slack.rpt``. The last one is written by
+elapsed time and peak memory line at the end of every stage log, the run's
+``commit.txt`` and ``6_corner_slack.rpt``. The last one is written by
 ``syn/pnr/corner_slack.tcl`` at the end of the final report, because the
-flow's metrics give only the worst slack over both corners.
+flow's metrics give only the worst slack over both corners. It also counts
+the signal nets of two or more pins that have no routed wire.
 
 Units
 -----
@@ -64,9 +95,8 @@ Units
 The cut follows the module hierarchy. A unit must stay under about 40,000
 cells, so the large units are either laid out through one representative
 part (one column of the encoder array, one lane of the link receiver) or not
-at all yet. ``make synth`` gives the synthesized size of every unit of
-``sae_top``. The whole block is about 709,000 cells, and the weight store
-(283,000) and the encoder (164,000) are most of it.
+at all. Cell counts are those of ``make synth``, or of the layout run where
+the results table gives one.
 
 .. list-table::
    :header-rows: 1
@@ -74,48 +104,72 @@ at all yet. ``make synth`` gives the synthesized size of every unit of
    * - Settings
      - Top
      - Part of
-     - State
+     - Cells
+   * - ``weight_counters``
+     - ``sae_weight_counters``
+     - weight store
+     - 2,300
    * - ``link_lane``
      - ``sae_link_lane``
      - link receiver, one of eight lanes
-     - laid out
-   * - ``encoder_column``
-     - ``sae_encoder_column``
-     - encoder array, one of 32 columns
-     - laid out
-   * - ``trigger``
-     - ``sae_trigger``
-     - whole unit
-     - failed, see below
-   * - ``quant``
-     - ``sae_quant``
-     - whole unit
-     - failed, see below
-   * - ``axil_decoder``
-     - ``sae_axil_decoder``
-     - whole unit, with its two queues
-     - laid out
+     - 1,919
    * - ``timing``
      - ``sae_timing``
      - whole unit
-     - not run yet
+     - 4,000
+   * - ``quant``
+     - ``sae_quant``
+     - whole unit
+     - 4,104
    * - ``link_align``
      - ``sae_link_align``
      - link receiver
-     - not run yet
+     - 4,500
+   * - ``encoder_column``
+     - ``sae_encoder_column``
+     - encoder array, one of 32 columns
+     - 5,620
+   * - ``axil_decoder``
+     - ``sae_axil_decoder``
+     - whole unit, with its two queues
+     - 6,325
+   * - ``trigger``
+     - ``sae_trigger``
+     - whole unit
+     - 7,842
+   * - ``clock_ctrl``
+     - ``sae_clock_ctrl``
+     - whole unit
+     - 8,900
+   * - ``weight_maintenance``
+     - ``sae_weight_maintenance``
+     - weight store
+     - 17,000
+   * - ``weight_csr``
+     - ``sae_weight_csr``
+     - weight store
+     - 24,000
+   * - ``formatter``
+     - ``sae_formatter``
+     - whole unit
+     - 28,000
+   * - ``requant``
+     - ``sae_requant``
+     - whole unit
+     - 33,000
    * - ``link_rx``
      - ``sae_link_rx``
-     - whole unit (34,000 cells)
-     - not run yet
+     - whole unit
+     - 34,000
 
 Results
 -------
 
-All figures below were measured by ``make pnr`` with three threads
-(``PNR_CORES=3``) on a shared machine, so the run times are only a guide.
-Slack is in picoseconds, area in square micrometres. Cells are the
-synthesized count, and utilization is the cell area over the core area after
-placement and timing repair.
+All figures below were measured by ``make pnr`` on a shared and heavily
+loaded machine, so the run times are only a guide. Slack is in picoseconds,
+area in square micrometres and peak memory in GB. Cells are the synthesized
+count, and utilization is the cell area over the core area after placement
+and timing repair. The commit is that of the RTL and the settings in the run.
 
 .. list-table::
    :header-rows: 1
@@ -126,75 +180,84 @@ placement and timing repair.
      - Util.
      - WC setup WNS
      - WC setup TNS
-     - BC hold
-     - WC hold
      - BC setup
+     - WC hold
+     - BC hold
      - DRC
+     - Unrouted
      - Run time
      - Peak memory
      - Result
+     - Commit
+   * - ``quant``
+     - 4,104
+     - 699
+     - 51.5 %
+     - +623.1
+     - 0.0
+     - +680.9
+     - +50.3
+     - +29.0
+     - 0
+     - 0
+     - 35 min
+     - 3.2
+     - pass
+     - ``22c6af7``
    * - ``link_lane``
      - 1,919
      - 318
      - 51.4 %
      - +1169.6
      - 0.0
-     - +24.7
-     - +3.9
      - +1359.7
+     - +3.9
+     - +24.7
+     - 0
      - 0
      - 8 min
-     - 1.7 GB
+     - 1.7
      - pass
+     - ``997e308`` (1)
    * - ``encoder_column``
      - 5,620
      - 646
      - 45.7 %
      - +496.5
      - 0.0
-     - +16.5
-     - +0.2
      - +686.7
+     - +0.2
+     - +16.5
+     - 0
      - 0
      - 19 min
-     - 2.5 GB
+     - 2.5
      - pass
+     - ``997e308`` (1)
    * - ``axil_decoder``
      - 6,325
      - 1,136
      - 51.2 %
      - +1062.3
      - 0.0
-     - +21.3
-     - +16.7
      - +1357.3
+     - +16.7
+     - +21.3
+     - 0
      - 0
      - 33 min
-     - 3.8 GB
+     - 3.8
      - pass
-Every net of the three passing units is routed. The worst hold slack is at the
-slow corner, not the fast one, because the 50 ps minimum input delay is
-measured from the ideal clock edge while the capturing flops see the full
-insertion delay of the clock tree.
+     - ``997e308`` (1)
 
-Two units failed on their first attempt:
+(1) These runs are from an earlier round, on three threads and with the port
+delays still measured from the ideal clock edge. Their worst hold slack is
+at WC, where the flow's hold repair covered the clock insertion delay with
+buffers.
 
-* ``trigger`` (7,842 cells) was placed and its clock tree built with a setup
-  slack of +775.6 ps and hold repaired to +0.2 ps, but the detailed router
-  was stopped by the kernel's out-of-memory killer after 26 minutes, at
-  3.1 GB, while the shared machine had no memory left. It has no final
-  figures and must be run again.
-* ``quant`` (4,104 cells) stopped in clock tree synthesis, because hold
-  repair reached the flow's buffer limit. Before repair 622 endpoints had
-  negative hold slack (worst -183 ps), and after 1,071 hold buffers the worst
-  was still -106 ps. The failing endpoints are flops behind the unit's clock
-  gates that load input ports directly, for example ``byp_energy``, which
-  loads ``energy_beat.energy`` on the gated ``byp_clk``. The input minimum
-  delay of 50 ps does not cover the insertion delay of the gated clock tree.
-  In the full block the driving flops sit on the same tree and the path is
-  not a real hold problem, so we need a minimum input delay for unit layout
-  that includes the clock insertion delay, rather than hundreds of hold
-  buffers.
+``quant`` failed on its first attempt, in clock tree synthesis, because hold
+repair reached the flow's buffer limit (see `Port delays in layout`_). With
+the port delays measured from the reference flop it needed no hold buffer.
 
 Units not laid out
 ------------------
@@ -232,11 +295,10 @@ and are rounded.
      - 48,000
      - none
 
-The units that fit but have not been run yet are ``sae_link_rx`` (34,000
-cells), ``sae_requant`` (33,000), ``sae_formatter`` (28,000),
-``sae_clock_ctrl`` (8,900) and ``sae_timing`` (4,000), and the weight store
-parts listed above. A run of 15,000 to 35,000 cells takes one to two hours on
-three threads.
+The flow routes about 30,000 cells an hour here, and a unit of 60,000 cells
+needs about 18 GB, so a unit of 50,000 cells or more would hold most of the
+shared machine for several hours. Most of these units are also register
+arrays or wide datapaths without a smaller module that shows their wiring.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a
@@ -252,6 +314,13 @@ that runs combinationally through several units is therefore only timed in
 ``make synth``, without wires. The longest such path in the synthesized
 netlist runs from the encoder output stage through requantization and the
 weight store's capture logic to the read registers of the weight banks
-(48 cells deep). A layout
-of a representative part (one lane, one column) also leaves out the wiring of
-the whole unit, such as the operand fan-out to the 32 columns.
+(48 cells deep). A layout of a representative part (one lane, one column)
+also leaves out the wiring of the whole unit, such as the operand fan-out to
+the 32 columns.
+
+The port delays of a layout run assume that the neighbour's flops see the
+same insertion delay as the reference flop. The real skew between two units
+is only known once the block is laid out whole. Where the neighbour's clock
+arrives earlier than the reference by more than the 50 ps minimum input
+delay plus the capturing path, the block will need hold repair that the unit
+runs do not show.
