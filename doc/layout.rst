@@ -204,6 +204,21 @@ and timing repair. The commit is that of the RTL and the settings in the run.
      - 3.2
      - pass
      - ``22c6af7``
+   * - ``trigger``
+     - 7,842
+     - 1,144
+     - 47.7 %
+     - +727.6
+     - 0.0
+     - +732.0
+     - +49.5
+     - +39.1
+     - 0
+     - 0
+     - 34 min
+     - 6.0
+     - pass
+     - ``450121e``
    * - ``link_lane``
      - 1,919
      - 318
@@ -258,6 +273,11 @@ buffers.
 ``quant`` failed on its first attempt, in clock tree synthesis, because hold
 repair reached the flow's buffer limit (see `Port delays in layout`_). With
 the port delays measured from the reference flop it needed no hold buffer.
+The first attempt at ``trigger`` was stopped in detailed routing by the
+kernel's out-of-memory killer while the shared machine was full. On the
+second attempt it needed no hold buffer either (the first had inserted 345),
+and the detailed router peaked at 6.0 GB, far more than its 7,842 cells
+suggest.
 
 Units not laid out
 ------------------
