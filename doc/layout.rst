@@ -170,6 +170,10 @@ loaded machine, so the run times are only a guide. Slack is in picoseconds,
 area in square micrometres and peak memory in GB. Cells are the synthesized
 count, and utilization is the cell area over the core area after placement
 and timing repair. The commit is that of the RTL and the settings in the run.
+The clock-gating changes to ``sae_tmr_reg`` and the other units came in with
+``e9ab87a``, and the later commits in the table carry the same RTL and
+settings, changing only this document. The runs at ``22c6af7`` and
+``450121e`` are on the RTL from before those changes.
 
 .. list-table::
    :header-rows: 1
@@ -219,6 +223,21 @@ and timing repair. The commit is that of the RTL and the settings in the run.
      - 6.0
      - pass
      - ``450121e``
+   * - ``weight_counters``
+     - 1,761
+     - 336
+     - 52.1 %
+     - +507.8
+     - 0.0
+     - +630.4
+     - +44.5
+     - +42.5
+     - 0
+     - 0
+     - 10 min
+     - 1.5
+     - pass
+     - ``e9ab87a``
    * - ``link_lane``
      - 1,919
      - 318
