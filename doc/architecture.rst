@@ -159,3 +159,175 @@ reset synchronizer, so an upset in one synchronizer cannot clear all three
 copies at once. Clock gates hold their enable in three latches for the same
 reason: a single flipped latch would otherwise clock a weight word with another
 word's data and leave a valid codeword behind.
+
+Power
+-----
+
+Power has to follow occupancy, so we clock a register group only in the
+cycles in which it can take a new value. Every gate is one ``sae_clock_gate``:
+the enable is caught in three latches while the clock is low, voted, and
+ANDed with the clock. Gating works at three levels.
+
+The first level is the unit. The clock controller keeps one clock enable for
+each of the calibration, deskew, encoder, trigger and bypass units
+(``CLK_EN``, all set after reset). The encoder and trigger enables also drop
+once encoder mode has been left for longer than the latency plus 40 cycles,
+and the bypass enable likewise after a bypass mode, so that the last crossing
+of the old mode can finish. A unit enable is not a gate of its own. It is
+ANDed into the enables of the unit's data gates, and the array reads no
+weights while the encoder enable is low.
+
+The second level is storage. A word of a ``sae_regfile`` is clocked only when
+it is written, and the read register of the file only when it is read
+(``rd_en``). A weight word therefore sees a clock edge only at initialization,
+at the write-back of a corrected word and at a slow-control write. A deskew word is written only
+with a nonzero energy, and a zero energy only sets the zero flag of its slot.
+
+Triplicated registers of three bits or more sit behind one gate that clocks
+all three copies and opens on ``we || mismatch``. A quiet register draws no
+clock, and a copy that disagrees is rewritten in the next cycle as before.
+Registers of one or two bits keep a load-enable mux on the free clock. A gate
+brings three latches and an AND gate that are clocked in every cycle, which
+does not pay for the three or six flops it would stop.
+
+The third level is activity in the datapath. Each pipeline group has its own
+gate that opens when its stage holds a valid value, in most places only a
+nonzero one, or while a pipeline behind it still holds data. The array is the
+main example. A zero operand keeps its operand register, and the weight and
+bias words in the weight store's array port are loaded only for the slices
+that an operand asked for. Refresh reads and the capture reads of slow
+control still read and correct their words, but they leave these registers
+alone, so the multipliers behind a zero operand do not toggle.
+
+.. list-table:: Gated groups of the default build (64 channels, latent 16)
+   :header-rows: 1
+
+   * - Unit
+     - Group
+     - Gates
+     - Open when
+   * - every unit
+     - ``sae_tmr_reg`` of three bits or more (343 of 375)
+     - 343
+     - a write or a mismatch of the copies
+   * - weight store
+     - bank words
+     - 736
+     - the word is written
+   * - deskew
+     - energy words
+     - 512
+     - a nonzero energy is written to the word
+   * - formatter
+     - record buffer words
+     - 32
+     - the word is written
+   * - weight store, deskew, formatter
+     - register-file read registers
+     - 148
+     - the file is read
+   * - weight store
+     - array port weight and bias words, per slice
+     - 40
+     - an operand asked for the slice (``read_tag.used``)
+   * - weight store
+     - array port write-back codeword, per slice
+     - 40
+     - a new single-bit error is to be written back
+   * - weight store
+     - maintenance raw, corrected and written codewords
+     - 3
+     - the read stage, the correction stage or the write holds an operation
+   * - calibration
+     - pedestal and gain stages, per lane
+     - 16
+     - the stage takes an energy above the pedestal
+   * - deskew
+     - slot BX, partial sum and zero flags, per lane and slot
+     - 64
+     - a word or a commit for that slot arrives
+   * - deskew
+     - running partial sums, per lane
+     - 8
+     - a nonzero energy, or the first or last word of a frame
+   * - deskew
+     - start partial sums, read keep flags
+     - 2
+     - the read of a full period is checked, a lane is streamed out
+   * - quantizer
+     - half sums, module sum, exponent, shift, output, record and bypass
+       stages
+     - 7
+     - the stage takes a valid input (the shift stage only in encoder mode)
+   * - encoder
+     - operand registers of the sequencer and the array
+     - 2
+     - any operand of the cycle is nonzero
+   * - encoder
+     - operand zero flags of the sequencer and the array
+     - 2
+     - a flag changes
+   * - encoder
+     - columns (adder tree, activity flags, accumulator)
+     - 32
+     - an operand, a partial sum or an accumulator load is in the column
+   * - encoder
+     - hidden buffer, per beat
+     - 8
+     - the beat is written
+   * - encoder
+     - layer-one and layer-two results
+     - 2
+     - the layer's final sums arrive
+   * - requantization
+     - lanes
+     - 8
+     - a live value is in the lane
+   * - trigger
+     - square, sum, hold and result stages
+     - 4
+     - the stage loads
+   * - bypass
+     - input stage
+     - 1
+     - a beat is accepted or still held
+   * - bypass
+     - zero suppression, top-12 sort and merge tree
+     - 2
+     - a beat of that mode arrives, or its pipeline is busy
+   * - bypass
+     - result register
+     - 1
+     - a result is sent
+   * - formatter
+     - frame buffer
+     - 1
+     - a frame is fired, a short frame is loaded, or a frame is being sent
+   * - formatter
+     - late encoder result
+     - 1
+     - the encoder result arrives in the read cycle
+   * - formatter
+     - output lanes
+     - 1
+     - a frame is being sent, or a lane is still nonzero
+   * - total
+     -
+     - 2,016
+     -
+
+As an example, take a crossing in encoder mode in which every energy is at or
+below its pedestal. The calibration stages and the deskew energy words draw no
+clock for it, and its layer one loads no array operand and asks for no weight
+word. The deskew slots still record the zero flags, the quantizer stages still
+step through the crossing, and its layer two still runs on the hidden values
+that the biases give.
+
+A few groups stay on the free clock. The link receiver's input registers and
+running CRC take a lane word in every cycle whatever the occupancy. The
+SECDED flags along the array are single flops, and the slow-control response
+registers load through an enable only on an access.
+
+The enable latches are triplicated for the same reason as the register
+copies. With the triplicated registers behind gates, one flipped latch could
+otherwise also hold all three copies of a register through a write.
