@@ -261,6 +261,26 @@ its acceptance, and counts the requests ahead of it for its child. Each
 property is proved unbounded by k-induction at depth 6, and a cover task
 reaches every checked event within 14 cycles.
 
+The proofs do not contain the real clock gate. Every triplicated register of
+the decoder is three bits or wider, so each one sits behind a
+``sae_clock_gate``, and its derived clock cannot be read in the single-clock
+flow. The multiclock flow was tried and rejected, because the latch path
+closes a structural loop through the gated flops and the harness assumes
+inputs that change only at clock edges. The tasks therefore read
+``formal/axil/sae_clock_gate_model.sv`` in place of the RTL gate. This
+stand-in passes the clock through and ignores the enable. A quiet triplicated
+register reloads its voted value, which equals every copy, so the register
+contents are the same as with the real gate.
+
+As a result, the proofs show that the decoder is correct when its registers
+are clocked in every cycle. They do not show that a gate opens on every write
+and every mismatch of its register (``we || mismatch``), and a fault in that
+enable or in the gate would pass them. That part is checked in simulation
+only, on the real gate: ``a_write`` in ``sae_tmr_reg`` requires a write to
+appear at the output in the next cycle, ``a_refresh`` requires the copies to
+agree one cycle after a mismatch, and both run in every Verilator run, as
+does the checker below.
+
 The same properties also run as concurrent SVA in every Verilator run that
 contains the decoder. ``dv/axil/sae_axil_checker.sv`` holds the checker
 module and a ``bind`` into ``sae_axil_decoder``. The file is listed only in
@@ -334,6 +354,10 @@ directory. A triplicated register counts as configuration when its instance
 name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
 ``u_scrub`` and so on), and as control state otherwise.
 
+The counts below are what the script printed when we ran it by hand on the
+64/16 build of commit b7dccd1. The upset build of ``make test`` runs the same
+script before it compiles.
+
 .. list-table:: Targets of the 64/16 build
    :header-rows: 1
 
@@ -350,18 +374,18 @@ name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
      - One copy of any other ``sae_tmr_reg``: timing, alignment, lane lock,
        decoder holding registers and queues, tags, swap, refresh and scrub
        state, maintenance pipeline, init engine, counters
-     - 690 copies of 230 registers
+     - 699 copies of 233 registers
    * - reset
      - ``stage1`` or ``stage2`` of one of the three ``sae_reset_sync``
      - 6 flops
    * - gate
      - One of the three enable latches of any ``sae_clock_gate``
-     - 4,290 latches of 1,430 gates
+     - 6,048 latches of 2,016 gates
    * - datapath
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
-     - 1,331 variables
+     - 1,400 variables
 
 ``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
 when the run starts, and a path that does not resolve fails the run. A flip
@@ -466,7 +490,11 @@ Results
 The figures below come from single runs on seed 1 in the 64/16 build, run
 directly with the same arguments that ``make test`` (short runs) and
 ``make test-full`` (``top.upset_full``) use. Crossings are counted from the
-first flip's interval to the end of the run.
+first flip's interval to the end of the run. The runs were made before the
+clock gates of the triplicated registers, the register-file read registers
+and the groups in the array port, maintenance pipeline, bypass unit,
+formatter and trigger were added, and the figures have not been updated for
+the gated RTL.
 
 .. list-table:: Campaign
    :header-rows: 1
@@ -690,16 +718,17 @@ design:
   exercised.
 
 SECDED corrections, uncorrectable words, the staging register and the
-scrubber cannot be reached through the ports without an upset, so the
-top-level runs see only clean banks, with one exception. ``weights_scrub_write``
-flips one bit of one stored shadow-bank word with ``force`` and ``release``
-on its flop, and the same bit in the model. The model has no scrubber. It
+scrubber cannot be reached through the ports without an upset. Apart from
+the upset runs, the top-level runs see only clean banks, with one exception.
+``weights_scrub_write`` flips one bit of one stored shadow-bank word with
+``force`` and ``release`` on its flop, and the same bit in the model. The model has no scrubber. It
 corrects and counts the word at the next access, so its word and its
 correction counter agree with the design once the test's write has
 completed, whichever of the scrubber and the write came first. The test
 therefore reads the counters only after the write, and it reads which came
-first from the design's maintenance grants, for coverage only. A general
-upset campaign is not part of these runs.
+first from the design's maintenance grants, for coverage only. No run
+injects a double-bit error, so uncorrectable words are covered only by
+``unit.weights``.
 
 Gate-level simulation and power
 -------------------------------
