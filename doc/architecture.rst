@@ -183,8 +183,9 @@ it is written, and the read register of the file only when it is read
 at the write-back of a corrected word and at a slow-control write. A deskew word is written only
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
-Triplicated registers of three bits or more sit behind one gate that clocks
-all three copies and opens on ``we || mismatch``. A quiet register draws no
+Triplicated registers of three bits or more (343 of the 375 in the default
+build) sit behind one gate that clocks all three copies and opens on
+``we || mismatch``. A quiet register draws no
 clock, and a copy that disagrees is rewritten in the next cycle as before.
 Registers of one or two bits keep a load-enable mux on the free clock. A gate
 brings three latches and an AND gate that are clocked in every cycle, which
@@ -207,7 +208,7 @@ alone, so the multipliers behind a zero operand do not toggle.
      - Gates
      - Open when
    * - every unit
-     - ``sae_tmr_reg`` of three bits or more (343 of 375)
+     - ``sae_tmr_reg`` of three bits or more
      - 343
      - a write or a mismatch of the copies
    * - weight store
@@ -325,7 +326,7 @@ that the biases give.
 
 A few groups stay on the free clock. The link receiver's input registers and
 running CRC take a lane word in every cycle whatever the occupancy. The
-SECDED flags along the array are single flops, and the slow-control response
+SECDED flags along the array are a handful of single flops, and the slow-control response
 registers load through an enable only on an access.
 
 The enable latches are triplicated for the same reason as the register
