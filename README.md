@@ -144,7 +144,7 @@ against the C reference model) unless another target is named.
 | Gate-level run of the netlist | not complete: two replays on an earlier netlist matched the model over about 2,600 cycles each from X | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 75.7% of full occupancy in a partial 144-cycle window (49.85 mW against 65.82 mW, TT corner, ideal clock) on an earlier netlist | at most 45% | `make power` (run by hand on a cut window) |
 | Power in threshold mode against encoder mode | not measured | at most 30% | `make power` |
-| `make ci` duration | about 24 minutes on 8 cores (23 to the end of the mutants, then coverage); not measured on 2 cores | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | about 24 minutes on 8 cores with the earlier runner. On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out | 30 min on 8 cores, within 120 min on 2 | `make ci` (`JOBS=2`) |
 
 ## Known issues
 
@@ -214,11 +214,15 @@ Each line is one issue and its reason.
   stretch of nine added cycles uses almost all of it. The frames are kept by
   empty deskew beats during the gap and by taking an encoder result up to one
   cycle late at the frame read.
-- `make ci` has not been timed on two cores, where it may run well past
-  the 30-minute aim. The runner fixes a build's compile job count when the
-  build starts, so a build that starts while others hold the cores compiles
-  on one core. The upset runs of `make test` take about seven minutes each at
-  -O0 with coverage.
+- `make ci JOBS=2` on two cores of a shared machine (load average 8 to 20
+  on its 8 cores) stopped in `make test` after 91 minutes, because
+  `top.upset` and `top.upset_datapath` ran past the 900 s wall-clock
+  time-out. Formal, mutants and coverage were then run on their own. The
+  runner now counts a run's time-out in CPU seconds (with four times as much
+  wall-clock time), which has not been timed end to end. The seven upset runs
+  take about 60 of the 98 core-minutes of simulation in `make test` at -O0
+  with coverage, so the two-core total is expected to stay above 90 minutes. The figures
+  were taken before the clock-gating changes.
 - `top.upset_full` in `make test-full` now uses an optimized injection build,
   which has not been run. Its 100,519-crossing figure comes from the run on
   the RTL before the schedule-move changes.
