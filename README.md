@@ -221,8 +221,8 @@ Each line is one issue and its reason.
   runner now counts a run's time-out in CPU seconds (with four times as much
   wall-clock time), which has not been timed end to end. The seven upset runs
   take about 60 of the 98 core-minutes of simulation in `make test` at -O0
-  with coverage, so the two-core total is expected to stay above 90 minutes. The figures
-  were taken before the clock-gating changes.
+  with coverage, so the two-core total is expected to stay above 90
+  minutes. The figures were taken before the clock-gating changes.
 - `top.upset_full` in `make test-full` now uses an optimized injection build,
   which has not been run. Its 100,519-crossing figure comes from the run on
   the RTL before the schedule-move changes.
