@@ -100,9 +100,9 @@ def upset_build(spec, channels, latent, full):
     key = "top.upset_%s_%s" % (channels, latent)
     # Public variables make the campaign several times slower than the normal
     # build, so the long runs of test-full get an optimized build in a folder of
-    # its own. We use -O1 because gcc at -O2 spends minutes on each of the
-    # generated functions of 10,000 lines and more, and the testbench's initial
-    # process becomes one coroutine of over 100,000 lines that did not finish at -O2.
+    # its own. We use -O1 because gcc at -O2 spends minutes on each generated
+    # function of 10,000 lines and more, and had not compiled the testbench's
+    # initial process (one coroutine of over 100,000 lines) after ten minutes.
     if full:
         key += ".O1"
         spec["build"] = ["OPT_FAST=-O1" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
