@@ -130,10 +130,12 @@ The SDC has two exceptions:
 Results
 ~~~~~~~
 
-These figures come from ``make synth`` at the default build, on the RTL of
-this release before a one-gate change to the weight store's STATUS register.
-Timing uses ideal clocks and no wire load, so it says nothing yet about clock
-skew or routing.
+These figures come from ``make synth`` at the default build on commit
+b7dccd1, which contains the clock gates of the triplicated registers, the
+register-file reads and the datapath groups. That run fails one of its
+netlist checks, because 29 clock gates came out of synthesis without their
+latches (see Limitations). Every other check passed. Timing uses ideal
+clocks and no wire load, so it says nothing yet about clock skew or routing.
 
 .. list-table::
    :header-rows: 1
@@ -141,31 +143,40 @@ skew or routing.
    * - Result
      - Figure
    * - Cells
-     - 709,043
+     - 701,509
    * - Area
-     - 105,062 um2
+     - 104,266 um2
    * - Flops, latches
-     - 123,040 flops, 4,290 latches (all in clock gates)
+     - 123,191 flops, 5,961 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +129.6 ps to flops, 0 ps to latches (met by borrowing), +923.9 ps at
-       the gating checks, +1,638.5 ps to outputs
+     - +156.6 ps to flops, 0 ps to latches (met by borrowing), +124.2 ps at
+       the gating checks, +1,732.6 ps to outputs
    * - Worst hold slack at BC
      - +32.3 ps
    * - Unconstrained data pins or outputs
      - none
    * - Redundant copies found
-     - all 20,709 register copies (375 ``sae_tmr_reg``), 3 x 2 synchronizer
-       flops, 1,430 x 3 enable latches, 52,992 weight-store flops
+     - all 20,709 register copies (375 ``sae_tmr_reg``, 6,903 bits), 3 x 2
+       synchronizer flops, 52,992 weight-store flops
+   * - Clock-gate latches found
+     - 3 latches in 1,987 of the 2,016 ``sae_clock_gate`` instances, none in
+       the other 29 (5,961 latches against 6,048), so the check fails
    * - Run time
-     - 58 minutes on a machine shared with other jobs, mostly ABC in Yosys
+     - 78 minutes (4,699 s) on two cores of a machine shared with other
+       jobs, 75 of them in Yosys and mostly in ABC
 
 The worst flop path starts at the layer-two serializer of the encoder
-(``u_encoder/u_out.u_l2_serial``), passes the requantization bias read and the
-weight store's capture logic and ends at the read registers of the weight
-banks, 48 cells deep. It crosses four units, so only ``make synth`` times it,
-and its margin is the first to watch once wires and the clock tree are added.
+(``u_encoder/u_out.u_l2_serial``), runs through a chain of 14 buffers, passes
+the requantization unit's bias read and ends at the read registers of the
+weight banks, 49 cells deep. The same start point also reaches the enable
+latches of the clock gate of the array port's read tag
+(``u_weight_store/u_array_port.u_read_tag``) in 46 cells. That latch borrows
+1,034.6 ps, and the gating check behind it is left with +124.2 ps, which is
+now the smallest setup margin in the design. Both paths cross three units, so only
+``make synth`` times them, and they are the first to watch once wires and the
+clock tree are added.
 
-.. list-table:: Cells, area and flops per unit
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, b7dccd1)
    :header-rows: 1
 
    * - Unit
@@ -179,70 +190,70 @@ and its margin is the first to watch once wires and the clock tree are added.
      - 6
      - 0
    * - ``u_axil_decoder``
-     - 6,242
-     - 992
+     - 5,256
+     - 906
      - 1,290
-     - 0
+     - 42
    * - ``u_bypass``
-     - 50,122
-     - 6,965
-     - 8,161
-     - 0
+     - 50,029
+     - 6,949
+     - 8,162
+     - 18
    * - ``u_calib``
-     - 42,821
-     - 6,240
+     - 39,467
+     - 5,884
      - 6,772
-     - 48
+     - 483
    * - ``u_clock_ctrl``
-     - 7,430
-     - 1,191
+     - 6,511
+     - 1,107
      - 1,484
-     - 0
+     - 57
    * - ``u_deskew``
-     - 49,936
-     - 8,290
+     - 48,848
+     - 8,158
      - 12,719
-     - 1,758
+     - 1,995
    * - ``u_encoder``
-     - 164,253
-     - 19,659
-     - 6,145
-     - 132
+     - 167,218
+     - 20,076
+     - 6,295
+     - 168
    * - ``u_formatter``
-     - 27,620
-     - 5,231
+     - 27,072
+     - 5,135
      - 9,037
-     - 96
+     - 132
    * - ``u_link_rx``
-     - 28,126
-     - 4,521
+     - 24,627
+     - 4,197
      - 5,592
-     - 0
+     - 132
    * - ``u_quant``
-     - 4,246
-     - 643
+     - 3,971
+     - 610
      - 734
-     - 21
+     - 39
    * - ``u_requant``
-     - 33,826
-     - 4,065
+     - 33,476
+     - 4,030
      - 1,912
-     - 24
+     - 42
    * - ``u_timing``
-     - 3,646
-     - 538
+     - 3,387
+     - 515
      - 620
-     - 0
+     - 24
    * - ``u_trigger``
-     - 7,261
-     - 1,022
+     - 7,069
+     - 1,005
      - 1,047
-     - 3
+     - 45
    * - ``u_weight_store``
-     - 283,499
-     - 45,702
+     - 284,563
+     - 45,693
      - 67,521
-     - 2,208
+     - 2,784
 
 Limitations
 ~~~~~~~~~~~
@@ -252,7 +263,17 @@ clock is ideal, and hold is repaired in layout once the skew is known.
 
 Logic that drives an unused output of a kept module has no register or port
 after it. OpenSTA lists its last pin as an unconstrained path, and the report
-counts these dead-end pins instead of failing on them (99 in the last run).
+counts these dead-end pins instead of failing on them (93 in the run above).
+
+Twenty-nine triplicated registers load in every cycle, because their ``we``
+is tied high: the position, stage and lock state of each of the eight link
+lanes, the link receiver's word crossing, two registers of the alignment
+(``u_measure``, ``u_request``), and the ``u_now`` registers of the bypass unit
+and the formatter. The enable of their clock gate is then constant, and
+synthesis removed the gate's three latches. Their flops are all kept, but
+``scripts/synth_report.py`` counts the missing latches as lost copies, so
+``make synth`` fails until either the RTL or the check treats these
+registers differently. These gates could never shut, so they save no power.
 
 The plan estimated 200,000 to 250,000 cells. Synthesis gives about three
 times that, mostly in the weight store and the encoder array, so layout takes
