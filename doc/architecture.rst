@@ -189,7 +189,9 @@ build) sit behind one gate that clocks all three copies and opens on
 clock, and a copy that disagrees is rewritten in the next cycle as before.
 Registers of one or two bits keep a load-enable mux on the free clock. A gate
 brings three latches and an AND gate that are clocked in every cycle, which
-does not pay for the three or six flops it would stop.
+does not pay for the three or six flops it would stop. Note that 29 of the
+gated registers have ``we`` tied high (the link lanes' position, stage and
+lock state, among others), so their gates never shut.
 
 The third level is activity in the datapath. Each pipeline group has its own
 gate that opens when its stage holds a valid value, in most places only a
