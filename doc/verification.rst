@@ -261,10 +261,10 @@ its acceptance, and counts the requests ahead of it for its child. Each
 property is proved unbounded by k-induction at depth 6, and a cover task
 reaches every checked event within 14 cycles.
 
-The proofs do not contain the real clock gate. The decoder's state is held in
-triplicated registers, those of three bits or more sit behind a
-``sae_clock_gate``, and the derived clock of the gate cannot be read in the
-single-clock flow. The multiclock flow was tried and rejected, because the latch path
+The proofs do not contain the real clock gate. The decoder keeps its state in
+triplicated registers, and those of three bits or more sit behind a
+``sae_clock_gate``, whose derived clock cannot be read in the single-clock
+flow. The multiclock flow was tried and rejected, because the latch path
 closes a structural loop through the gated flops and the harness assumes
 inputs that change only at clock edges. The tasks therefore read
 ``formal/axil/sae_clock_gate_model.sv`` in place of the RTL gate. This
