@@ -435,12 +435,19 @@
       wait_cycles($urandom_range(9, 0));
       upset_spoiled_bx = -1;
       upset_datapath_unit = unit;
+
+      // The flip changes a register between two edges, which the hold assertions of
+      // gated groups rightly report, so every assertion is off for the next two edges.
+      // A scoped $assertoff would be narrower, but the simulator ignores the scope.
+      $assertoff;
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
+      wait_cycles(2);
+      $asserton;
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
       if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);
       upset_datapath_flips[unit]++;
-      wait_cycles(SPOIL_WINDOW + 130);
+      wait_cycles(SPOIL_WINDOW + 128);
     end
     upset_datapath_flip_cycle = -1;
     wait_crossings(50);
