@@ -4,7 +4,8 @@
 // its own reset so that one upset reset synchronizer cannot clear all three.
 module sae_tmr_reg #(
   parameter type T     = logic,
-  parameter T    RESET = T'(0)
+  parameter T    RESET = T'(0),
+  parameter bit  GATED = 1'b1
 ) (
   input  logic       clk,
   input  logic [2:0] rst_tmr_n,
@@ -15,7 +16,9 @@ module sae_tmr_reg #(
 );
 
   // The gate's three latches see every clock edge, so registers of one or two
-  // bits (six flops or fewer) keep the load-enable mux instead.
+  // bits (six flops or fewer) keep the load-enable mux instead. A register
+  // written in every cycle passes GATED = 0, because its gate could never shut
+  // and synthesis would drop the latches of its constant enable.
   localparam int unsigned GATE_MIN_BITS = 3;
 
   (* keep *) T copy0;
@@ -32,7 +35,7 @@ module sae_tmr_reg #(
   assign load     = we || mismatch;
   assign next     = we ? d : voted;
 
-  if ($bits(T) >= GATE_MIN_BITS) begin : g_gated
+  if (GATED && $bits(T) >= GATE_MIN_BITS) begin : g_gated
     logic copies_clk;
 
     // Copy clock

@@ -225,7 +225,8 @@ module sae_link_align
 
   sae_tmr_reg #(
       .T    (measure_t),
-      .RESET(MEASURE_RESET)
+      .RESET(MEASURE_RESET),
+      .GATED(1'b0)
   ) u_measure (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
@@ -261,7 +262,8 @@ module sae_link_align
 
   sae_tmr_reg #(
       .T    (request_t),
-      .RESET('0)
+      .RESET('0),
+      .GATED(1'b0)
   ) u_request (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),

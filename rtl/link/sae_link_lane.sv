@@ -150,7 +150,8 @@ module sae_link_lane
 
   sae_tmr_reg #(
       .T    (pos_t),
-      .RESET(pos_t'(CRC_POS))
+      .RESET(pos_t'(CRC_POS)),
+      .GATED(1'b0)
   ) u_pos (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
@@ -233,7 +234,8 @@ module sae_link_lane
 
   sae_tmr_reg #(
       .T    (stage_t),
-      .RESET('0)
+      .RESET('0),
+      .GATED(1'b0)
   ) u_stage (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
@@ -320,7 +322,8 @@ module sae_link_lane
 
   sae_tmr_reg #(
       .T    (lock_t),
-      .RESET(LOCK_RESET)
+      .RESET(LOCK_RESET),
+      .GATED(1'b0)
   ) u_lock (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),

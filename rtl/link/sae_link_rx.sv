@@ -77,7 +77,8 @@ module sae_link_rx
 
   sae_tmr_reg #(
       .T    (crossing_t),
-      .RESET('0)
+      .RESET('0),
+      .GATED(1'b0)
   ) u_word_crossing (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),

@@ -294,7 +294,8 @@ module sae_bypass
   end
 
   sae_tmr_reg #(
-      .T(time_t)
+      .T(time_t),
+      .GATED(1'b0)
   ) u_now (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),

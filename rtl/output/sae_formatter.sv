@@ -496,7 +496,8 @@ module sae_formatter
 
   // Triplicated registers
   sae_tmr_reg #(
-      .T(time_t)
+      .T(time_t),
+      .GATED(1'b0)
   ) u_now (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
