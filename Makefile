@@ -67,12 +67,14 @@ synth:
 	  --liberty $$WC_LIB_FILES > $(SYNTH_DIR)/summary.md; \
 	  status=$$?; cat $(SYNTH_DIR)/summary.md; exit $$status
 
-# Gate-level replay and power, outside ci
+# Gate-level replay and power, outside ci. GATE_PARALLEL is how many power windows replay at once.
+GATE_PARALLEL ?= 2
+
 gate:
 	scripts/gate.sh test $(NETLIST)
 
 power:
-	scripts/gate.sh power $(NETLIST)
+	GATE_PARALLEL=$(GATE_PARALLEL) scripts/gate.sh power $(NETLIST)
 
 clean:
 	rm -rf build

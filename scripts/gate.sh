@@ -11,6 +11,7 @@ build=$root/build/gate
 crossings=${GATE_CROSSINGS:-100}
 window=${POWER_WINDOW:-200}
 seed=${GATE_SEED:-1}
+parallel=${GATE_PARALLEL:-2}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 platform=$flow/platforms/asap7
 clock_ps=2500
@@ -27,28 +28,55 @@ case $mode in
 esac
 [ -n "$netlist" ] && [ -f "$netlist" ] || fail "netlist '$netlist' not found, run make synth first"
 netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
-for tool in verilator iverilog vvp sta python3; do
+for tool in verilator iverilog vvp gcc sta gzip python3 flock; do
   command -v $tool >/dev/null || fail "$tool not found"
 done
+[[ $parallel =~ ^[1-3]$ ]] || fail "GATE_PARALLEL must be 1, 2 or 3"
 [ -d "$platform/verilog/stdcell" ] || fail "ASAP7 platform not found under $flow"
 mkdir -p "$build/logs"
 cd "$root"
 
+# make gate and make power may run at the same time, so they build one after the other and share the result
+exec 9>"$build/build.lock"
+
 # Top-level testbench that writes the vectors
 build_testbench() {
+  local key
+  key=$(cat rtl/sae.f dv/tb/tb.f dv/tb/c_files.txt lint/verilator.vlt $(grep -v '^#' dv/tb/c_files.txt) \
+        $(find rtl dv/tb -type f | sort) | sha1sum)
+  if [ -x "$build/tb_top/Vtb_top" ] && [ "$(cat "$build/tb_top.key" 2>/dev/null)" = "$key" ]; then
+    return
+  fi
   echo "gate: building tb_top (64 channels, latent 16)"
+  rm -f "$build/tb_top.key"
   verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j 2 \
     lint/verilator.vlt -f rtl/sae.f --top-module tb_top -GCHANNELS=64 -GLATENT=16 -Idv/tb -f dv/tb/tb.f \
     -CFLAGS -O2 $(grep -v '^#' dv/tb/c_files.txt) -Mdir "$build/tb_top" >"$build/logs/tb_top.build.log" 2>&1 ||
     fail "tb_top build failed, see build/gate/logs/tb_top.build.log"
+  echo "$key" >"$build/tb_top.key"
 }
 
-# Netlist, cell models and replay testbench
+# Netlist, cell models, VPI tasks and replay testbench
 build_replay() {
+  local cells="--fast-flops --table-cells"
+  [ "${GATE_STOCK_CELLS:-0}" = 1 ] && cells=""
+  local key
+  key=$( (sha1sum <"$netlist"; cat dv/gate/tb_gate.sv dv/gate/sim_cells.py dv/gate/sae_gate_fork.c; echo "$cells") |
+        sha1sum)
+  if [ -f "$build/tb_gate.vvp" ] && [ "$(cat "$build/tb_gate.key" 2>/dev/null)" = "$key" ]; then
+    echo "gate: reusing the compiled netlist"
+    return
+  fi
+  rm -f "$build/tb_gate.key"
   echo "gate: compiling $netlist"
-  local fast=--fast-flops
-  [ "${GATE_UDP_FLOPS:-0}" = 1 ] && fast=""
-  python3 dv/gate/sim_cells.py $fast "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
+  python3 dv/gate/sim_cells.py $cells "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
+
+  local include
+  include=$(dirname "$(readlink -f "$(command -v iverilog)")")/../include/iverilog
+  [ -f "$include/vpi_user.h" ] || fail "vpi_user.h not found in $include"
+  gcc -std=gnu99 -O2 -Wall -fPIC -shared -I"$include" -o "$build/sae_gate_fork.vpi" dv/gate/sae_gate_fork.c \
+    >"$build/logs/vpi.build.log" 2>&1 || fail "VPI build failed, see build/gate/logs/vpi.build.log"
+
   # Icarus merges the clock events of the flop always blocks pairwise in its nodangle step, which
   # takes hours on 120k flops, so we compile with a copy of its configuration without that step.
   local lib
@@ -61,8 +89,11 @@ build_replay() {
 
   # attribute lines only cost Icarus memory
   sed -E '/^\s*\(\*.*\*\)\s*$/d' "$netlist" >"$build/netlist.v" || fail "cannot copy the netlist"
-  iverilog -B "$build/ivl" -g2012 -o "$build/tb_gate.vvp" -s tb_gate dv/gate/tb_gate.sv "$build/netlist.v" "$build/asap7_cells.v" \
-    >"$build/logs/tb_gate.build.log" 2>&1 || fail "Icarus compile failed, see build/gate/logs/tb_gate.build.log"
+  iverilog -B "$build/ivl" -g2012 -o "$build/tb_gate.vvp" -s tb_gate dv/gate/tb_gate.sv "$build/netlist.v" \
+    "$build/asap7_cells.v" >"$build/logs/tb_gate.build.log" 2>&1 ||
+    fail "Icarus compile failed, see build/gate/logs/tb_gate.build.log"
+  rm -f "$build/netlist.v"
+  echo "$key" >"$build/tb_gate.key"
 }
 
 # record NAME PLUSARGS...: run tb_top and keep its vectors
@@ -74,30 +105,35 @@ record() {
   grep -q "RESULT: PASS" "$build/logs/$name.rtl.log" || fail "$name: RTL run failed, see build/gate/logs/$name.rtl.log"
 }
 
-# replay NAME PLUSARGS...: run the netlist on the vectors
 replay() {
-  local name=$1
-  shift
-  local start=$SECONDS
-  vvp -n "$build/tb_gate.vvp" +vectors="$build/$name.vec" "$@" >"$build/logs/$name.gate.log" 2>&1
-  local cycles
-  cycles=$(sed -n 's/^cycles \([0-9]*\),.*/\1/p' "$build/logs/$name.gate.log")
-  echo "gate: $name replayed ${cycles:-no} cycles in $((SECONDS - start)) s"
-  grep -q "RESULT: PASS" "$build/logs/$name.gate.log" || return 1
+  vvp -M "$build" -msae_gate_fork -n "$build/tb_gate.vvp" "$@"
 }
 
+# summary LOG: cycles and time of one replay, from its last line
+summary() {
+  sed -n 's/^cycles \([0-9]*\), .*failures \([0-9]*\), \([0-9]*\) s$/\1 cycles, \2 failures, \3 s/p' "$1" | tail -1
+}
+
+flock 9
 build_testbench
 build_replay
+flock -u 9
 
 if [ "$mode" = test ]; then
   record bitexact +test=bitexact +crossings=$crossings
-  replay bitexact || fail "netlist differs from the model, see build/gate/logs/bitexact.gate.log"
+  start=$SECONDS
+  replay +vectors="$build/bitexact.vec" >"$build/logs/bitexact.gate.log" 2>&1
+  echo "gate: bitexact replayed $(summary "$build/logs/bitexact.gate.log"), $((SECONDS - start)) s in all"
+  grep -q "RESULT: PASS" "$build/logs/bitexact.gate.log" ||
+    fail "netlist differs from the model, see build/gate/logs/bitexact.gate.log"
   echo "RESULT: PASS"
   exit 0
 fi
 
 # Three windows on the same seed: encoder at full and 5% occupancy, zero suppression at full
-cases="encoder_full:0:100 encoder_5pct:0:5 threshold_full:1:100"
+names=(encoder_full encoder_5pct threshold_full)
+modes=(0 0 1)
+occupancies=(100 5 100)
 libs=""
 for lib in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
            SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz; do
@@ -105,27 +141,75 @@ for lib in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_
   libs="$libs $platform/lib/NLDM/asap7sc7p5t_$lib"
 done
 mkdir -p "$root/build/power"
+rm -f "$root"/build/power/*.rpt
+
+for i in 0 1 2; do
+  record "${names[$i]}" +test=power +power_mode=${modes[$i]} +occupancy=${occupancies[$i]} +window=$window
+done
+
+# The three runs share the bring-up. We replay it once, and the replay forks into one branch per window
+# at the first cycle where the vectors differ.
+split=$(for i in 1 2; do
+          cmp "$build/${names[0]}.vec" "$build/${names[$i]}.vec" | sed -n 's/.* line \([0-9]*\)$/\1/p'
+        done | sort -n | head -1)
+[ -n "$split" ] || fail "the power vectors do not differ"
+split=$((split - 2))
+for name in "${names[@]}"; do
+  first=$(awk 'NR > 1 && $2 != 0 { print NR - 2; exit }' "$build/$name.vec")
+  [ -n "$first" ] && [ "$first" -gt "$split" ] || fail "$name: the window starts before the vectors differ"
+done
+echo "gate: the power runs share $split cycles of bring-up"
+
+# Each branch streams its VCD through a pipe into gzip, because a plain VCD of a window is many GB
+args=()
+sinks=()
+for i in 0 1 2; do
+  name=${names[$i]}
+  rm -f "$build/$name.vcd" "$build/$name.vcd.gz"
+  mkfifo "$build/$name.vcd" || fail "cannot make the pipe $build/$name.vcd"
+  gzip -1 <"$build/$name.vcd" >"$build/$name.vcd.gz" &
+  sinks+=($!)
+  suffix=$([ $i -gt 0 ] && echo $i)
+  args+=(+vectors$suffix="$build/$name.vec" +vcd$suffix="$build/$name.vcd")
+  [ $i -gt 0 ] && args+=(+log$i="$build/logs/$name.gate.log")
+done
+
+start=$SECONDS
+replay "${args[@]}" +split=$split +parallel=$parallel >"$build/logs/${names[0]}.gate.log" 2>&1
+
+# a branch that stopped before its window never opened its pipe, which leaves gzip waiting
+for name in "${names[@]}"; do
+  exec {pipe}<>"$build/$name.vcd"
+  exec {pipe}>&-
+done
+wait "${sinks[@]}"
+status=0
+for name in "${names[@]}"; do
+  rm -f "$build/$name.vcd"
+  echo "gate: $name replayed $(summary "$build/logs/$name.gate.log")"
+  grep -q "RESULT: PASS" "$build/logs/$name.gate.log" || { echo "gate: $name replay failed"; status=1; }
+done
+echo "gate: replays done in $((SECONDS - start)) s"
+[ $status -eq 0 ] || fail "a power replay failed, see build/gate/logs"
 
 measure() {
-  local name=$1 power_mode=$2 occupancy=$3
-  record "$name" +test=power +power_mode=$power_mode +occupancy=$occupancy +window=$window || return 1
-  replay "$name" +vcd="$build/$name.vcd" || { echo "gate: $name replay failed"; return 1; }
-  SAE_LIBS="$libs" SAE_NETLIST="$netlist" SAE_VCD="$build/$name.vcd" SAE_SCOPE=tb_gate/u_dut \
-    SAE_CLOCK_PS=$clock_ps sta -no_splash -exit dv/gate/power.tcl >"$root/build/power/$name.rpt" 2>&1 ||
-    { echo "gate: $name OpenSTA failed"; return 1; }
-  rm -f "$build/$name.vcd"
+  local name=$1
+  SAE_LIBS="$libs" SAE_NETLIST="$netlist" SAE_VCD="$build/$name.vcd.gz" SAE_SCOPE=tb_gate/u_dut \
+    SAE_CLOCK_PS=$clock_ps sta -no_splash -exit dv/gate/power.tcl >"$root/build/power/$name.rpt" 2>&1
 }
 
-# Icarus is single-threaded, so two windows run at once
-pids=""
-for spec in $cases; do
-  IFS=: read -r name power_mode occupancy <<<"$spec"
-  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do sleep 5; done
-  measure "$name" "$power_mode" "$occupancy" &
-  pids="$pids $!"
+start=$SECONDS
+pids=()
+for name in "${names[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do sleep 5; done
+  measure "$name" &
+  pids+=($!)
 done
-status=0
-for pid in $pids; do wait "$pid" || status=1; done
-[ $status -eq 0 ] || fail "a power window failed, see build/gate/logs"
+for i in 0 1 2; do
+  wait "${pids[$i]}" || { echo "gate: ${names[$i]} OpenSTA failed"; status=1; }
+done
+echo "gate: OpenSTA done in $((SECONDS - start)) s"
+[ $status -eq 0 ] || fail "OpenSTA failed, see build/power"
+rm -f "$build"/*.vcd.gz
 
 python3 scripts/power_report.py build/power

@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
 """Writes an Icarus simulation library from the ASAP7 RVT cell models of the platform."""
 import glob
+import itertools
 import os
 import re
+import subprocess
 import sys
+import tempfile
 
 # The cell files repeat the same UDPs, so every primitive and module is kept once. Timing checks and
 # the gates that only feed them are dropped, and the delayed nets become the pins themselves. Flop
@@ -16,6 +19,12 @@ CLOCK_TO_Q = "0.01"
 # and latches keep their UDPs.
 FAST_FLOP = re.compile(r"^DFF(H|L)(QN?)x\d+_ASAP7_75t_R$")
 FAST_ASYNC = "DFFASRHQNx1_ASAP7_75t_R"
+
+# With --table-cells every combinational cell becomes one UDP per output, whose table is the cell's own
+# 0/1/X function. The platform models build each cell from up to ten gate primitives and named
+# internal nets, which Icarus evaluates and stores one by one.
+GATE = re.compile(r"^\s*(and|or|not|buf) \(([^)]*)\);", re.M)
+X = 2
 
 BLOCK = re.compile(r"^\s*(module|primitive)\s+(\w+)(.*?)^\s*end\1\b", re.S | re.M)
 SPECIFY = re.compile(r"^\s*specify\b.*?^\s*endspecify\b[^\n]*\n", re.S | re.M)
@@ -36,6 +45,151 @@ def fast_flop(name):
                 "\t\tif (!SETN) QN <= #%s 1'b0;\n\t\telse if (!RESETN) QN <= #%s 1'b1;\n"
                 "\t\telse QN <= #%s ~D;\nendmodule" % (name, CLOCK_TO_Q, CLOCK_TO_Q, CLOCK_TO_Q))
     return None
+
+
+def ternary(gate, values):
+    if gate == "and":
+        return 0 if 0 in values else 1 if all(v == 1 for v in values) else X
+    if gate == "or":
+        return 1 if 1 in values else 0 if all(v == 0 for v in values) else X
+    if gate == "not":
+        return X if values[0] == X else 1 - values[0]
+    return values[0]
+
+
+def cell_function(text):
+    """Returns the outputs, inputs and gates of a combinational cell, or None for any other cell."""
+    if re.search(r"\b(reg|always|altos_\w+)\b", text):
+        return None
+    header = re.match(r"module \w+\s*\(([^)]*)\);(.*)endmodule", text, re.S)
+    if not header:
+        return None
+    ports = [p.strip() for p in header.group(1).split(",")]
+    outputs = [p for p in ports if re.search(r"^\s*output\b[^;]*\b%s\b" % p, text, re.M)]
+    inputs = [p for p in ports if p not in outputs]
+    gates = []
+    for line in header.group(2).splitlines():
+        line = line.strip()
+        if not line or re.match(r"(//|wire |input |output )", line):
+            continue
+        match = GATE.match(line)
+        if not match:
+            return None
+        pins = [p.strip() for p in match.group(2).split(",")]
+        gates.append((match.group(1), pins[0], pins[1:]))
+    if not inputs or not gates:
+        return None
+    return outputs, inputs, gates
+
+
+def in_order(inputs, gates):
+    known = set(inputs) | {"1'b0", "1'b1"}
+    ordered, pending = [], list(gates)
+    while pending:
+        ready = [g for g in pending if all(p in known for p in g[2])]
+        if not ready:
+            sys.exit("sim_cells: combinational loop or undriven net in a cell")
+        ordered += ready
+        known |= {g[1] for g in ready}
+        pending = [g for g in pending if g not in ready]
+    return ordered
+
+
+def truth_table(inputs, gates, output):
+    ordered = in_order(inputs, gates)
+    values = {}
+    for vector in itertools.product((0, 1, X), repeat=len(inputs)):
+        nets = dict(zip(inputs, vector))
+        nets["1'b0"], nets["1'b1"] = 0, 1
+        for gate, out, pins in ordered:
+            nets[out] = ternary(gate, [nets[p] for p in pins])
+        values[vector] = nets[output]
+    return values
+
+
+def table_rows(inputs, gates, output):
+    """Rows of the UDP table: the input cubes, with ? for X, that are as wide as the cell allows."""
+    values = truth_table(inputs, gates, output)
+    rows = []
+    for vector, value in values.items():
+        if value == X:
+            continue
+        # the gate model is monotone in X, so a defined value holds for every refinement of the vector
+        for index, bit in enumerate(vector):
+            if bit == X:
+                for refined in (0, 1):
+                    if values[vector[:index] + (refined,) + vector[index + 1:]] != value:
+                        sys.exit("sim_cells: %s is not monotone in X" % output)
+        widest = all(values[vector[:i] + (X,) + vector[i + 1:]] == X for i, b in enumerate(vector) if b != X)
+        if widest:
+            rows.append(" ".join("?" if b == X else str(b) for b in vector) + " : %d;" % value)
+    return rows
+
+
+def table_cell(name, text):
+    function = cell_function(text)
+    if not function:
+        return None
+    outputs, inputs, gates = function
+    if len(gates) == 1:
+        return None
+    primitives, instances = [], []
+    for output in outputs:
+        udp = "%s_%s_table" % (name, output)
+        primitives.append("primitive %s (%s, %s);\n\toutput %s;\n\tinput %s;\n\ttable\n%s\n\tendtable\nendprimitive"
+                          % (udp, output, ", ".join(inputs), output, ", ".join(inputs),
+                             "\n".join("\t\t" + row for row in table_rows(inputs, gates, output))))
+        instances.append("\t%s (%s, %s);" % (udp, output, ", ".join(inputs)))
+    module = "module %s (%s);\n\toutput %s;\n\tinput %s;\n\n%s\nendmodule" % (
+        name, ", ".join(outputs + inputs), ", ".join(outputs), ", ".join(inputs), "\n".join(instances))
+    return "\n\n".join(primitives + [module])
+
+
+def check_tables(original, converted):
+    """Compares every table cell with its platform model in Icarus on all 0/1/X/Z input vectors."""
+    cells = [(name, cell_function(text)) for name, text in original.items() if name in converted]
+    lines = ["`timescale 1ns/10ps", "module check;", "  integer failures = 0;", "  integer vectors = 0;"]
+    body = []
+    for index, (name, (outputs, inputs, _)) in enumerate(cells):
+        width = len(inputs)
+        lines.append("  reg [%d:0] in%d;" % (2 * width - 1, index))
+        lines.append("  wire [%d:0] ref%d, new%d;" % (len(outputs) - 1, index, index))
+        pins = ["(in%d[%d] ? (in%d[%d] ? 1'bz : 1'bx) : in%d[%d])" % (index, 2 * i + 1, index, 2 * i, index, 2 * i)
+                for i in range(width)]
+        for tag in ("ref", "new"):
+            lines.append("  wire [%d:0] %s_pins%d = {%s};" % (width - 1, tag, index, ", ".join(reversed(pins))))
+            module = "reference_" + name if tag == "ref" else name
+            connections = [".%s(%s%d[%d])" % (o, tag, index, k) for k, o in enumerate(outputs)]
+            connections += [".%s(%s_pins%d[%d])" % (p, tag, index, k) for k, p in enumerate(inputs)]
+            lines.append("  %s u_%s%d (%s);" % (module, tag, index, ", ".join(connections)))
+        body.append("    for (i = 0; i < %d; i = i + 1) begin" % 4 ** width)
+        body.append("      in%d = i; #1; vectors = vectors + 1;" % index)
+        body.append("      if (ref%d !== new%d) begin failures = failures + 1; "
+                    "$display(\"MISMATCH %s %%b: %%b %%b\", in%d, ref%d, new%d); end" % (index, index, name, index, index, index))
+        body.append("    end")
+    lines.append("  integer i;")
+    lines.append("  initial begin")
+    lines += body
+    lines.append('    $display("checked %0d vectors, %0d failures", vectors, failures);')
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("endmodule")
+    expected = sum(4 ** len(function[1]) for _, function in cells)
+
+    with tempfile.TemporaryDirectory() as folder:
+        source = os.path.join(folder, "check.v")
+        with open(source, "w") as f:
+            f.write("\n".join(lines) + "\n")
+            for name, _ in cells:
+                f.write(re.sub(r"^module %s\b" % name, "module reference_" + name, original[name]) + "\n")
+                f.write(converted[name] + "\n")
+        program = os.path.join(folder, "check.vvp")
+        subprocess.run(["iverilog", "-g2012", "-o", program, source], check=True)
+        result = subprocess.run(["vvp", "-n", program], check=True, capture_output=True, text=True).stdout
+    match = re.search(r"checked (\d+) vectors, (\d+) failures", result)
+    if not match or int(match.group(1)) != expected or int(match.group(2)) != 0:
+        sys.exit("sim_cells: table cells differ from the platform models\n" + result[-3000:])
+    return expected
 
 
 def convert(kind, name, text, fast):
@@ -64,10 +218,11 @@ def convert(kind, name, text, fast):
 
 
 def main():
-    args = [a for a in sys.argv[1:] if a != "--fast-flops"]
+    args = [a for a in sys.argv[1:] if a not in ("--fast-flops", "--table-cells")]
     fast = "--fast-flops" in sys.argv[1:]
+    tables = "--table-cells" in sys.argv[1:]
     if len(args) != 2:
-        sys.exit("usage: sim_cells.py [--fast-flops] STDCELL_DIR OUTPUT")
+        sys.exit("usage: sim_cells.py [--fast-flops] [--table-cells] STDCELL_DIR OUTPUT")
     source, output = args
     files = sorted(glob.glob(os.path.join(source, "*RVT*.v"))) + [os.path.join(source, "empty.v")]
     missing = [f for f in files if not os.path.isfile(f)]
@@ -82,12 +237,26 @@ def main():
                 if name not in seen:
                     seen[name] = convert(kind, name, match.group(0).strip("\n"), fast)
 
+    checked = 0
+    if tables:
+        original = {name: text for name, text in seen.items() if text.startswith("module")}
+        converted = {}
+        for name, text in original.items():
+            table = table_cell(name, text)
+            if table:
+                converted[name] = table
+        checked = check_tables(original, converted)
+        seen.update(converted)
+
     os.makedirs(os.path.dirname(os.path.abspath(output)), exist_ok=True)
     with open(output, "w") as f:
         f.write("// Generated by dv/gate/sim_cells.py from %s\n`timescale 1ns/10ps\n\n" % source)
         for text in seen.values():
             f.write(text + "\n\n")
     print("sim_cells: %d cells and primitives from %d files" % (len(seen), len(files)))
+    if tables:
+        print("sim_cells: %d combinational cells as tables, equal to the platform models on %d input vectors"
+              % (len(converted), checked))
 
 
 if __name__ == "__main__":

@@ -4,6 +4,7 @@
 module tb_gate;
 
   localparam N_LANES = 8;
+  localparam MAX_BRANCHES = 4;
 
   reg                  clk = 1'b0;
   reg                  rst_n = 1'b0;
@@ -120,16 +121,21 @@ module tb_gate;
   integer failures;
   integer started;
   integer limit;
-  reg [8*256-1:0] vectors_name;
-  reg [8*256-1:0] vcd_name;
+  integer split;
+  integer branches;
+  integer branch;
+  integer parallel;
+  integer position;
+  integer lost;
+  reg [8*256-1:0] vectors_name [0:MAX_BRANCHES-1];
+  reg [8*256-1:0] vcd_name [0:MAX_BRANCHES-1];
+  reg [8*256-1:0] log_name [0:MAX_BRANCHES-1];
   reg [8*1024-1:0] header;
+  reg [8*200-1:0] message;
+  reg [8*256-1:0] text;
+  string suffix;
   reg dumping;
   reg window_done;
-
-  // Every output port as one vector for the known-value check
-  wire [137:0] all_outputs = {s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_bresp, s_axi_arready,
-                              s_axi_rvalid, s_axi_rdata, s_axi_rresp, out_data, out_valid, out_sof,
-                              out_eof, trig_valid, trig_bits, trig_bx};
 
   task fail(input [8*200-1:0] what);
     begin
@@ -147,11 +153,33 @@ module tb_gate;
     end
   endtask
 
+  task check_known(input [8*16-1:0] port, input [63:0] value);
+    begin
+      if (^value === 1'bx) begin
+        $sformat(message, "X or Z on %0s", port);
+        fail(message);
+      end
+    end
+  endtask
+
   // X or Z on a compared bit makes the masked difference unknown, which counts as a mismatch
   task check_model;
     begin
-      if (^all_outputs === 1'bx)
-        fail("unknown value on an output port");
+      check_known("s_axi_awready", s_axi_awready);
+      check_known("s_axi_wready", s_axi_wready);
+      check_known("s_axi_bvalid", s_axi_bvalid);
+      check_known("s_axi_bresp", s_axi_bresp);
+      check_known("s_axi_arready", s_axi_arready);
+      check_known("s_axi_rvalid", s_axi_rvalid);
+      check_known("s_axi_rdata", s_axi_rdata);
+      check_known("s_axi_rresp", s_axi_rresp);
+      check_known("out_data", out_data);
+      check_known("out_valid", out_valid);
+      check_known("out_sof", out_sof);
+      check_known("out_eof", out_eof);
+      check_known("trig_valid", trig_valid);
+      check_known("trig_bits", trig_bits);
+      check_known("trig_bx", trig_bx);
       if (((out_data ^ e_data) & e_data_care) !== 64'b0 || out_valid !== e_valid || out_sof !== e_sof ||
           out_eof !== e_eof)
         fail("frame ports differ from the model");
@@ -177,43 +205,88 @@ module tb_gate;
     failures = 0;
     dumping = 0;
     window_done = 0;
-    if (!$value$plusargs("vectors=%s", vectors_name)) begin
+    // Icarus reads a plusarg into a plain variable only, not into an array word
+    for (branch = 0; branch < MAX_BRANCHES; branch = branch + 1) begin
+      vectors_name[branch] = "";
+      vcd_name[branch] = "";
+      log_name[branch] = "";
+    end
+    branch = 0;
+    branches = 0;
+    suffix = "";
+    while (branches < MAX_BRANCHES && $value$plusargs({"vectors", suffix, "=%s"}, text)) begin
+      vectors_name[branches] = text;
+      if ($value$plusargs({"vcd", suffix, "=%s"}, text)) vcd_name[branches] = text;
+      if (branches > 0) begin
+        if (!$value$plusargs({"log", suffix, "=%s"}, text)) begin
+          $display("RESULT: FAIL no +log%0s=FILE", suffix);
+          $finish;
+        end
+        log_name[branches] = text;
+      end
+      branches = branches + 1;
+      suffix = $sformatf("%0d", branches);
+    end
+    if (branches == 0) begin
       $display("RESULT: FAIL no +vectors=FILE");
       $finish;
     end
+    if (!$value$plusargs("split=%d", split)) split = 0;
+    if (!$value$plusargs("parallel=%d", parallel)) parallel = branches;
+    if (branches > 1 && split <= 0) begin
+      $display("RESULT: FAIL %0d vector files but no +split=CYCLES", branches);
+      $finish;
+    end
     if (!$value$plusargs("cycles=%d", limit)) limit = 0;
-    file = $fopen(vectors_name, "r");
+    file = $fopen(vectors_name[0], "r");
     if (file == 0) begin
-      $display("RESULT: FAIL cannot read %0s", vectors_name);
+      $display("RESULT: FAIL cannot read %0s", vectors_name[0]);
       $finish;
     end
     fields = $fgets(header, file);
-    started = $time;
+    started = $sae_seconds();
 
     // Apply at the falling edge, compare 1 ns later, as the top-level testbench does
     while (!window_done && (limit == 0 || cycles < limit)) begin
       @(negedge clk);
-      fields = $fscanf(file, " %c %d %b %h %h %b %h %b %h %b %h %h %b %b %h %b",
-                       kind, window, v_rst_n, v_lane_data, v_lane_valid, v_fc_valid, v_fc_cmd, v_awvalid,
-                       v_awaddr, v_wvalid, v_wdata, v_wstrb, v_bready, v_arvalid, v_araddr, v_rready);
-      if (fields != 16) begin
-        if (fields > 0 || !$feof(file)) fail("unreadable vector line");
-        window_done = 1;
-      end else begin
-        fields = $fscanf(file, " %h %h %h %b %b %b %h %h %h %h %b %b %b %b %b %h %h %h %h %h %h",
-                         e_data, e_data_care, e_valid, e_sof, e_eof, e_trig_valid, e_trig_bits,
-                         e_trig_bits_care, e_trig_bx, e_trig_bx_care, e_awready, e_wready, e_arready,
-                         e_bvalid, e_rvalid, e_bresp, e_bresp_care, e_rresp, e_rresp_care, e_rdata,
-                         e_rdata_care);
-        if (fields != 21) begin
-          fail("unreadable vector line");
+
+      // The vector files agree up to the split, so every branch reopens its own file at the same place
+      if (branches > 1 && cycles == split) begin
+        position = $ftell(file);
+        branch = $sae_fork(branches, parallel, log_name[1], log_name[2], log_name[3]);
+        $fclose(file);
+        file = $fopen(vectors_name[branch], "r");
+        if (file == 0 || $fseek(file, position, 0) != 0) begin
+          fail("cannot reopen the branch vectors");
           window_done = 1;
+        end
+        $display("branch %0d of %0d continues from cycle %0d with %0s", branch, branches, cycles,
+                 vectors_name[branch]);
+      end
+
+      if (!window_done) begin
+        fields = $fscanf(file, " %c %d %b %h %h %b %h %b %h %b %h %h %b %b %h %b",
+                         kind, window, v_rst_n, v_lane_data, v_lane_valid, v_fc_valid, v_fc_cmd, v_awvalid,
+                         v_awaddr, v_wvalid, v_wdata, v_wstrb, v_bready, v_arvalid, v_araddr, v_rready);
+        if (fields != 16) begin
+          if (fields > 0 || !$feof(file)) fail("unreadable vector line");
+          window_done = 1;
+        end else begin
+          fields = $fscanf(file, " %h %h %h %b %b %b %h %h %h %h %b %b %b %b %b %h %h %h %h %h %h",
+                           e_data, e_data_care, e_valid, e_sof, e_eof, e_trig_valid, e_trig_bits,
+                           e_trig_bits_care, e_trig_bx, e_trig_bx_care, e_awready, e_wready, e_arready,
+                           e_bvalid, e_rvalid, e_bresp, e_bresp_care, e_rresp, e_rresp_care, e_rdata,
+                           e_rdata_care);
+          if (fields != 21) begin
+            fail("unreadable vector line");
+            window_done = 1;
+          end
         end
       end
 
       if (!window_done) begin
-        if (window != 0 && !dumping && $value$plusargs("vcd=%s", vcd_name)) begin
-          $dumpfile(vcd_name);
+        if (window != 0 && !dumping && vcd_name[branch] != "") begin
+          $dumpfile(vcd_name[branch]);
           $dumpvars(0, u_dut);
           dumping = 1;
         end
@@ -245,21 +318,30 @@ module tb_gate;
           model_cycles = model_cycles + 1;
         end
         if (cycles % 250 == 0) begin
-          $display("[%t] %0d cycles, %0d failures", $realtime, cycles, failures);
+          $display("[%t] %0d cycles, %0d failures, %0d s", $realtime, cycles, failures,
+                   $sae_seconds() - started);
           $fflush;
         end
       end
     end
 
     if (dumping) $dumpflush;
-    $display("cycles %0d, compared against the model %0d, in the window %0d, failures %0d", cycles,
-             model_cycles, window_cycles, failures);
-    if ($value$plusargs("vcd=%s", vcd_name) && window_cycles == 0)
+    $display("cycles %0d, compared against the model %0d, in the window %0d, failures %0d, %0d s", cycles,
+             model_cycles, window_cycles, failures, $sae_seconds() - started);
+    if (vcd_name[branch] != "" && window_cycles == 0)
       fail("no measured window in the vectors");
+    if (branches > 1 && cycles <= split)
+      fail("the vectors end before the split");
     if (failures == 0 && model_cycles > 0 && (limit == 0 || cycles == limit))
       $display("RESULT: PASS");
     else
       $display("RESULT: FAIL");
+
+    // The first branch waits for the others, so that the run ends with all of them
+    if (branches > 1 && cycles > split) begin
+      lost = $sae_join();
+      if (branch == 0 && lost != 0) $display("%0d other branches ended abnormally", lost);
+    end
     $finish;
   end
 
