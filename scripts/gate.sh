@@ -183,33 +183,34 @@ for name in "${names[@]}"; do
   exec {pipe}>&-
 done
 wait "${sinks[@]}"
-status=0
+
+# OpenSTA measures every window whose replay matched the model, so a failed window costs no other figure
+passed=()
 for name in "${names[@]}"; do
   rm -f "$build/$name.vcd"
   echo "gate: $name replayed $(summary "$build/logs/$name.gate.log")"
-  grep -q "RESULT: PASS" "$build/logs/$name.gate.log" || { echo "gate: $name replay failed"; status=1; }
+  if grep -q "RESULT: PASS" "$build/logs/$name.gate.log"; then
+    passed+=("$name")
+  else
+    echo "gate: $name replay failed, see build/gate/logs/$name.gate.log"
+  fi
 done
 echo "gate: replays done in $((SECONDS - start)) s"
-[ $status -eq 0 ] || fail "a power replay failed, see build/gate/logs"
 
 measure() {
   local name=$1
   SAE_LIBS="$libs" SAE_NETLIST="$netlist" SAE_VCD="$build/$name.vcd.gz" SAE_SCOPE=tb_gate/u_dut \
-    SAE_CLOCK_PS=$clock_ps sta -no_splash -exit dv/gate/power.tcl >"$root/build/power/$name.rpt" 2>&1
+    SAE_CLOCK_PS=$clock_ps sta -no_splash -exit dv/gate/power.tcl >"$root/build/power/$name.rpt" 2>&1 ||
+    { echo "gate: $name OpenSTA failed, see build/power/$name.rpt"; return 1; }
+  rm -f "$build/$name.vcd.gz"
 }
 
 start=$SECONDS
-pids=()
-for name in "${names[@]}"; do
+for name in "${passed[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do sleep 5; done
   measure "$name" &
-  pids+=($!)
 done
-for i in 0 1 2; do
-  wait "${pids[$i]}" || { echo "gate: ${names[$i]} OpenSTA failed"; status=1; }
-done
+wait
 echo "gate: OpenSTA done in $((SECONDS - start)) s"
-[ $status -eq 0 ] || fail "OpenSTA failed, see build/power"
-rm -f "$build"/*.vcd.gz
 
 python3 scripts/power_report.py build/power

@@ -78,15 +78,18 @@ def parse(path):
 
 def main():
     folder = sys.argv[1] if len(sys.argv) > 1 else "build/power"
-    try:
-        reports = {name: parse(os.path.join(folder, name + ".rpt")) for name, _ in CASES}
-    except ReportError as error:
-        print("power_report: %s" % error)
-        print("RESULT: FAIL")
-        return 1
+    reports, problems = {}, []
+    for name, _ in CASES:
+        try:
+            reports[name] = parse(os.path.join(folder, name + ".rpt"))
+        except ReportError as error:
+            problems.append(str(error))
 
     print("%-34s %12s %12s" % ("window", "power (mW)", "annotated"))
     for name, title in CASES:
+        if name not in reports:
+            print("%-34s %12s %12s" % (title, "not measured", ""))
+            continue
         report = reports[name]
         pins = report["annotation"]["vcd"]
         share = pins / float(pins + report["annotation"]["unannotated"])
@@ -95,23 +98,32 @@ def main():
     print()
     missed = []
     for title, numerator, denominator, target in RATIOS:
+        if numerator not in reports or denominator not in reports:
+            print("%-34s %12s  target at most %.0f%%" % (title, "not measured", 100 * target))
+            continue
         ratio = reports[numerator]["total"] / reports[denominator]["total"]
         verdict = "met" if ratio <= target else "MISSED"
         if ratio > target:
             missed.append(title)
         print("%-34s %11.1f%%  target at most %.0f%%, %s" % (title, 100 * ratio, 100 * target, verdict))
 
-    print()
-    units = sorted(reports["encoder_full"]["units"], key=lambda u: -reports["encoder_full"]["units"][u])
-    for name, _ in CASES[1:]:
-        units += [u for u in reports[name]["units"] if u not in units]
-    print("%-34s %12s %12s %12s" % ("unit (mW)", "enc full", "enc 5%", "zs full"))
-    for unit in units:
-        print("%-34s %12.3f %12.3f %12.3f" % ((unit,) + tuple(reports[name]["units"].get(unit, 0.0) * 1e3
-                                                            for name, _ in CASES)))
+    if reports:
+        print()
+        names = [name for name, _ in CASES if name in reports]
+        units = []
+        for name in names:
+            units += sorted((u for u in reports[name]["units"] if u not in units),
+                            key=lambda u: -reports[name]["units"][u])
+        print("%-34s" % "unit (mW)" + "".join("%16s" % name for name in names))
+        for unit in units:
+            print("%-34s" % unit + "".join("%16.3f" % (reports[name]["units"].get(unit, 0.0) * 1e3)
+                                           for name in names))
 
+    for problem in problems:
+        print("power_report: %s" % problem)
     if missed:
         print("\npower target missed: %s" % ", ".join(missed))
+    if problems or missed:
         print("RESULT: FAIL")
         return 1
     print("RESULT: PASS")
