@@ -105,8 +105,10 @@ record() {
   grep -q "RESULT: PASS" "$build/logs/$name.rtl.log" || fail "$name: RTL run failed, see build/gate/logs/$name.rtl.log"
 }
 
+# A replay stops after GATE_MAX_FAILURES failed checks, because a netlist that has gone wrong once
+# rarely recovers and the rest of the replay would only cost time
 replay() {
-  vvp -M "$build" -msae_gate_fork -n "$build/tb_gate.vvp" "$@"
+  vvp -M "$build" -msae_gate_fork -n "$build/tb_gate.vvp" +max_failures=${GATE_MAX_FAILURES:-200} "$@"
 }
 
 # summary LOG: cycles and time of one replay, from its last line

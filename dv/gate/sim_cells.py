@@ -20,9 +20,11 @@ CLOCK_TO_Q = "0.01"
 FAST_FLOP = re.compile(r"^DFF(H|L)(QN?)x\d+_ASAP7_75t_R$")
 FAST_ASYNC = "DFFASRHQNx1_ASAP7_75t_R"
 
-# With --table-cells every combinational cell becomes one UDP per output, whose table is the cell's own
-# 0/1/X function. The platform models build each cell from up to ten gate primitives and named
-# internal nets, which Icarus evaluates and stores one by one.
+# With --table-cells every combinational cell of more than one gate becomes one continuous assignment
+# per output, written from the cell name (AO221, OAI21, XNOR2, MAJ, ...), or a UDP whose table is the
+# cell's own 0/1/X function where the name gives no formula. The platform models build a cell from up
+# to ten gate primitives and named internal nets, which Icarus evaluates and stores one by one, and
+# Icarus evaluates a UDP through a slow generic path, so the formula comes first.
 GATE = re.compile(r"^\s*(and|or|not|buf) \(([^)]*)\);", re.M)
 X = 2
 
@@ -126,6 +128,48 @@ def table_rows(inputs, gates, output):
     return rows
 
 
+def formula(name, inputs):
+    """Boolean formula of a cell from its name, or None. The pins of one group share their first letter."""
+    base = re.match(r"([A-Z0-9]+?)(x\d+|xp\d+)", name)
+    if not base:
+        return None
+    base = base.group(1)
+    if base in ("XOR2", "XNOR2") and inputs == ["A", "B"]:
+        return ("~" if base == "XNOR2" else "") + "(A ^ B)"
+    if base in ("MAJ", "MAJI") and inputs == ["A", "B", "C"]:
+        return ("~" if base == "MAJI" else "") + "((A & B) | (A & C) | (B & C))"
+    match = re.match(r"(NAND|NOR|AND|OR)(\d)$", base)
+    if match and len(inputs) == int(match.group(2)):
+        operator = " & " if "AND" in match.group(1) else " | "
+        return ("~" if match.group(1)[0] == "N" else "") + "(" + operator.join(inputs) + ")"
+    match = re.match(r"(AO|OA)(I?)(\d+)$", base)
+    if not match:
+        return None
+    groups = []
+    for pin in inputs:
+        if groups and groups[-1][0][0] == pin[0]:
+            groups[-1].append(pin)
+        else:
+            groups.append([pin])
+    if [len(g) for g in groups] != [int(d) for d in match.group(3)]:
+        return None
+    inner, outer = (" & ", " | ") if match.group(1) == "AO" else (" | ", " & ")
+    terms = [g[0] if len(g) == 1 else "(" + inner.join(g) + ")" for g in groups]
+    return ("~" if match.group(2) else "") + "(" + outer.join(terms) + ")"
+
+
+def formula_cell(name, text):
+    function = cell_function(text)
+    if not function:
+        return None
+    outputs, inputs, gates = function
+    expression = formula(name, inputs)
+    if len(gates) == 1 or len(outputs) != 1 or not expression:
+        return None
+    return "module %s (%s);\n\toutput %s;\n\tinput %s;\n\n\tassign %s = %s;\nendmodule" % (
+        name, ", ".join(outputs + inputs), outputs[0], ", ".join(inputs), outputs[0], expression)
+
+
 def table_cell(name, text):
     function = cell_function(text)
     if not function:
@@ -145,8 +189,9 @@ def table_cell(name, text):
     return "\n\n".join(primitives + [module])
 
 
-def check_tables(original, converted):
-    """Compares every table cell with its platform model in Icarus on all 0/1/X/Z input vectors."""
+def check_cells(original, converted):
+    """Compares every converted cell with its platform model in Icarus on all 0/1/X/Z input vectors and
+    returns the number of vectors and the cells that differ."""
     cells = [(name, cell_function(text)) for name, text in original.items() if name in converted]
     lines = ["`timescale 1ns/10ps", "module check;", "  integer failures = 0;", "  integer vectors = 0;"]
     body = []
@@ -187,9 +232,9 @@ def check_tables(original, converted):
         subprocess.run(["iverilog", "-g2012", "-o", program, source], check=True)
         result = subprocess.run(["vvp", "-n", program], check=True, capture_output=True, text=True).stdout
     match = re.search(r"checked (\d+) vectors, (\d+) failures", result)
-    if not match or int(match.group(1)) != expected or int(match.group(2)) != 0:
-        sys.exit("sim_cells: table cells differ from the platform models\n" + result[-3000:])
-    return expected
+    if not match or int(match.group(1)) != expected:
+        sys.exit("sim_cells: the cell check did not run to the end\n" + result[-3000:])
+    return expected, set(re.findall(r"^MISMATCH (\w+) ", result, re.M))
 
 
 def convert(kind, name, text, fast):
@@ -237,15 +282,27 @@ def main():
                 if name not in seen:
                     seen[name] = convert(kind, name, match.group(0).strip("\n"), fast)
 
-    checked = 0
+    checked, formulas = 0, 0
     if tables:
         original = {name: text for name, text in seen.items() if text.startswith("module")}
         converted = {}
         for name, text in original.items():
-            table = table_cell(name, text)
-            if table:
-                converted[name] = table
-        checked = check_tables(original, converted)
+            cell = formula_cell(name, text)
+            if cell:
+                converted[name] = cell
+        # a formula whose X behaviour differs from the platform model falls back to the table
+        _, differ = check_cells(original, converted)
+        formulas = len(converted) - len(differ)
+        for name, text in original.items():
+            if name in differ or name not in converted:
+                cell = table_cell(name, text)
+                if cell:
+                    converted[name] = cell
+                else:
+                    converted.pop(name, None)
+        checked, differ = check_cells(original, converted)
+        if differ:
+            sys.exit("sim_cells: cells differ from the platform models: %s" % ", ".join(sorted(differ)))
         seen.update(converted)
 
     os.makedirs(os.path.dirname(os.path.abspath(output)), exist_ok=True)
@@ -255,8 +312,8 @@ def main():
             f.write(text + "\n\n")
     print("sim_cells: %d cells and primitives from %d files" % (len(seen), len(files)))
     if tables:
-        print("sim_cells: %d combinational cells as tables, equal to the platform models on %d input vectors"
-              % (len(converted), checked))
+        print("sim_cells: %d combinational cells as formulas and %d as tables, equal to the platform models on "
+              "%d input vectors" % (formulas, len(converted) - formulas, checked))
 
 
 if __name__ == "__main__":

@@ -121,6 +121,7 @@ module tb_gate;
   integer failures;
   integer started;
   integer limit;
+  integer max_failures;
   integer split;
   integer branches;
   integer branch;
@@ -238,6 +239,7 @@ module tb_gate;
       $finish;
     end
     if (!$value$plusargs("cycles=%d", limit)) limit = 0;
+    if (!$value$plusargs("max_failures=%d", max_failures)) max_failures = 0;
     file = $fopen(vectors_name[0], "r");
     if (file == 0) begin
       $display("RESULT: FAIL cannot read %0s", vectors_name[0]);
@@ -247,7 +249,8 @@ module tb_gate;
     started = $sae_seconds();
 
     // Apply at the falling edge, compare 1 ns later, as the top-level testbench does
-    while (!window_done && (limit == 0 || cycles < limit)) begin
+    while (!window_done && (limit == 0 || cycles < limit) &&
+           (max_failures == 0 || failures < max_failures)) begin
       @(negedge clk);
 
       // The vector files agree up to the split, so every branch reopens its own file at the same place
@@ -326,6 +329,7 @@ module tb_gate;
     end
 
     if (dumping) $dumpflush;
+    if (max_failures != 0 && failures >= max_failures) $display("stopped after %0d failed checks", failures);
     $display("cycles %0d, compared against the model %0d, in the window %0d, failures %0d, %0d s", cycles,
              model_cycles, window_cycles, failures, $sae_seconds() - started);
     if (vcd_name[branch] != "" && window_cycles == 0)
