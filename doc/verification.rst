@@ -722,16 +722,23 @@ falling edge, as ``tb_top`` does.
      - READY/VALID, ``out_valid``, ``out_sof``, ``out_eof`` and ``trig_valid``
        are 0
    * - Every cycle after the internal reset releases
-     - Every bit of every output port is 0 or 1. Frame and trigger ports
-       equal the model under the scoreboard's care masks. BRESP, RRESP and
-       RDATA equal the model at each response handshake.
-       AWREADY, WREADY, ARREADY, BVALID and RVALID equal the RTL run.
+     - Every bit of every output port is 0 or 1, and an X or Z fails with the
+       name of the port. Frame and trigger ports equal the model under the
+       scoreboard's care masks. BRESP, RRESP and RDATA equal the model at each
+       response handshake. AWREADY, WREADY, ARREADY, BVALID and RVALID equal
+       the RTL run.
 
 The model is not cycle-accurate on the AXI handshakes, so the replay holds
 the netlist to the handshake cycles of the RTL run it was recorded from. This
 is an equivalence check against the RTL on those five ports only. It is
 needed because the replayed inputs are fixed and cannot follow a netlist that
-answers in another cycle. An X on a compared bit counts as a mismatch.
+answers in another cycle. An X on a compared bit counts as a mismatch. We
+tried the known-value check on a copy of a netlist with ``out_sof``
+disconnected and ``s_axi_awready`` tied to X. The replay failed in every
+reset cycle, and from the first compared cycle on it named both ports.
+
+Cell models
+~~~~~~~~~~~
 
 ``dv/gate/sim_cells.py`` writes the cell library for Icarus from the
 platform's ``verilog/stdcell`` files (``*RVT*.v`` and ``empty.v``). These
@@ -741,13 +748,35 @@ behind a ``sae_clock_gate`` AND gate sees its clock edge a few delta cycles
 after the ungated flops have already changed, and can sample the new values.
 Combinational cells stay zero-delay, so the activity has no glitches.
 
-The plain and asynchronous set/reset flops are replaced by ``always``
-blocks with the same function (``--fast-flops``), because their UDPs are
-evaluated on every clock and data edge. On a chain of 30,000 flops this ran
-2.6 times faster. They start at X like the UDPs, and set dominates reset on
-``DFFASRHQNx1`` as in the UDP table. Latches, the clock-gate cells and scan
-flops keep the platform models. ``GATE_UDP_FLOPS=1`` selects the unmodified
-UDP flops for both targets.
+Two changes make the replay faster:
+
+* The plain and asynchronous set/reset flops are ``always`` blocks with the
+  same function (``--fast-flops``), because their UDPs are evaluated on
+  every clock and data edge. They start at X like the UDPs, and set
+  dominates reset on ``DFFASRHQNx1`` as in the UDP table. They differ from
+  the UDPs only while a clock, set or reset pin is X. On a clock edge from 0
+  to X, for example behind a clock gate with an unknown enable, they load D,
+  where the UDP gives X unless D equals Q. Latches, the clock-gate cells and
+  scan flops keep the platform models.
+* Every combinational cell built from more than one gate is rewritten
+  (``--table-cells``). The platform models build an AOI221, for example,
+  from ten gate primitives and nine named internal nets, which Icarus
+  evaluates and stores one by one. Where the cell name gives the function
+  (AO, OA, AOI and OAI groups, NAND, NOR, XOR, XNOR, MAJ), the cell becomes
+  one continuous assignment such as ``~((A1 & A2) | (B1 & B2) | C)``. The
+  few others (full and half adder, A2O1A1I and the like) become a UDP whose
+  table is the cell's own gate model evaluated on 0, 1 and X. The generator
+  then simulates each of the 110 rewritten cells against its platform model
+  on every 0/1/X/Z input vector (2,178,272 vectors in all). A formula that
+  differs falls back to its table, and a table that differs stops the
+  build, so the replay computes the same values, X included. All 104
+  formulas passed.
+
+``GATE_STOCK_CELLS=1`` selects the unmodified platform models for both
+targets.
+
+Runs
+~~~~
 
 ``make gate`` records ``top.bitexact`` with 100 crossings of mixed traffic
 (``GATE_CROSSINGS`` sets the count) and replays it. ``make power`` runs the
@@ -761,10 +790,29 @@ is then written, and the window starts 15 crossings later, after the drain
 time of the other mode's clock enable (116 cycles). The pattern is the
 shower, noise and pile-up mix of ``sae_pattern`` (kind 4) in every window.
 
-The replay writes a VCD of the window alone, and OpenSTA reads it with
-``read_vcd`` and runs ``report_power`` on the typical corner (ASAP7 RVT TT
-Liberty files, 0.7 V) with a 2.5 ns clock. The replay of a power run is
-checked against the model like the gate-level test.
+The three recordings are identical up to the mode write and the pattern
+change (the first 2,265 cycles for seed 1), so we replay that part once.
+``scripts/gate.sh`` finds the first line where the vector files differ and
+checks that no window starts before it. At that cycle ``tb_gate`` calls
+``$sae_fork`` (``dv/gate/sae_gate_fork.c``), which forks the simulator into
+one process per window, and each process reopens its own vector file at the
+same position. The operating system copies the simulator state, so every
+branch continues from exactly the state the netlist had reached.
+``GATE_PARALLEL`` (default 2, at most 3) branches simulate at once, and the
+others wait. Each branch writes its own log. A replay stops after 200 failed
+checks (``GATE_MAX_FAILURES``), because a netlist that has gone wrong seldom
+recovers.
+
+Each branch dumps its window alone into a named pipe that ``gzip -1``
+compresses, so no plain VCD is written to disk, and OpenSTA reads the
+compressed file with ``read_vcd``. On a 100-cycle test window the compressed
+and the plain file gave the same report. ``report_power`` runs at the typical
+corner (ASAP7 RVT TT Liberty files, 0.7 V, 25 °C) with a 2.5 ns clock.
+OpenSTA measures only the windows whose replay matched the model.
+``scripts/power_report.py`` prints the totals, the two ratios against their
+targets and the power per top-level unit. It fails when a window was not
+measured, when a figure cannot be parsed, when less than half of the pins
+were annotated from the VCD, or when a ratio misses its target.
 
 The netlist has no clock tree before placement, so the clock is ideal. The
 clock net power counted is the internal power of the clock pins of the flops,
@@ -773,28 +821,131 @@ the clock nets. Clock buffers and clock wiring are not counted. They add a
 term at the clock root that does not follow occupancy, so the ratios measured
 here will rise after clock-tree synthesis.
 
-Icarus needs about 2 minutes and 5 to 8 GB to compile the 750,000-cell
-netlist. Its stock configuration merges the clock events of the flop
-``always`` blocks pairwise in the ``nodangle`` step, which did not finish in
-ten minutes, so ``scripts/gate.sh`` compiles with a copy of the Icarus
-configuration without that step. The replay ran at about 3 cycles per
-second with the UDP flops through reset and configuration, and at about 1.1
-cycles per second with the fast flops on a fully loaded machine, and at
-0.4 to 0.8 cycles per second while it wrote the VCD. A power window is 4,424 cycles (2,257 of bring-up, 15
-crossings to settle, 200 measured), so ``make power`` takes well over two
-hours on two loaded cores, and ``make gate`` (4,890 cycles) a little over an hour.
-Neither runs in ``make ci``.
+Icarus compiles with a copy of its configuration that leaves out the
+``nodangle`` step. That step merges the clock events of the flop ``always``
+blocks pairwise and did not finish in ten minutes on this netlist. Neither
+target runs in ``make ci``.
 
-``scripts/power_report.py`` reads the three reports, fails on a missing or
-unparsed figure, and prints the totals, the two ratios against their targets
-and the power per top-level unit.
+The figures below come from the synthesis of this release's RTL before the
+clock-gating changes (706,508 cells, 123,040 flops, 4,290 latches), on a
+shared 8-core machine with a load average of 10 to 19.
 
-No complete ``make gate`` or ``make power`` run exists yet, so this section
-gives no figures. Two power replays on a synthesis run of the default build
-were stopped after more than 2,500 cycles, early in their windows. Up to
-there the netlist matched the model in every compared cycle, from the all-X
-start through reset, configuration, weight loading, alignment and the bank
-swap.
-scrubber cannot be reached through the ports without an upset, so only the
-upset runs see a bank that is not clean. No run injects a double-bit error,
-so uncorrectable words are covered only by ``unit.weights``.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Memory
+   * - Cell library with its check
+     - 20 s
+     -
+   * - Icarus compile of the netlist
+     - 1 to 3 min
+     - 6.8 GB
+   * - Replay of the shared bring-up (2,265 cycles, one process)
+     - 401 s
+     - 2.3 GB
+   * - Replay of a zero-suppression window with its VCD (2,156 cycles, three
+       branches at once)
+     - 748 s
+     - 2.3 GB per branch
+   * - OpenSTA on one window
+     - 4 to 7 min
+     - 2.8 GB
+   * - ``make gate`` (4,890 cycles)
+     - 1,455 s
+     -
+
+On 750 cycles of bring-up the replay took 121 s with the platform's
+combinational models, 115 s with every cell as a table and 102 s with the
+formulas, and the process used 2.8, 2.3 and 2.5 GB. Most of the remaining
+time goes to the flop ``always`` blocks, which Icarus wakes on every clock
+edge.
+
+The header of a window VCD, with the 2.5 million pins, is 118 MB. A
+zero-suppression window of 2,000 cycles adds 350 MB (476 MB in all, 173 MB
+compressed). An encoder window at full occupancy writes about 420 kB per
+cycle, so its file is about 1 GB before compression.
+
+Results
+~~~~~~~
+
+On the netlist above neither target passes. The replay goes wrong as soon as
+the block computes in encoder mode, so only the zero-suppression window gives
+a figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Target
+   * - ``make gate``
+     - Fails: X on ``trig_bits`` from cycle 3,547 and on ``out_data`` from
+       cycle 3,548 of 4,890
+     - Bit-exact, every output known after reset
+   * - ``make power``, zero suppression at full occupancy
+     - 35.07 mW, replay matched the model over 4,421 cycles (2,000 in the
+       window)
+     -
+   * - ``make power``, encoder at full and 5% occupancy
+     - Not measured: X on ``trig_bits`` from cycle 2,340 and on ``out_data``
+       from cycle 2,341, replays stopped
+     -
+   * - ``make power``, 5% over full occupancy
+     - Not measured
+     - At most 45%
+   * - ``make power``, zero suppression over encoder
+     - Not measured
+     - At most 30%
+
+The X starts in the encoder. The bring-up runs in another mode, so when the
+mode write switches to the encoder at cycle 2,266, the encoder's datapath
+flops without reset are still X from the start of the replay, among them the
+operand registers ``u_array.high_q`` and ``low_q``. At cycle 2,289 the
+layer-one accumulators turn X while the pair sums feeding them are known and
+these operand registers are X. From there the X reaches the requantized
+activations, their nonzero flags, and through them the read tag of the weight
+store's array port at cycle 2,312. The array port then reads and writes back
+X, which puts X into 300 stored words (21,600 weight flops) and into the
+correction and DED counters. The trigger bits follow at cycle 2,340. The RTL
+run that recorded the vectors starts from random values and matches the
+model, so either the netlist masks a never-loaded operand less well than
+the RTL does in X, or the block depends on its power-up state in a way that
+the random start hides. Both the formulas and the fast flops were ruled out:
+the formulas have the platform's X behaviour, and the fast flops can only
+remove an X.
+
+In the zero-suppression window, where the encoder and the weight store have
+nothing to do, sequential internal power is 27.4 mW of the 35.07 mW, so most
+of the figure is clock-pin power of flops that are clocked but idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Zero suppression, full occupancy (mW)
+   * - ``u_weight_store``
+     - 14.55
+   * - ``u_calib``
+     - 4.73
+   * - ``u_bypass``
+     - 4.35
+   * - ``u_link_rx``
+     - 3.61
+   * - ``u_deskew``
+     - 2.99
+   * - ``u_formatter``
+     - 1.95
+   * - ``u_clock_ctrl``
+     - 0.77
+   * - ``u_axil_decoder``
+     - 0.67
+   * - ``u_quant``, ``u_timing``, ``u_encoder``, ``u_trigger``, ``u_requant``
+     - 1.46
+
+The weight store alone draws 14.55 mW, 41% of the total, in a mode where it
+should be gated off. On an earlier netlist a partial encoder window at full
+occupancy drew about 66 mW, which would put the zero-suppression ratio near
+53% against the 30% target, so this target is missed even before the encoder
+figure is known.
