@@ -844,7 +844,7 @@ shared 8-core machine with a load average of 10 to 19.
      - 6.8 GB
    * - Replay of the shared bring-up (2,265 cycles, one process)
      - 401 s
-     - 2.3 GB
+     - 2.3 to 2.5 GB
    * - Replay of a zero-suppression window with its VCD (2,156 cycles, three
        branches at once)
      - 748 s
@@ -852,15 +852,15 @@ shared 8-core machine with a load average of 10 to 19.
    * - OpenSTA on one window
      - 4 to 7 min
      - 2.8 GB
-   * - ``make gate`` (4,890 cycles)
+   * - ``make gate`` (4,890 cycles, failing from cycle 3,547)
      - 1,455 s
      -
 
 On 750 cycles of bring-up the replay took 121 s with the platform's
 combinational models, 115 s with every cell as a table and 102 s with the
-formulas, and the process used 2.8, 2.3 and 2.5 GB. Most of the remaining
-time goes to the flop ``always`` blocks, which Icarus wakes on every clock
-edge.
+formulas, and the process used 2.8, 2.3 and 2.5 GB. A profile of the
+formula build puts about half of the remaining time in the flop ``always``
+blocks, which Icarus wakes on every clock edge.
 
 The header of a window VCD, with the 2.5 million pins, is 118 MB. A
 zero-suppression window of 2,000 cycles adds 350 MB (476 MB in all, 173 MB
