@@ -856,9 +856,11 @@ shared 8-core machine with a load average of 10 to 19.
      - 1,455 s
      -
 
-On 750 cycles of bring-up the replay took 121 s with the platform's
-combinational models, 115 s with every cell as a table and 102 s with the
-formulas, and the process used 2.8, 2.3 and 2.5 GB. A profile of the
+On 750 cycles of bring-up the replay took 181 s with the unmodified platform
+models, 121 s with the fast flops alone, 115 s with the fast flops and every
+cell as a table, and 102 s with the fast flops and the formulas. The process
+used 2.8 GB with the fast flops alone, 2.3 GB with the tables and 2.5 GB with
+the formulas. A profile of the
 formula build puts about half of the remaining time in the flop ``always``
 blocks, which Icarus wakes on every clock edge.
 
@@ -901,20 +903,25 @@ a figure.
 
 The X starts in the encoder. The bring-up runs in another mode, so when the
 mode write switches to the encoder at cycle 2,266, the encoder's datapath
-flops without reset are still X from the start of the replay, among them the
-operand registers ``u_array.high_q`` and ``low_q``. At cycle 2,289 the
-layer-one accumulators turn X while the pair sums feeding them are known and
-these operand registers are X. From there the X reaches the requantized
+flops without reset are still X from the start of the replay. At cycle 2,289
+the layer-one accumulators turn X. Just before, the nonzero flags
+``u_array.high_nonzero_q`` are 1 for all eight lanes and
+``low_nonzero_q[6]`` is 1, while the operand registers of those lanes
+(``u_array.high_q`` and ``low_q[55:48]``) are X. These registers are clocked,
+but they load from the upper half of ``u_seq.issue_operands``, which is never
+loaded or cleared after power-up. From there the X reaches the requantized
 activations, their nonzero flags, and through them the read tag of the weight
 store's array port at cycle 2,312. The array port then reads and writes back
 X, which puts X into 300 stored words (21,600 weight flops) and into the
 correction and DED counters. The trigger bits follow at cycle 2,340. The RTL
 run that recorded the vectors starts from random values and matches the
-model, so either the netlist masks a never-loaded operand less well than
-the RTL does in X, or the block depends on its power-up state in a way that
-the random start hides. Both the formulas and the fast flops were ruled out:
-the formulas have the platform's X behaviour, and the fast flops can only
-remove an X.
+model, so either the RTL loads these operands where the netlist does not, or
+the block uses an operand that was never loaded and the random start hides
+it. This needs a look at the RTL.
+
+A replay of the same vectors with the unmodified platform models
+(``GATE_STOCK_CELLS=1``) shows the X on the same ports from the same cycles,
+so the faster cell models play no part in it.
 
 In the zero-suppression window, where the encoder and the weight store have
 nothing to do, sequential internal power is 27.4 mW of the 35.07 mW, so most
