@@ -121,13 +121,26 @@ build_testbench
 build_replay
 flock -u 9
 
+# The X start checks reset alone: after the internal reset releases, every output must be 0 or 1.
+# The compared runs start every flop from a seeded random value, as the RTL runs do, because the
+# cell models keep an X that the netlist masks with a zero flag where silicon has a definite value.
 if [ "$mode" = test ]; then
   record bitexact +test=bitexact +crossings=$crossings
   start=$SECONDS
-  replay +vectors="$build/bitexact.vec" >"$build/logs/bitexact.gate.log" 2>&1
-  echo "gate: bitexact replayed $(summary "$build/logs/bitexact.gate.log"), $((SECONDS - start)) s in all"
+  replay +vectors="$build/bitexact.vec" +cycles=${GATE_X_CYCLES:-1000} >"$build/logs/bitexact_x.gate.log" 2>&1 &
+  x_run=$!
+  [ "$parallel" -lt 2 ] && wait $x_run
+  replay +vectors="$build/bitexact.vec" +random_init >"$build/logs/bitexact.gate.log" 2>&1
+  wait $x_run
+  echo "gate: bitexact from X replayed $(summary "$build/logs/bitexact_x.gate.log")"
+  echo "gate: bitexact from a seeded start replayed $(summary "$build/logs/bitexact.gate.log")"
+  echo "gate: replays done in $((SECONDS - start)) s"
+  status=0
+  grep -q "RESULT: PASS" "$build/logs/bitexact_x.gate.log" ||
+    { echo "gate: an output is unknown or wrong after reset, see build/gate/logs/bitexact_x.gate.log"; status=1; }
   grep -q "RESULT: PASS" "$build/logs/bitexact.gate.log" ||
-    fail "netlist differs from the model, see build/gate/logs/bitexact.gate.log"
+    { echo "gate: netlist differs from the model, see build/gate/logs/bitexact.gate.log"; status=1; }
+  [ $status -eq 0 ] || fail "gate-level replay failed"
   echo "RESULT: PASS"
   exit 0
 fi
@@ -177,7 +190,7 @@ for i in 0 1 2; do
 done
 
 start=$SECONDS
-replay "${args[@]}" +split=$split +parallel=$parallel >"$build/logs/${names[0]}.gate.log" 2>&1
+replay "${args[@]}" +split=$split +parallel=$parallel +random_init >"$build/logs/${names[0]}.gate.log" 2>&1
 
 # a branch that stopped before its window never opened its pipe, which leaves gzip waiting
 for name in "${names[@]}"; do

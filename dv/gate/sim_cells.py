@@ -20,6 +20,10 @@ CLOCK_TO_Q = "0.01"
 FAST_FLOP = re.compile(r"^DFF(H|L)(QN?)x\d+_ASAP7_75t_R$")
 FAST_ASYNC = "DFFASRHQNx1_ASAP7_75t_R"
 
+# With +random_init the fast flops start from 0 or 1 instead of X, drawn with $urandom from Icarus's
+# fixed default seed in elaboration order, so every run of one compiled netlist starts alike.
+RANDOM_START = "\tinitial if ($test$plusargs(\"random_init\")) %s = $urandom;\n\n"
+
 # With --table-cells every combinational cell of more than one gate becomes one continuous assignment
 # per output, written from the cell name (AO221, OAI21, XNOR2, MAJ, ...), or a UDP whose table is the
 # cell's own 0/1/X function where the name gives no formula. The platform models build a cell from up
@@ -39,13 +43,15 @@ def fast_flop(name):
     if match:
         edge = "posedge" if match.group(1) == "H" else "negedge"
         out, value = match.group(2), "~D" if match.group(2) == "QN" else "D"
-        return ("module %s (%s, D, CLK);\n\toutput reg %s;\n\tinput D, CLK;\n\n"
-                "\talways @(%s CLK) %s <= #%s %s;\nendmodule" % (name, out, out, edge, out, CLOCK_TO_Q, value))
+        return ("module %s (%s, D, CLK);\n\toutput reg %s;\n\tinput D, CLK;\n\n%s"
+                "\talways @(%s CLK) %s <= #%s %s;\nendmodule"
+                % (name, out, out, RANDOM_START % out, edge, out, CLOCK_TO_Q, value))
     if name == FAST_ASYNC:
-        return ("module %s (QN, D, RESETN, SETN, CLK);\n\toutput reg QN;\n\tinput D, RESETN, SETN, CLK;\n\n"
+        return ("module %s (QN, D, RESETN, SETN, CLK);\n\toutput reg QN;\n\tinput D, RESETN, SETN, CLK;\n\n%s"
                 "\talways @(posedge CLK or negedge RESETN or negedge SETN)\n"
                 "\t\tif (!SETN) QN <= #%s 1'b0;\n\t\telse if (!RESETN) QN <= #%s 1'b1;\n"
-                "\t\telse QN <= #%s ~D;\nendmodule" % (name, CLOCK_TO_Q, CLOCK_TO_Q, CLOCK_TO_Q))
+                "\t\telse QN <= #%s ~D;\nendmodule"
+                % (name, RANDOM_START % "QN", CLOCK_TO_Q, CLOCK_TO_Q, CLOCK_TO_Q))
     return None
 
 

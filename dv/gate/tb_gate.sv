@@ -247,6 +247,7 @@ module tb_gate;
     end
     fields = $fgets(header, file);
     started = $sae_seconds();
+    if ($test$plusargs("random_init")) $display("flops start from seeded random values");
 
     // Apply at the falling edge, compare 1 ns later, as the top-level testbench does
     while (!window_done && (limit == 0 || cycles < limit) &&
