@@ -238,6 +238,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 1.5
      - pass
      - ``e9ab87a``
+   * - ``timing``
+     - 3,985
+     - 636
+     - 49.7 %
+     - 0.0 (2)
+     - 0.0
+     - +8.5 (2)
+     - +45.6
+     - +38.1
+     - 0
+     - 0
+     - 19 min
+     - 2.0
+     - pass
+     - ``4a5bb73``
    * - ``link_lane``
      - 1,919
      - 318
@@ -288,6 +303,11 @@ settings, changing only this document. The runs at ``22c6af7`` and
 delays still measured from the ideal clock edge. Their worst hold slack is
 at WC, where the flow's hold repair covered the clock insertion delay with
 buffers.
+
+(2) The worst setup slack of ``timing`` is at the enable latches of the
+``u_events`` clock gate, which borrow time from the gating check. The input
+``align_req`` reaches the enable through about 28 cells, and at WC the latch
+borrows 845 ps, which leaves +170.3 ps at the gating check of the AND.
 
 ``quant`` failed on its first attempt, in clock tree synthesis, because hold
 repair reached the flow's buffer limit (see `Port delays in layout`_). With
