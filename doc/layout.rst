@@ -253,6 +253,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 2.0
      - pass
      - ``4a5bb73``
+   * - ``link_align``
+     - 3,868
+     - 652
+     - 50.5 %
+     - +165.8
+     - 0.0
+     - +479.2
+     - +49.4
+     - +46.8
+     - 0
+     - 0
+     - 15 min
+     - 2.2
+     - pass
+     - ``8dbc0b0``
    * - ``link_lane``
      - 1,919
      - 318
