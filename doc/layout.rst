@@ -268,6 +268,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 2.2
      - pass
      - ``8dbc0b0``
+   * - ``quant``
+     - 3,853
+     - 695
+     - 52.1 %
+     - +544.9
+     - 0.0
+     - +639.4
+     - +64.8
+     - +33.8
+     - 0
+     - 0
+     - 17 min
+     - 2.0
+     - pass
+     - ``f76a3d2``
    * - ``link_lane``
      - 1,919
      - 318
