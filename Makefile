@@ -67,11 +67,11 @@ synth:
 	  --liberty $$WC_LIB_FILES > $(SYNTH_DIR)/summary.md; \
 	  status=$$?; cat $(SYNTH_DIR)/summary.md; exit $$status
 
-# Gate-level replay and power, outside ci. GATE_PARALLEL is how many power windows replay at once.
+# Gate-level replay and power, outside ci. GATE_PARALLEL is how many replays run at once.
 GATE_PARALLEL ?= 2
 
 gate:
-	scripts/gate.sh test $(NETLIST)
+	GATE_PARALLEL=$(GATE_PARALLEL) scripts/gate.sh test $(NETLIST)
 
 power:
 	GATE_PARALLEL=$(GATE_PARALLEL) scripts/gate.sh power $(NETLIST)

@@ -710,8 +710,20 @@ so the model cannot run next to the netlist. Instead ``tb_top`` records a run
 with ``+vectors=FILE``: one line per cycle with the input port values it
 drives and the output values that the model expects, together with the care
 masks the scoreboard uses. ``dv/gate/tb_gate.sv`` then drives the netlist with
-those inputs, from an all-X start, and compares the outputs 1 ns after the
-falling edge, as ``tb_top`` does.
+those inputs and compares the outputs 1 ns after the falling edge, as
+``tb_top`` does.
+
+A replay starts either from X or from seeded random flop values. From X it
+shows whether the reset brings every output to a known value. The compared
+runs start every flop from 0 or 1 instead (``+random_init``), because silicon
+powers up with definite values, and the RTL runs start from random values for
+the same reason. From X, the cell models keep an X in registers that are
+never loaded and whose value the logic masks, and in encoder mode such an X
+reached the outputs (see the results below). The values come from Icarus's
+``$urandom`` with its fixed default seed, so every replay of one compiled
+netlist starts from the same state. The clock-gate latches are transparent
+while the clock is low at time zero, so they take their value from the
+seeded flops. The compare itself stays strict, and any X or difference fails.
 
 .. list-table::
    :header-rows: 1
@@ -779,15 +791,20 @@ Runs
 ~~~~
 
 ``make gate`` records ``top.bitexact`` with 100 crossings of mixed traffic
-(``GATE_CROSSINGS`` sets the count) and replays it. ``make power`` runs the
-power scenario of ``tb_top`` (``+test=power``) three times with the same
-seed. Each run brings the block up and then holds one mode and occupancy for
-a measured window of 200 crossings (``POWER_WINDOW``). The bring-up writes a
-random configuration with the lanes idle, starts the lanes at BX 3386, loads
-the weights into bank 1 over AXI while the lanes align, and arms the bank
-swap, which takes effect at the orbit wrap shortly after the load. The mode
-is then written, and the window starts 15 crossings later, after the drain
-time of the other mode's clock enable (116 cycles). The pattern is the
+(``GATE_CROSSINGS`` sets the count) and replays it twice, at the same time
+when ``GATE_PARALLEL`` allows. The replay from X stops after 1,000 cycles
+(``GATE_X_CYCLES``), well after the internal reset releases. The replay from
+the seeded start runs to the end. Both must pass.
+
+``make power`` runs the power scenario of ``tb_top`` (``+test=power``) three
+times with the same seed and replays the runs from the seeded start. Each run
+brings the block up and then holds one mode and occupancy for a measured
+window of 200 crossings (``POWER_WINDOW``). The bring-up writes a random
+configuration with the lanes idle, starts the lanes at BX 3386, loads the
+weights into bank 1 over AXI while the lanes align, and arms the bank swap,
+which takes effect at the orbit wrap shortly after the load. The mode is then
+written, and the window starts 15 crossings later, after the drain time of
+the other mode's clock enable (116 cycles). The pattern is the
 shower, noise and pile-up mix of ``sae_pattern`` (kind 4) in every window.
 
 The three recordings are identical up to the mode write and the pattern
