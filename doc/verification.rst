@@ -718,8 +718,8 @@ shows whether the reset brings every output to a known value. The compared
 runs start every flop from 0 or 1 instead (``+random_init``), because silicon
 powers up with definite values, and the RTL runs start from random values for
 the same reason. From X, the cell models keep an X in registers that are
-never loaded and whose value the logic masks, and in encoder mode such an X
-reached the outputs (see the results below). The values come from Icarus's
+never loaded, and in encoder mode such an X reached the outputs (see the
+earlier runs below). The values come from Icarus's
 ``$urandom`` with its fixed default seed, so every replay of one compiled
 netlist starts from the same state. The clock-gate latches are transparent
 while the clock is low at time zero, so they take their value from the
@@ -843,9 +843,10 @@ Icarus compiles with a copy of its configuration that leaves out the
 blocks pairwise and did not finish in ten minutes on this netlist. Neither
 target runs in ``make ci``.
 
-The figures below come from the synthesis of this release's RTL before the
-clock-gating changes (706,508 cells, 123,040 flops, 4,290 latches), on a
-shared 8-core machine with a load average of 10 to 19.
+The run times below are from the synthesis of this release's RTL (701,509
+cells, 123,191 flops, 5,961 latches) on a shared 8-core machine with a load
+average of 9 to 19. The three branches of ``make power`` ran at once
+(``GATE_PARALLEL=3``).
 
 .. list-table::
    :header-rows: 1
@@ -859,39 +860,51 @@ shared 8-core machine with a load average of 10 to 19.
    * - Icarus compile of the netlist
      - 1 to 3 min
      - 6.8 GB
-   * - Replay of the shared bring-up (2,265 cycles, one process)
-     - 401 s
-     - 2.3 to 2.5 GB
-   * - Replay of a zero-suppression window with its VCD (2,156 cycles, three
-       branches at once)
-     - 748 s
-     - 2.3 GB per branch
+   * - Replay of the shared bring-up (2,265 cycles)
+     - 249 s
+     - 2.5 GB
+   * - Zero-suppression window branch with its VCD (2,156 cycles)
+     - 344 s
+     - 2.5 GB
+   * - Encoder window branch at 5% occupancy (2,156 cycles)
+     - 1,082 s
+     - 2.5 GB
+   * - Encoder window branch at full occupancy (2,156 cycles)
+     - 1,926 s
+     - 2.5 GB
    * - OpenSTA on one window
      - 4 to 7 min
      - 2.8 GB
-   * - ``make gate`` (4,890 cycles, failing from cycle 3,547)
-     - 1,455 s
+   * - ``make power`` in all
+     - 2,790 s
      -
+   * - ``make gate``: 1,000 cycles from X, then 4,890 cycles from the seeded
+       start
+     - 86 s and 824 s, 1,011 s in all
+     - 2.5 GB each
 
-On 750 cycles of bring-up the replay took 181 s with the unmodified platform
-models, 121 s with the fast flops alone, 115 s with the fast flops and every
-cell as a table, and 102 s with the fast flops and the formulas. The process
-used 2.8 GB with the fast flops alone, 2.3 GB with the tables and 2.5 GB with
-the formulas. A profile of the
-formula build puts about half of the remaining time in the flop ``always``
-blocks, which Icarus wakes on every clock edge.
+On 750 cycles of bring-up (an earlier synthesis with 706,508 cells) the
+replay took 181 s with the unmodified platform models, 121 s with the fast
+flops alone, 115 s with the fast flops and every cell as a table, and 102 s
+with the fast flops and the formulas. The process used 2.8 GB with the fast
+flops alone, 2.3 GB with the tables and 2.5 GB with the formulas. A profile
+of the formula build puts about half of the remaining time in the flop
+``always`` blocks, which Icarus wakes on every clock edge.
 
-The header of a window VCD, with the 2.5 million pins, is 118 MB. A
-zero-suppression window of 2,000 cycles adds 350 MB (476 MB in all, 173 MB
-compressed). An encoder window at full occupancy writes about 420 kB per
-cycle, so its file is about 1 GB before compression.
+The header of a window VCD, with the 2.4 million pins, is 118 MB. The
+zero-suppression window adds 404 MB (522 MB in all, 195 MB compressed), the
+encoder window at 5% occupancy 912 MB (1,030 MB in all, 455 MB compressed),
+and the encoder window at full occupancy 1,470 MB (1,589 MB in all, 753 MB
+compressed). So the three compressed files take 1.4 GB, against 3.1 GB as
+plain VCD.
 
 Results
 ~~~~~~~
 
-On the netlist above neither target passes. The replay goes wrong as soon as
-the block computes in encoder mode, so only the zero-suppression window gives
-a figure.
+With the seeded start, both replays of ``make gate`` pass on this netlist and
+all three power windows match the model in every compared cycle. Both power
+ratios miss their targets. All figures are at the TT corner with an ideal
+clock, and every pin of the netlist was annotated from the VCD.
 
 .. list-table::
    :header-rows: 1
@@ -899,24 +912,98 @@ a figure.
    * - Run
      - Result
      - Target
-   * - ``make gate``
-     - Fails: X on ``trig_bits`` from cycle 3,547 and on ``out_data`` from
-       cycle 3,548 of 4,890
-     - Bit-exact, every output known after reset
-   * - ``make power``, zero suppression at full occupancy
-     - 35.07 mW, replay matched the model over 4,421 cycles (2,000 in the
-       window)
+   * - ``make gate``, from X (1,000 cycles)
+     - Passes
+     - Every output known after reset
+   * - ``make gate``, seeded start (4,890 cycles)
+     - Passes
+     - Bit-exact
+   * - ``make power``, encoder at full occupancy
+     - 47.65 mW
      -
-   * - ``make power``, encoder at full and 5% occupancy
-     - Not measured: X on ``trig_bits`` from cycle 2,340 and on ``out_data``
-       from cycle 2,341, replays stopped
+   * - ``make power``, encoder at 5% occupancy
+     - 31.37 mW
+     -
+   * - ``make power``, zero suppression at full occupancy
+     - 17.79 mW
      -
    * - ``make power``, 5% over full occupancy
-     - Not measured
+     - 65.8%, missed
      - At most 45%
    * - ``make power``, zero suppression over encoder
-     - Not measured
+     - 37.3%, missed
      - At most 30%
+
+.. list-table:: Power per unit (mW)
+   :header-rows: 1
+
+   * - Unit
+     - Encoder, full
+     - Encoder, 5%
+     - Zero suppression
+   * - ``u_encoder``
+     - 19.11
+     - 10.02
+     - 0.19
+   * - ``u_weight_store``
+     - 16.61
+     - 10.83
+     - 8.14
+   * - ``u_requant``
+     - 3.21
+     - 3.12
+     - 0.03
+   * - ``u_deskew``
+     - 2.48
+     - 1.95
+     - 2.48
+   * - ``u_calib``
+     - 2.24
+     - 1.64
+     - 2.24
+   * - ``u_link_rx``
+     - 1.96
+     - 1.87
+     - 1.96
+   * - ``u_formatter``
+     - 1.18
+     - 1.17
+     - 1.22
+   * - ``u_bypass``
+     - 0.05
+     - 0.05
+     - 1.02
+   * - Other units
+     - 0.82
+     - 0.74
+     - 0.52
+
+To meet 45%, the 5% window would have to fall from 31.37 mW to 21.4 mW, and
+to meet 30%, the zero-suppression window from 17.79 mW to 14.3 mW. What
+still burns power:
+
+* Flops that are clocked but idle. The sequential group draws 11.85 mW at 5%
+  occupancy against 15.65 mW at full, while the combinational group falls
+  from 30.20 mW to 18.06 mW.
+* The weight store keeps 10.83 mW of its 16.61 mW at 5%, and it draws
+  8.14 mW in zero suppression, where the array and the weight store should
+  be gated off. It is 46% of the zero-suppression figure.
+* The encoder falls only to 52% of its full-occupancy power at 5%.
+* The requantization keeps 97% of its power at 5%.
+* The link receiver, deskew, calibration and formatter draw about 7.5 mW
+  together in every window, because they follow the link and not the
+  occupancy.
+
+
+Earlier runs from X
+~~~~~~~~~~~~~~~~~~~
+
+Before the compared runs started from seeded values, both targets failed on
+the synthesis before the clock-gating changes (706,508 cells). ``make gate``
+replayed 4,890 cycles from X and showed X on ``trig_bits`` from cycle 3,547
+and on ``out_data`` from cycle 3,548. In ``make power`` the two encoder
+windows showed X on ``trig_bits`` from cycle 2,340 and were stopped. The
+zero-suppression window matched the model and drew 35.07 mW.
 
 The X starts in the encoder. The bring-up runs in another mode, so when the
 mode write switches to the encoder at cycle 2,266, the encoder's datapath
@@ -939,37 +1026,3 @@ it. This needs a look at the RTL.
 A replay of the same vectors with the unmodified platform models
 (``GATE_STOCK_CELLS=1``) shows the X on the same ports from the same cycles,
 so the faster cell models play no part in it.
-
-In the zero-suppression window, where the encoder and the weight store have
-nothing to do, sequential internal power is 27.4 mW of the 35.07 mW, so most
-of the figure is clock-pin power of flops that are clocked but idle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Zero suppression, full occupancy (mW)
-   * - ``u_weight_store``
-     - 14.55
-   * - ``u_calib``
-     - 4.73
-   * - ``u_bypass``
-     - 4.35
-   * - ``u_link_rx``
-     - 3.61
-   * - ``u_deskew``
-     - 2.99
-   * - ``u_formatter``
-     - 1.95
-   * - ``u_clock_ctrl``
-     - 0.77
-   * - ``u_axil_decoder``
-     - 0.67
-   * - ``u_quant``, ``u_timing``, ``u_encoder``, ``u_trigger``, ``u_requant``
-     - 1.46
-
-The weight store alone draws 14.55 mW, 41% of the total, in a mode where it
-should be gated off. On an earlier netlist a partial encoder window at full
-occupancy drew about 66 mW, which would put the zero-suppression ratio near
-53% against the 30% target, so this target is missed even before the encoder
-figure is known.
