@@ -974,7 +974,7 @@ clock, and every pin of the netlist was annotated from the VCD.
      - 0.05
      - 1.02
    * - Other units
-     - 0.82
+     - 0.81
      - 0.74
      - 0.52
 
