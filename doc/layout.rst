@@ -95,8 +95,8 @@ Units
 The cut follows the module hierarchy. A unit must stay under about 40,000
 cells, so the large units are either laid out through one representative
 part (one column of the encoder array, one lane of the link receiver) or not
-at all. Cell counts are those of ``make synth``, or of the layout run where
-the results table gives one.
+at all. Cell counts are those of the latest layout run, or rounded from
+synthesis for the units not laid out yet.
 
 .. list-table::
    :header-rows: 1
@@ -105,26 +105,26 @@ the results table gives one.
      - Top
      - Part of
      - Cells
-   * - ``weight_counters``
-     - ``sae_weight_counters``
-     - weight store
-     - 2,300
    * - ``link_lane``
      - ``sae_link_lane``
      - link receiver, one of eight lanes
-     - 1,919
+     - 1,739
+   * - ``weight_counters``
+     - ``sae_weight_counters``
+     - weight store
+     - 1,761
    * - ``timing``
      - ``sae_timing``
      - whole unit
-     - 4,000
+     - 3,985
    * - ``quant``
      - ``sae_quant``
      - whole unit
-     - 4,104
+     - 3,853
    * - ``link_align``
      - ``sae_link_align``
      - link receiver
-     - 4,500
+     - 3,868
    * - ``encoder_column``
      - ``sae_encoder_column``
      - encoder array, one of 32 columns
@@ -193,6 +193,81 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - Peak memory
      - Result
      - Commit
+   * - ``link_lane``
+     - 1,739
+     - 305
+     - 51.4 %
+     - +641.1
+     - 0.0
+     - +980.1
+     - +44.3
+     - +40.5
+     - 0
+     - 0
+     - 8 min
+     - 1.6
+     - pass
+     - ``037ae00``
+   * - ``weight_counters``
+     - 1,761
+     - 336
+     - 52.1 %
+     - +507.8
+     - 0.0
+     - +630.4
+     - +44.5
+     - +42.5
+     - 0
+     - 0
+     - 10 min
+     - 1.5
+     - pass
+     - ``e9ab87a``
+   * - ``quant``
+     - 3,853
+     - 695
+     - 52.1 %
+     - +544.9
+     - 0.0
+     - +639.4
+     - +64.8
+     - +33.8
+     - 0
+     - 0
+     - 17 min
+     - 2.0
+     - pass
+     - ``f76a3d2``
+   * - ``link_align``
+     - 3,868
+     - 652
+     - 50.5 %
+     - +165.8
+     - 0.0
+     - +479.2
+     - +49.4
+     - +46.8
+     - 0
+     - 0
+     - 15 min
+     - 2.2
+     - pass
+     - ``8dbc0b0``
+   * - ``timing``
+     - 3,985
+     - 636
+     - 49.7 %
+     - 0.0 (2)
+     - 0.0
+     - +8.5 (2)
+     - +45.6
+     - +38.1
+     - 0
+     - 0
+     - 19 min
+     - 2.0
+     - pass
+     - ``4a5bb73``
    * - ``quant``
      - 4,104
      - 699
@@ -223,66 +298,6 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 6.0
      - pass
      - ``450121e``
-   * - ``weight_counters``
-     - 1,761
-     - 336
-     - 52.1 %
-     - +507.8
-     - 0.0
-     - +630.4
-     - +44.5
-     - +42.5
-     - 0
-     - 0
-     - 10 min
-     - 1.5
-     - pass
-     - ``e9ab87a``
-   * - ``timing``
-     - 3,985
-     - 636
-     - 49.7 %
-     - 0.0 (2)
-     - 0.0
-     - +8.5 (2)
-     - +45.6
-     - +38.1
-     - 0
-     - 0
-     - 19 min
-     - 2.0
-     - pass
-     - ``4a5bb73``
-   * - ``link_align``
-     - 3,868
-     - 652
-     - 50.5 %
-     - +165.8
-     - 0.0
-     - +479.2
-     - +49.4
-     - +46.8
-     - 0
-     - 0
-     - 15 min
-     - 2.2
-     - pass
-     - ``8dbc0b0``
-   * - ``quant``
-     - 3,853
-     - 695
-     - 52.1 %
-     - +544.9
-     - 0.0
-     - +639.4
-     - +64.8
-     - +33.8
-     - 0
-     - 0
-     - 17 min
-     - 2.0
-     - pass
-     - ``f76a3d2``
    * - ``link_lane``
      - 1,919
      - 318
@@ -341,12 +356,26 @@ borrows 845 ps, which leaves +170.3 ps at the gating check of the AND.
 
 ``quant`` failed on its first attempt, in clock tree synthesis, because hold
 repair reached the flow's buffer limit (see `Port delays in layout`_). With
-the port delays measured from the reference flop it needed no hold buffer.
-The first attempt at ``trigger`` was stopped in detailed routing by the
-kernel's out-of-memory killer while the shared machine was full. On the
-second attempt it needed no hold buffer either (the first had inserted 345),
-and the detailed router peaked at 6.0 GB, far more than its 7,842 cells
-suggest.
+the port delays measured from the reference flop it needed no hold buffer,
+on the RTL from before and after the clock-gating changes. The first attempt
+at ``trigger`` was stopped in detailed routing by the kernel's out-of-memory
+killer while the shared machine was full. On the second attempt it needed no
+hold buffer either (the first had inserted 345), and the detailed router
+peaked at 6.0 GB, far more than its 7,842 cells suggest.
+
+The detailed router took most of every run, for example 28 of the 35 minutes
+of the first ``quant`` run, and used little more than one thread on the
+loaded machine.
+
+Units with settings but no layout
+---------------------------------
+
+``clock_ctrl``, ``weight_maintenance``, ``weight_csr``, ``formatter``,
+``requant`` and ``link_rx`` have settings files but no layout yet, because
+layouts run one at a time and there was no time for them. ``trigger``,
+``encoder_column`` and ``axil_decoder`` have not been laid out again on the
+clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take one to
+two hours and must not start while less than 12 GB of memory is available.
 
 Units not laid out
 ------------------
