@@ -66,6 +66,11 @@ Measured from the reference flop (215 ps at WC, 117 ps at BC), the same path
 has +32 ps at WC and +26 ps at BC before any repair, and the flow found no
 hold violation to repair.
 
+Setup on port paths loses about the same insertion delay, because the
+neighbour now launches as late as the reference flop. ``link_lane`` went from
++1169.6 ps to +641.1 ps at WC, partly for this reason and partly because its
+RTL changed between the two runs.
+
 Pass criteria
 -------------
 
@@ -374,8 +379,9 @@ Units with settings but no layout
 ``requant`` and ``link_rx`` have settings files but no layout yet, because
 layouts run one at a time and there was no time for them. ``trigger``,
 ``encoder_column`` and ``axil_decoder`` have not been laid out again on the
-clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take one to
-two hours and must not start while less than 12 GB of memory is available.
+clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take well
+over an hour and must not start while less than 12 GB of memory is
+available.
 
 Units not laid out
 ------------------
@@ -393,7 +399,7 @@ and are rounded.
      - Parts that fit
    * - ``sae_weight_store``
      - 283,000
-     - ``sae_weight_csr`` (24,000), ``sae_weight_maintenance`` (17,000), ``sae_weight_counters`` (2,300)
+     - ``sae_weight_csr`` (24,000), ``sae_weight_maintenance`` (17,000), ``sae_weight_counters`` (laid out)
    * - ``sae_weight_bank`` (two in the store)
      - 91,000 each
      - none, a bank is 40 register files of 72-bit words
@@ -413,8 +419,9 @@ and are rounded.
      - 48,000
      - none
 
-The flow routes about 30,000 cells an hour here, and a unit of 60,000 cells
-needs about 18 GB, so a unit of 50,000 cells or more would hold most of the
+A unit of 60,000 cells needs about 18 GB in this flow, and the units of
+2,000 to 8,000 cells above took 8 to 35 minutes each, most of it in the
+detailed router, so a unit of 50,000 cells or more would hold most of the
 shared machine for several hours. Most of these units are also register
 arrays or wide datapaths without a smaller module that shows their wiring.
 
