@@ -273,6 +273,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 2.0
      - pass
      - ``4a5bb73``
+   * - ``clock_ctrl``
+     - 6,937
+     - 1,282
+     - 50.7 %
+     - +242.2
+     - 0.0
+     - +514.8
+     - +48.3
+     - +38.6
+     - 0
+     - 0
+     - 30 min
+     - 3.6
+     - pass
+     - ``6fd05bf``
    * - ``quant``
      - 4,104
      - 699
