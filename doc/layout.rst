@@ -138,14 +138,14 @@ synthesis for the units not laid out yet.
      - ``sae_axil_decoder``
      - whole unit, with its two queues
      - 6,325
+   * - ``clock_ctrl``
+     - ``sae_clock_ctrl``
+     - whole unit
+     - 6,937
    * - ``trigger``
      - ``sae_trigger``
      - whole unit
      - 7,842
-   * - ``clock_ctrl``
-     - ``sae_clock_ctrl``
-     - whole unit
-     - 8,900
    * - ``weight_maintenance``
      - ``sae_weight_maintenance``
      - weight store
@@ -390,8 +390,8 @@ loaded machine.
 Units with settings but no layout
 ---------------------------------
 
-``clock_ctrl``, ``weight_maintenance``, ``weight_csr``, ``formatter``,
-``requant`` and ``link_rx`` have settings files but no layout yet, because
+``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
+``link_rx`` have settings files but no layout yet, because
 layouts run one at a time and there was no time for them. ``trigger``,
 ``encoder_column`` and ``axil_decoder`` have not been laid out again on the
 clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take well
