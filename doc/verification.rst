@@ -250,6 +250,21 @@ schedule moves and the calibrated energies of every crossing.
    * - ``cov_fast_commands``
      - In each mode in turn, an orbit-zero followed by a resync, a link-reset
        and a bank-swap command, each with traffic after it
+   * - ``mode_phase`` on 64/16 and 32/8
+     - About 3,000 crossings of shower, noise and pile-up data at 5, 30 and
+       100% occupancy, with MODE, OUT_LANES, CLK_EN and LANE_EN writes each
+       landing at every one of the ten cycles of a crossing, trigger
+       thresholds switched under traffic, shadow-bank writes and two swaps
+       after full shadow images, then both banks and the counters read back
+
+The specification leaves open the cycle at which a register write takes
+effect relative to its handshake. A MODE or OUT_LANES write whose handshake
+falls in the three cycles before a read-out can therefore change that
+crossing's frame or the next one. For such a write ``mode_phase`` keeps a
+second copy of the model that took the write at its handshake, and at the
+first cycle where the two copies differ it keeps the one the design matched.
+A frame that matches neither copy fails the run. Both outcomes come from the
+model, and the design only picks between them.
 
 Decoder properties
 ------------------
