@@ -125,7 +125,7 @@ against the C reference model) unless another target is named.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Bit-exact frames and trigger port, default build | 2,000 crossings, 0 differences | 20,000 | `make test` (`top.bitexact`) |
-| Bit-exact frames and trigger port, default build | 20,380 frames, 0 differences | 20,000 | `make test-full` (`top.full_bitexact`) |
+| Bit-exact frames and trigger port, default build | 20,380 frames, 0 differences, latency 76 on 20,102 full frames (b7dccd1) | 20,000 | `make test-full` (`top.full_bitexact`) |
 | Latency from the last input word to the last frame word | 76 cycles on every full frame over 100,519 crossings in `top.upset_full`, with modes, output lanes and lane enables changing and 26 bank swaps under traffic (RTL with the clock gates, b7dccd1) | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
@@ -270,8 +270,6 @@ Each line is one issue and its reason.
   finish the -O2 build of the injection testbench in usable time (one
   coroutine of 136,000 lines). The -O1 build takes about 16 minutes and
   2.4 GB.
-- The bit-exact 20,000-crossing run of `make test-full` was last run to the
-  end on the RTL before the clock gates.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, without an
   eqy or mcy proof.
 - A failing RTL assertion stops a run without its `RESULT:` line. The runner
