@@ -133,7 +133,7 @@ synthesis for the units not laid out yet.
    * - ``encoder_column``
      - ``sae_encoder_column``
      - encoder array, one of 32 columns
-     - 5,620
+     - 5,877
    * - ``axil_decoder``
      - ``sae_axil_decoder``
      - whole unit, with its two queues
@@ -273,6 +273,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 2.0
      - pass
      - ``4a5bb73``
+   * - ``encoder_column``
+     - 5,877
+     - 675
+     - 45.9 %
+     - +454.4
+     - 0.0
+     - +608.4
+     - +51.9
+     - +48.9
+     - 0
+     - 0
+     - 12 min
+     - 2.2
+     - pass
+     - ``d36b6b9``
    * - ``clock_ctrl``
      - 6,937
      - 1,282
@@ -392,9 +407,8 @@ Units with settings but no layout
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
 ``link_rx`` have settings files but no layout yet, because
-layouts run one at a time and there was no time for them. ``trigger``,
-``encoder_column`` and ``axil_decoder`` have not been laid out again on the
-clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take well
+layouts run one at a time and there was no time for them. ``trigger`` and
+``axil_decoder`` have not been laid out again on the clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take well
 over an hour and must not start while less than 12 GB of memory is
 available.
 
