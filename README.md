@@ -72,7 +72,7 @@ Outside CI:
 | `make test-full` | `make test` plus the 20,000-crossing bit-exact run and the 100,000-crossing upset and latency run |
 | `make onnx` | Installs onnx and onnxruntime with pip and checks the model's network against a QLinearMatMul graph on 10,000 inputs |
 | `make synth` | ASAP7 synthesis of the default build with the OpenROAD flow scripts, OpenSTA at the slow and fast corners, and the netlist checks of the redundant copies (`FLOW_HOME` must be set) |
-| `make gate` | The synthesized netlist in Icarus Verilog, from X, replaying a recorded top-level run with the model's expected outputs |
+| `make gate` | The synthesized netlist in Icarus Verilog: 1,000 cycles from X with every output checked for X after reset, then a recorded top-level run replayed from seeded random flop values against the model's expected outputs |
 | `make power` | Three power windows on the netlist in Icarus and OpenSTA `report_power` |
 | `make pnr` | Unit-by-unit layout with the OpenROAD flow on ASAP7 (`PNR_UNITS` picks units) |
 
