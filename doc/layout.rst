@@ -303,6 +303,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 3.6
      - pass
      - ``6fd05bf``
+   * - ``trigger``
+     - 7,246
+     - 1,129
+     - 49.3 %
+     - +217.9
+     - 0.0
+     - +510.5
+     - +61.1
+     - +32.4
+     - 0
+     - 0
+     - 20 min
+     - 3.1
+     - pass
+     - ``c3678f9``
    * - ``quant``
      - 4,104
      - 699
@@ -396,7 +411,8 @@ on the RTL from before and after the clock-gating changes. The first attempt
 at ``trigger`` was stopped in detailed routing by the kernel's out-of-memory
 killer while the shared machine was full. On the second attempt it needed no
 hold buffer either (the first had inserted 345), and the detailed router
-peaked at 6.0 GB, far more than its 7,842 cells suggest.
+peaked at 6.0 GB, far more than its 7,842 cells suggest. On the clock-gating
+RTL it passed again, with 7,246 cells and a peak of 3.1 GB.
 
 The detailed router took most of every run, for example 28 of the 35 minutes
 of the first ``quant`` run, and used little more than one thread on the
@@ -407,10 +423,10 @@ Units with settings but no layout
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
 ``link_rx`` have settings files but no layout yet, because
-layouts run one at a time and there was no time for them. ``trigger`` and
-``axil_decoder`` have not been laid out again on the clock-gating RTL. A run of 15,000 to 35,000 cells is expected to take well
-over an hour and must not start while less than 12 GB of memory is
-available.
+layouts run one at a time and there was no time for them. ``axil_decoder``
+has not been laid out again on the clock-gating RTL. A run of 15,000 to
+35,000 cells is expected to take well over an hour and must not start while
+less than 12 GB of memory is available.
 
 Units not laid out
 ------------------

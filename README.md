@@ -145,7 +145,7 @@ against the C reference model) unless another target is named.
 | Worst setup slack at WC (SS), ideal clock, no wires | +156.6 ps to flops, 0 ps to latches (met by borrowing), +124.2 ps at the clock-gating checks (b7dccd1) | no negative slack | `make synth` |
 | Worst hold slack at BC (FF), before hold repair | +32.3 ps (b7dccd1) | no negative slack after layout | `make synth` |
 | Redundant copies kept by synthesis | 20,709 register copies (6,903 bits x 3), 3 x 2 synchronizer flops, 52,992 weight flops (2 x 368 x 72); gate latches in 1,987 of 2,016 gates (5,961 of 6,048), so the check fails on b7dccd1 (see known issues) | every copy | `make synth` |
-| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,985, 0.0 at a borrowing gate latch with +170.3 ps at its gating check, +38.1), `encoder_column` (5,877, +454.4, +48.9) and `clock_ctrl` (6,937, +242.2, +38.6). On the RTL before the gates: `trigger` (7,842, +727.6, +39.1) and `axil_decoder` (6,325, +1062.3, +21.3). Every net routed, 0 DRC, no negative slack at WC or BC | every unit routed, 0 DRC, no negative slack | `make pnr` |
+| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,985, 0.0 at a borrowing gate latch with +170.3 ps at its gating check, +38.1), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6) and `trigger` (7,246, +217.9, +32.4). On the RTL before the gates: `axil_decoder` (6,325, +1062.3, +21.3). Every net routed, 0 DRC, no negative slack at WC or BC | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
@@ -213,9 +213,9 @@ Each line is one issue and its reason.
   slaves. The datapath upset test switches every assertion off for the two
   edges after each flip, because the hold assertions of gated groups report
   the flip itself and the simulator ignores the scope of `$assertoff`.
-- `make pnr` has laid out only units of up to about 8,000 cells. `trigger`
-  and `axil_decoder` passed on the RTL before the clock gates and were not
-  laid out again. `link_rx`, `requant`, `formatter`,
+- `make pnr` has laid out only units of up to about 8,000 cells.
+  `axil_decoder` passed on the RTL before the clock gates and was not laid
+  out again. `link_rx`, `requant`, `formatter`,
   `weight_csr` and `weight_maintenance` fit the flow but were not run for
   lack of time, and the units past 40,000 cells (weight store and banks,
   array port, encoder array, bypass, deskew, calibration) are not laid out
