@@ -137,6 +137,14 @@ netlist checks, because 29 clock gates came out of synthesis without their
 latches (see Limitations). Every other check passed. Timing uses ideal
 clocks and no wire load, so it says nothing yet about clock skew or routing.
 
+Those 29 gates belonged to registers written in every cycle, which are now
+built without a gate. ``make synth`` on 437307e, which has that change,
+passed every netlist check: 697,448 cells, 104,232.7 um2, 123,191 flops,
+5,961 latches in 1,987 gates, all 20,709 register copies, WC setup slack
++164.0 ps to flops and +154.3 ps at the gating checks, BC hold +32.3 ps,
+in 49 minutes. Its per-unit figures and path reports were not kept, so the
+tables below are still those of b7dccd1.
+
 .. list-table::
    :header-rows: 1
 

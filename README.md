@@ -141,15 +141,15 @@ against the C reference model) unless another target is named.
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
 | Mutants | 28 of 30 caught by their own catching test, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this release's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | 701,509 cells, 104,266 um2, 123,191 flops, 5,961 latches; 78 minutes on two cores of a loaded machine (b7dccd1, with the clock gates) | none | `make synth` |
-| Worst setup slack at WC (SS), ideal clock, no wires | +156.6 ps to flops, 0 ps to latches (met by borrowing), +124.2 ps at the clock-gating checks (b7dccd1) | no negative slack | `make synth` |
-| Worst hold slack at BC (FF), before hold repair | +32.3 ps (b7dccd1) | no negative slack after layout | `make synth` |
-| Redundant copies kept by synthesis | 20,709 register copies (6,903 bits x 3), 3 x 2 synchronizer flops, 52,992 weight flops (2 x 368 x 72); gate latches in 1,987 of 2,016 gates (5,961 of 6,048), so the check fails on b7dccd1 (see known issues) | every copy | `make synth` |
+| Synthesis, default build | 697,448 cells, 104,233 um2, 123,191 flops, 5,961 latches; 49 minutes (437307e, the RTL of this release) | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | +164.0 ps to flops, 0 ps to latches (met by borrowing), +154.3 ps at the clock-gating checks (437307e) | no negative slack | `make synth` |
+| Worst hold slack at BC (FF), before hold repair | +32.3 ps (437307e) | no negative slack after layout | `make synth` |
+| Redundant copies kept by synthesis | 375 triplicated registers with 20,709 copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,987 clock gates with 5,961 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (437307e) | every copy | `make synth` |
 | Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,985, 0.0 at a borrowing gate latch with +170.3 ps at its gating check, +38.1), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6) and `trigger` (7,246, +217.9, +32.4). On the RTL before the gates: `axil_decoder` (6,325, +1062.3, +21.3). Every net routed, 0 DRC, no negative slack at WC or BC | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
-| `make ci` duration | 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Known issues
 
@@ -175,22 +175,16 @@ Each line is one issue and its reason.
   not been traced in the RTL. `make gate` therefore checks the reset from X
   over 1,000 cycles and compares frames from a seeded random start, which
   could hide a dependence on power-up state.
-- `make synth` on b7dccd1 fails its netlist check: 29 clock gates lost
-  their latches. They belonged to triplicated registers written in every cycle
-  (`u_pos`, `u_stage` and `u_lock` of each link lane, the link's crossing
-  counter, the alignment's measure and request registers, and the crossing
-  time of the bypass unit and the formatter), whose constant enable let
-  synthesis remove the latches. These registers are now built without a gate
-  (`GATED = 0` of `sae_tmr_reg`), but `make synth` has not been run again
-  after that change, and the figures in the results table come from
-  b7dccd1.
-- The smallest setup margin of `make synth` is +124.2 ps with an ideal clock
-  and no wires, at the gating check of the array port's read tag, whose latch
-  borrows on a 46-cell path from the encoder's layer-two serializer through
-  the requantization unit. The worst flop path has +156.6 ps over 49 cells
-  into the weight banks' read registers. Both are likely to fail once wires
-  and the clock tree are added, and a unit-by-unit layout does not time them.
-- The synthesized design is about 702,000 cells, three times the planned
+- The smallest setup margins of `make synth` on 437307e are +154.3 ps at a
+  clock-gating check and +164.0 ps to a flop, with an ideal clock and no
+  wires. The path reports of that run were not kept. On b7dccd1 the worst
+  gating check was that of the array port's read tag, whose latch borrows on
+  a 46-cell path from the encoder's layer-two serializer through the
+  requantization unit, and the worst flop path ran over 49 cells into the
+  weight banks' read registers. Margins this small are likely to fail once
+  wires and the clock tree are added, and a unit-by-unit layout does not
+  time paths between units.
+- The synthesized design is about 697,000 cells, three times the planned
   200,000 to 250,000. The weight store is 285,000 and the encoder 167,000.
   Units past 40,000 cells (weight bank, array port, encoder array, bypass,
   deskew) are not laid out whole, and paths that cross units are timed only
