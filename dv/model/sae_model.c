@@ -886,6 +886,9 @@ static void end_period(sae_model_t *m)
   if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && m->swap_armed && !command_pending(m) &&
       !move_due(m, m->cycle)) {
     m->swap_armed = 0;
+    /* A bank-swap command from this period would arm at the next period start, just after the
+       swap it belongs to, so it is dropped here instead of arming a second swap. */
+    m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);
     m->active_bank ^= 1;
     m->last_cutoff = m->cycle;
     m->drain_until = m->cycle + DRAIN_CYCLES;

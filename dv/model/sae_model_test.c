@@ -215,6 +215,88 @@ static void test_move(int channels, int distance, int earlier, int shorts, int f
   sae_model_free(m);
 }
 
+/* Eight lanes a few cycles apart, sending from first_bx on */
+static void lane_words(long cycle, unsigned first_bx, uint16_t *words)
+{
+  for (int l = 0; l < 8; l++) {
+    long sent = cycle - 3 - 2 * l;
+    words[l] = 0;
+    if (sent < 0)
+      continue;
+    unsigned bx = (unsigned)((first_bx + sent / 10) % SAE_ORBIT_LEN);
+    int index = (int)(sent % 10);
+    uint16_t crc = sae_crc16_word(0xFFFF, (uint16_t)(0xA000 | bx));
+    for (int i = 0; i < 8; i++)
+      crc = sae_crc16_word(crc, (uint16_t)(bx * 7 + l * 8 + i));
+    words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 7 + l * 8 + index - 1) : crc;
+  }
+}
+
+static unsigned swap_status(sae_model_t *m)
+{
+  uint32_t data, mask;
+  sae_model_read(m, 0x001C, &data, &mask);
+  return data;
+}
+
+/* Bank-swap command offset cycles from the cutoff T, with a SWAP write at T + write_at.
+   swap_now says whether the swap takes place at T, and pending_after whether a swap stays armed
+   for the next wrap, where it must take place. NO_WRITE lies past the end of the run. */
+#define NO_WRITE 100000
+
+static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending_after)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  uint16_t words[8];
+  sae_ports_t out;
+  long cycle;
+  long cutoff;
+  long last_cutoff;
+  int swapped_now = 0;
+  int pending_before = write_at < 0 || offset <= -10;
+  int ok = 1;
+  char what[120];
+
+  for (cycle = 0; cycle < 1000; cycle++) {
+    lane_words(cycle, 3400, words);
+    sae_model_cycle(m, words, 0xFF, 0, 0, &out);
+  }
+  cutoff = sae_model_info(m, SAE_INFO_CYCLE) + 9 - sae_model_info(m, SAE_INFO_PHASE) +
+           10 * ((SAE_ORBIT_LEN - 1 - sae_model_info(m, SAE_INFO_BX) + SAE_ORBIT_LEN) % SAE_ORBIT_LEN);
+
+  for (; cycle <= cutoff + SAE_ORBIT_LEN * SAE_PERIOD + 40; cycle++) {
+    if (cycle == cutoff + write_at)
+      sae_model_write(m, 0x0018, 1, 0xF);
+    lane_words(cycle, 3400, words);
+    sae_model_cycle(m, words, 0xFF, cycle == cutoff + offset, SAE_FC_BANK_SWAP, &out);
+    if (cycle == cutoff - 1)
+      ok = ok && (int)((swap_status(m) >> 2) & 1) == pending_before;
+    if (cycle == cutoff) {
+      swapped_now = sae_model_info(m, SAE_INFO_LAST_CUTOFF) == cutoff;
+      ok = ok && swapped_now == swap_now;
+      ok = ok && (int)((swap_status(m) >> 2) & 1) == (pending_before && !swap_now);
+    }
+    if (cycle == cutoff + 30) {
+      unsigned status = swap_status(m);
+      ok = ok && (int)((status >> 3) & 1) == swap_now && (int)((status >> 2) & 1) == pending_after;
+    }
+  }
+
+  last_cutoff = sae_model_info(m, SAE_INFO_LAST_CUTOFF);
+  ok = ok && sae_model_info(m, SAE_INFO_ACTIVE_BANK) == (swap_now ^ pending_after) &&
+       sae_model_info(m, SAE_INFO_SWAP_PENDING) == 0 &&
+       (last_cutoff == cutoff + SAE_ORBIT_LEN * SAE_PERIOD) == pending_after;
+  snprintf(what, sizeof what, "swap cutoff, SWAP write at %d, command at %d", write_at, offset);
+  expect(ok, what);
+  if (write_at == NO_WRITE)
+    printf("swap command at T%+d without a SWAP write:", offset);
+  else
+    printf("swap command at T%+d, SWAP write at T%+d:", offset, write_at);
+  printf(" %s at T, %s at T+%d\n", swapped_now ? "swap" : "no swap",
+         last_cutoff == cutoff + SAE_ORBIT_LEN * SAE_PERIOD ? "swap" : "no swap", SAE_ORBIT_LEN * SAE_PERIOD);
+  sae_model_free(m);
+}
+
 int main(void)
 {
   test_arithmetic();
@@ -228,6 +310,16 @@ int main(void)
   test_move(64, 39, 1, 5, 12);
   test_move(64, 1, 0, 0, 2);
   test_move(32, 9, 0, 0, 10);
+
+  /* bank-swap command around the cutoff */
+  test_swap_cutoff(NO_WRITE, -10, 1, 0);
+  test_swap_cutoff(-600, -9, 1, 0);
+  test_swap_cutoff(-600, -5, 1, 0);
+  test_swap_cutoff(-600, 0, 1, 0);
+  test_swap_cutoff(-600, 1, 1, 1);
+  test_swap_cutoff(-7, -3, 1, 0);
+  test_swap_cutoff(NO_WRITE, -5, 0, 1);
+  test_swap_cutoff(NO_WRITE, 1, 0, 1);
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }
