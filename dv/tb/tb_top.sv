@@ -1148,6 +1148,7 @@ module tb_top
   `include "vectors.svh"
   `include "cov_fast.svh"
   `include "mode_phase.svh"
+  `include "swap_cutoff.svh"
 
   initial begin
     string name;
@@ -1186,6 +1187,7 @@ module tb_top
       "power": test_power();
       "cov_fast_commands": test_cov_fast_commands();
       "mode_phase": test_mode_phase();
+      "swap_cutoff": test_swap_cutoff();
       default: upset_run(name);
     endcase
     finish();
