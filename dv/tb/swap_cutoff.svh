@@ -24,9 +24,8 @@
     end
   endfunction
 
-  // The specification does not say which cycle of a read's life its value is
-  // taken from, so a read passes when it matches the model in any cycle from
-  // its AR handshake to its response.
+  // The cycle that supplies a read's value is left open, so a read passes when
+  // it matches the model in any cycle from its AR handshake to its response.
   function automatic void check_status_reads();
     foreach (status_reads[n]) begin
       sae_axi_op op = status_reads[n];
@@ -58,10 +57,8 @@
            10 * ((ORBIT_LEN - 1 - sae_dpi_info(INFO_BX) + ORBIT_LEN) % ORBIT_LEN);
   endfunction
 
-  // STATUS reads one after another from cutoff-15 to cutoff+45 and a bank-swap
-  // command that the model sees in cycle cutoff+offset. The loop runs half a
-  // cycle after the falling edge, when the model has not yet taken this
-  // cycle's inputs, so a command queued there reaches the model two model
+  // The loop runs half a cycle after the falling edge, before the model takes
+  // this cycle's inputs, so a command queued there reaches the model two model
   // cycles later.
   task automatic cutoff_window(int cutoff, int offset);
     int next_register = 0;
@@ -92,15 +89,14 @@
     end
     drain_axi();
     foreach (status_reads[n])
-      if (status_done[n] < 0) sae_checks::check(0, $sformatf("STATUS read %h never completed", status_reads[n].addr));
+      if (status_done[n] < 0)
+        sae_checks::check(0, $sformatf("STATUS read %h answered after the window", status_reads[n].addr));
     check_status_reads();
     model_status.delete();
     rush = saved_rush;
   endtask
 
-  // One cutoff: a new image in the shadow bank, a SWAP write when armed, the
-  // schedule moved close to the wrap, then the command and reads at the cutoff.
-  // Frames on either side are compared with the model as everywhere else.
+  // One cutoff with a fresh image in the shadow bank
   task automatic cutoff_round(bit armed, int offset, bit swap_expected, bit pending_expected);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int cutoff;
