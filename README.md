@@ -234,13 +234,17 @@ Each line is one issue and its reason.
 - Unit testbenches take some expected addresses, widths and counts from the
   design package (`sae_pkg`) instead of their own tables. The top-level lane
   model computes its CRC itself and checks it against the C model's.
-- The model re-arms a bank-swap command that arrives in the period of the
-  swap cutoff, where the specification folds it into that swap, and it clears
-  swap-pending at the cutoff, one period earlier than the design's STATUS
-  bits. No run reads STATUS in that window or sends the command then.
-- The model has no scrubber. In `top.weights_scrub_write` it corrects and
-  counts the flipped word at the next access instead, which matches the
-  design only once the test's write has completed.
+- The design keeps swap-pending set in STATUS for about one period after the
+  swap cutoff (two periods in the weight store STATUS) and shows the new
+  active bank about two periods after it. The specification and the model
+  clear the bit and change the bank at the cutoff, and the three registers
+  disagree in between. `top.swap_cutoff` fails on this. A bank-swap command
+  in the cutoff period is folded into that swap by both the design and the
+  model, and frames match the model.
+- The model has no scrubber, because the specification gives only its rate,
+  not which word it reads in which cycle. In `top.weights_scrub_write` the
+  model corrects and counts the flipped word at the next access instead,
+  which matches the design only once the test's write has completed.
 - The specification does not state at which cycle a lane event shows in its
   counter relative to a read's AR handshake. The model is asked at the first
   RVALID cycle, so a counter read while errored frames keep arriving could
