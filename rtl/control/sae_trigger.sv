@@ -62,6 +62,29 @@ module sae_trigger
     seq_t seq;
   } result_tag_t;
 
+  // Data of the pipeline stages
+  typedef struct packed {
+    half_t                         value;
+    logic [HALF-1:0][SQUARE_W-1:0] square;
+    logic                          ded;
+  } square_data_t;
+
+  typedef struct packed {
+    half_t    value;
+    logic     ded;
+    partial_t partial;
+  } sum_data_t;
+
+  typedef struct packed {
+    score_t score;
+    logic   hi;
+    logic   lo_pass;
+    logic   lo;
+    half_t  low_half;
+    half_t  high_half;
+    logic   ded;
+  } result_data_t;
+
   // Values at or above the latent count are forced to zero
   function automatic half_t latent_mask(logic second);
     half_t mask;
@@ -155,13 +178,12 @@ module sae_trigger
   // Square stage
   // ---------------------------------------------------------------------------
 
-  logic       accept;
-  stage_tag_t square_tag;
-  stage_tag_t square_tag_next;
-  half_t      square_value;
-  logic       square_ded;
-  logic [HALF-1:0][SQUARE_W-1:0] square;
-  half_t      beat_mask;
+  logic         accept;
+  stage_tag_t   square_tag;
+  stage_tag_t   square_tag_next;
+  square_data_t square_next;
+  square_data_t square_q;
+  half_t        beat_mask;
 
   assign accept = clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 &&
                   q_beat.index[1] == 1'b0;
@@ -184,38 +206,40 @@ module sae_trigger
     .upset     (tmr_upset[4])
   );
 
-  logic square_clk;
-
-  sae_clock_gate u_gate_square (
-    .clk  (clk),
-    .en   (accept),
-    .gclk (square_clk)
-  );
-
-  always_ff @(posedge square_clk) begin
-    if (accept) begin
-      for (int l = 0; l < HALF; l++) begin
-        square_value[l] <= q_beat.value[l] & beat_mask[l];
-        square[l]       <= (beat_mask[l] == '0) ? '0 : square_of(q_beat.value[l]);
-      end
-      square_ded <= q_beat.ded;
+  always_comb begin
+    for (int l = 0; l < HALF; l++) begin
+      square_next.value[l]  = q_beat.value[l] & beat_mask[l];
+      square_next.square[l] = (beat_mask[l] == '0) ? '0 : square_of(q_beat.value[l]);
     end
+    square_next.ded = q_beat.ded;
   end
+
+  sae_gated_reg #(
+    .T         (square_data_t),
+    .HAS_RESET (1'b0)
+  ) u_square (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .en    (accept),
+    .d     (square_next),
+    .q     (square_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Sum stage
   // ---------------------------------------------------------------------------
 
   stage_tag_t sum_tag;
-  half_t      sum_value;
-  logic       sum_ded;
-  partial_t   sum_partial;
+  sum_data_t  sum_next;
+  sum_data_t  sum_q;
   partial_t   square_sum;
 
   always_comb begin
     square_sum = '0;
-    for (int l = 0; l < HALF; l++) square_sum = square_sum + PARTIAL_W'(square[l]);
+    for (int l = 0; l < HALF; l++) square_sum = square_sum + PARTIAL_W'(square_q.square[l]);
   end
+
+  assign sum_next = '{value: square_q.value, ded: square_q.ded, partial: square_sum};
 
   sae_tmr_reg #(
     .T     (stage_tag_t),
@@ -229,28 +253,21 @@ module sae_trigger
     .upset     (tmr_upset[5])
   );
 
-  logic sum_clk;
-
-  sae_clock_gate u_gate_sum (
-    .clk  (clk),
-    .en   (clk_en && square_tag.valid),
-    .gclk (sum_clk)
+  sae_gated_reg #(
+    .T         (sum_data_t),
+    .HAS_RESET (1'b0)
+  ) u_sum (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .en    (clk_en && square_tag.valid),
+    .d     (sum_next),
+    .q     (sum_q)
   );
-
-  always_ff @(posedge sum_clk) begin
-    if (square_tag.valid) begin
-      sum_value   <= square_value;
-      sum_ded     <= square_ded;
-      sum_partial <= square_sum;
-    end
-  end
 
   // First half waits for the second
   result_tag_t hold_tag;
   result_tag_t hold_tag_next;
-  half_t       hold_value;
-  logic        hold_ded;
-  partial_t    hold_partial;
+  sum_data_t   hold_q;
   logic        hold_load;
   logic        hold_match;
 
@@ -271,21 +288,16 @@ module sae_trigger
     .upset     (tmr_upset[6])
   );
 
-  logic hold_clk;
-
-  sae_clock_gate u_gate_hold (
-    .clk  (clk),
-    .en   (clk_en && hold_load),
-    .gclk (hold_clk)
+  sae_gated_reg #(
+    .T         (sum_data_t),
+    .HAS_RESET (1'b0)
+  ) u_hold (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .en    (clk_en && hold_load),
+    .d     (sum_q),
+    .q     (hold_q)
   );
-
-  always_ff @(posedge hold_clk) begin
-    if (hold_load) begin
-      hold_value   <= sum_value;
-      hold_ded     <= sum_ded;
-      hold_partial <= sum_partial;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Score, thresholds and selection
@@ -298,19 +310,14 @@ module sae_trigger
   prescale_t   select_count;
   prescale_t   select_next;
   prescale_t   select_step;
-  logic        selected;
-  logic        result_hi;
-  logic        result_lo_pass;
-  logic        result_lo;
-  half_t       result_low_half;
-  half_t       result_high_half;
-  score_t      result_score;
-  logic        result_ded;
+  logic         selected;
+  result_data_t result_next;
+  result_data_t result_q;
 
   assign complete = sum_tag.valid && sum_tag.second;
 
   // A second beat without its first counts the missing half as zero
-  assign score = SCORE_W'(sum_partial) + (hold_match ? SCORE_W'(hold_partial) : '0);
+  assign score = SCORE_W'(sum_q.partial) + (hold_match ? SCORE_W'(hold_q.partial) : '0);
 
   assign result_tag_next.valid = complete;
   assign result_tag_next.seq   = sum_tag.seq;
@@ -344,32 +351,31 @@ module sae_trigger
     .upset     (tmr_upset[8])
   );
 
-  logic result_clk;
+  assign result_next.score     = score;
+  assign result_next.hi        = score >= thr_hi;
+  assign result_next.lo_pass   = score >= thr_lo;
+  assign result_next.lo        = score >= thr_lo && selected;
+  assign result_next.low_half  = hold_match ? hold_q.value : '0;
+  assign result_next.high_half = sum_q.value;
+  assign result_next.ded       = sum_q.ded || (hold_match && hold_q.ded);
 
-  sae_clock_gate u_gate_result (
-    .clk  (clk),
-    .en   (clk_en && complete),
-    .gclk (result_clk)
+  sae_gated_reg #(
+    .T         (result_data_t),
+    .HAS_RESET (1'b0)
+  ) u_result (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .en    (clk_en && complete),
+    .d     (result_next),
+    .q     (result_q)
   );
-
-  always_ff @(posedge result_clk) begin
-    if (complete) begin
-      result_score     <= score;
-      result_hi        <= score >= thr_hi;
-      result_lo_pass   <= score >= thr_lo;
-      result_lo        <= score >= thr_lo && selected;
-      result_low_half  <= hold_match ? hold_value : '0;
-      result_high_half <= sum_value;
-      result_ded       <= sum_ded || (hold_match && hold_ded);
-    end
-  end
 
   assign enc_result.valid  = result_tag.valid;
   assign enc_result.seq    = result_tag.seq;
-  assign enc_result.latent = {result_high_half, result_low_half};
-  assign enc_result.score  = result_score;
-  assign enc_result.trig   = {result_hi, result_lo};
-  assign enc_result.ded    = result_ded;
+  assign enc_result.latent = {result_q.high_half, result_q.low_half};
+  assign enc_result.score  = result_q.score;
+  assign enc_result.trig   = {result_q.hi, result_q.lo};
+  assign enc_result.ded    = result_q.ded;
 
   // ---------------------------------------------------------------------------
   // Register file
@@ -479,7 +485,7 @@ module sae_trigger
     .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (cnt_hi_clear),
-    .step      (result_tag.valid && result_hi),
+    .step      (result_tag.valid && result_q.hi),
     .value     (cnt_hi),
     .upset     (tmr_upset[9])
   );
@@ -492,7 +498,7 @@ module sae_trigger
     .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (cnt_lo_clear),
-    .step      (result_tag.valid && result_lo_pass),
+    .step      (result_tag.valid && result_q.lo_pass),
     .value     (cnt_lo),
     .upset     (cnt_lo_upset)
   );
@@ -511,8 +517,6 @@ module sae_trigger
 `ifndef SYNTHESIS
   a_result_pulse: assert property (@(posedge clk) disable iff (!rst_n)
     enc_result.valid |=> !enc_result.valid);
-  a_result_held: assert property (@(posedge clk) disable iff (!rst_n)
-    !(clk_en && complete) |=> $stable({result_score, result_hi, result_lo, result_high_half}));
   a_halves_paired: assert property (@(posedge clk) disable iff (!rst_n)
     complete && hold_tag.valid |-> hold_match);
   a_beat_index: assert property (@(posedge clk) disable iff (!rst_n)

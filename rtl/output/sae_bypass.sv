@@ -328,31 +328,33 @@ module sae_bypass
   );
 
   // Result register
-  logic                       result_clk;
-  logic [          6:0]       result_hits;
-  logic [BYP_WORDS-1:0][15:0] result_payload;
+  typedef struct packed {
+    logic [6:0]                 hits;
+    logic [BYP_WORDS-1:0][15:0] payload;
+  } result_data_t;
 
-  sae_clock_gate u_gate_result (
-      .clk (clk),
-      .en  (top_emit || zs_emit),
-      .gclk(result_clk)
+  result_data_t result_next;
+  result_data_t result_q;
+
+  assign result_next = top_emit ? '{hits: '0, payload: top_payload} :
+                                  '{hits: zs_count, payload: zs_payload};
+
+  sae_gated_reg #(
+      .T        (result_data_t),
+      .HAS_RESET(1'b0)
+  ) u_result (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (top_emit || zs_emit),
+      .d    (result_next),
+      .q    (result_q)
   );
-
-  always_ff @(posedge result_clk) begin
-    if (top_emit) begin
-      result_hits    <= '0;
-      result_payload <= top_payload;
-    end else if (zs_emit) begin
-      result_hits    <= zs_count;
-      result_payload <= zs_payload;
-    end
-  end
 
   assign byp_result = '{
           valid: emit_q.result.valid,
           seq: emit_q.result.seq,
-          hits: result_hits,
-          payload: result_payload
+          hits: result_q.hits,
+          payload: result_q.payload
       };
 
   assign upset = |tmr_upset;
@@ -403,9 +405,6 @@ module sae_bypass
   a_zero_sup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     !zs_active |=> $stable({zs_energy, zs_map, zs_count}));
-  a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(top_emit || zs_emit) |=> $stable({result_hits, result_payload}));
 `endif
 
 endmodule

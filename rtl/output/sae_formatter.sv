@@ -251,17 +251,16 @@ module sae_formatter
   assign enc_at_read = read && enc_result.valid && enc_result.seq == read_seq;
   assign enc_at_fire = fire && enc_result.valid && enc_result.seq == assembly_q.seq;
 
-  logic late_clk;
-
-  sae_clock_gate u_gate_late (
-      .clk (clk),
-      .en  (enc_at_read),
-      .gclk(late_clk)
+  sae_gated_reg #(
+      .T        (enc_data_t),
+      .HAS_RESET(1'b0)
+  ) u_late (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (enc_at_read),
+      .d    (enc_now),
+      .q    (enc_late_q)
   );
-
-  always_ff @(posedge late_clk) begin
-    if (enc_at_read) enc_late_q <= enc_now;
-  end
 
   always_comb begin
     enc = '0;
@@ -617,8 +616,6 @@ module sae_formatter
   a_frame_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_load |=> $stable({frame_buf, crc_q, trig_bits_q, trig_bx_q}));
-  a_late_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !enc_at_read |=> $stable(enc_late_q));
   a_lanes_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_q.active |=> out_data == '0 && trig_bits == '0 && trig_bx == '0);

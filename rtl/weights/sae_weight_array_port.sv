@@ -232,41 +232,27 @@ module sae_weight_array_port
   // for. Forced refresh and capture reads leave these registers alone, so that
   // the multipliers behind a zero operand do not toggle.
   for (genvar s = 0; s < WT_SLICES; s++) begin : g_wt_data
-    logic data_clk;
-
-    sae_clock_gate u_gate_wt_data (
-        .clk (clk),
-        .en  (read_tag.used[s]),
-        .gclk(data_clk)
+    sae_gated_reg #(
+        .T(dataword_t)
+    ) u_data (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (read_tag.used[s]),
+        .d    (slice_data[s]),
+        .q    (wt_data[s])
     );
-
-    dataword_t data_q;
-
-    always_ff @(posedge data_clk or negedge rst_n) begin
-      if (!rst_n) data_q <= '0;
-      else if (read_tag.used[s]) data_q <= slice_data[s];
-    end
-
-    assign wt_data[s] = data_q;
   end
 
   for (genvar l = 0; l < BIAS_SLICES; l++) begin : g_bias_data
-    logic data_clk;
-
-    sae_clock_gate u_gate_bias_data (
-        .clk (clk),
-        .en  (read_tag.used[WT_SLICES+l]),
-        .gclk(data_clk)
+    sae_gated_reg #(
+        .T(dataword_t)
+    ) u_data (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (read_tag.used[WT_SLICES+l]),
+        .d    (slice_data[WT_SLICES+l]),
+        .q    (bias_data[l])
     );
-
-    dataword_t data_q;
-
-    always_ff @(posedge data_clk or negedge rst_n) begin
-      if (!rst_n) data_q <= '0;
-      else if (read_tag.used[WT_SLICES+l]) data_q <= slice_data[WT_SLICES+l];
-    end
-
-    assign bias_data[l] = data_q;
   end
 
   // Write-back and counting tags
@@ -327,22 +313,15 @@ module sae_weight_array_port
   end
 
   for (genvar s = 0; s < SLICES; s++) begin : g_wb_data
-    logic wb_clk;
-
-    sae_clock_gate u_gate_wb_data (
-        .clk (clk),
-        .en  (wb_load[s]),
-        .gclk(wb_clk)
+    sae_gated_reg #(
+        .T(codeword_t)
+    ) u_code (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (wb_load[s]),
+        .d    (corrected[s]),
+        .q    (wb_data[s])
     );
-
-    codeword_t code_q;
-
-    always_ff @(posedge wb_clk or negedge rst_n) begin
-      if (!rst_n) code_q <= '0;
-      else if (wb_load[s]) code_q <= corrected[s];
-    end
-
-    assign wb_data[s] = code_q;
   end
 
   assign written_tag_next = '{
@@ -461,22 +440,6 @@ module sae_weight_array_port
   assert property (@(posedge clk) disable iff (!rst_n) (wb_en[0] & wb_en[1]) == '0);
   a_no_read_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
-
-  // Gated groups change only on a cycle that loads them
-  for (genvar s = 0; s < SLICES; s++) begin : g_gate_check
-    if (s < WT_SLICES) begin : g_wt
-      a_wt_data_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        !read_tag.used[s] |=> $stable(wt_data[s]));
-    end else begin : g_bias
-      a_bias_data_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        !read_tag.used[s] |=> $stable(bias_data[s-WT_SLICES]));
-    end
-    a_wb_data_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !wb_load[s] |=> $stable(wb_data[s]));
-  end
 `endif
 
 endmodule

@@ -204,18 +204,15 @@ module sae_weight_maintenance
   end
 
   // Raw codeword
-  logic raw_clk;
-
-  sae_clock_gate u_gate_raw_code (
-      .clk (clk),
-      .en  (read_stage.valid),
-      .gclk(raw_clk)
+  sae_gated_reg #(
+      .T(codeword_t)
+  ) u_raw_code (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (read_stage.valid),
+      .d    (raw_word),
+      .q    (raw_code)
   );
-
-  always_ff @(posedge raw_clk or negedge rst_n) begin
-    if (!rst_n) raw_code <= '0;
-    else if (read_stage.valid) raw_code <= raw_word;
-  end
 
   sae_tmr_reg #(
       .T    (stage_t),
@@ -264,18 +261,15 @@ module sae_weight_maintenance
   end
 
   // Fixed codeword
-  logic fixed_clk;
-
-  sae_clock_gate u_gate_fixed_code (
-      .clk (clk),
-      .en  (correct_stage.valid),
-      .gclk(fixed_clk)
+  sae_gated_reg #(
+      .T(codeword_t)
+  ) u_fixed_code (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (correct_stage.valid),
+      .d    (fixed_word),
+      .q    (fixed_code)
   );
-
-  always_ff @(posedge fixed_clk or negedge rst_n) begin
-    if (!rst_n) fixed_code <= '0;
-    else if (correct_stage.valid) fixed_code <= fixed_word;
-  end
 
   sae_tmr_reg #(
       .T    (final_t),
@@ -396,18 +390,15 @@ module sae_weight_maintenance
   );
 
   // Written codeword
-  logic history_clk;
-
-  sae_clock_gate u_gate_history_code (
-      .clk (clk),
-      .en  (write_fire),
-      .gclk(history_clk)
+  sae_gated_reg #(
+      .T(codeword_t)
+  ) u_history_code (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (write_fire),
+      .d    (write_code),
+      .q    (history_code)
   );
-
-  always_ff @(posedge history_clk or negedge rst_n) begin
-    if (!rst_n) history_code <= '0;
-    else if (write_fire) history_code <= write_code;
-  end
 
   // Results
   assign read_done = final_stage.valid && (op.op == OP_READ);
@@ -432,15 +423,6 @@ module sae_weight_maintenance
   a_write_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
     final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);
-
-  // Gated codewords change only on a cycle that loads them
-  a_raw_code_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_stage.valid |=> $stable(raw_code));
-  a_fixed_code_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !correct_stage.valid |=> $stable(fixed_code));
-  a_history_code_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_fire |=> $stable(history_code));
 `endif
 
 endmodule
