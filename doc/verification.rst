@@ -400,7 +400,7 @@ script before it compiles.
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
-     - 1,400 variables
+     - 1,387 variables, where each ``sae_gated_reg`` counts as one
 
 ``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
 when the run starts, and a path that does not resolve fails the run. A flip
