@@ -213,6 +213,12 @@ Each line is one issue and its reason.
   slaves. The datapath upset test switches every assertion off for the two
   edges after each flip, because the hold assertions of gated groups report
   the flip itself and the simulator ignores the scope of `$assertoff`.
+- `top.upset_datapath` fails with seed 1. It flips a `last` bit of the
+  bypass top-12 tree, the bit reaches the tree root after assertions are back
+  on, and `a_top_ready` stops the run. Flips of the tree's valid and last bits
+  need a longer assertion window, or the assertion must be excused for the
+  crossing in flight. The draw changed when each `sae_gated_reg` became one
+  datapath target, so earlier runs did not hit this.
 - `make pnr` has laid out only units of up to about 8,000 cells.
   `axil_decoder` passed on the RTL before the clock gates and was not laid
   out again. `link_rx`, `requant`, `formatter`,
