@@ -1,9 +1,18 @@
 // Unit testbench of the slow-control decoder
 module tb_axil #(
-  parameter int unsigned DEPTH = sae_pkg::SAE_CFG_DEFAULT.queue_depth
+  parameter int unsigned DEPTH = 4
 );
 
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::SAE_CFG_DEFAULT;
+  import sae_pkg::N_CHILDREN;
+  import sae_pkg::sae_rd_req_t;
+  import sae_pkg::sae_rd_rsp_t;
+  import sae_pkg::sae_wr_req_t;
+  import sae_pkg::sae_wr_rsp_t;
+  import sae_pkg::sae_resp_e;
+
+  localparam logic [1:0] DECERR = 2'b11;
 
   function automatic sae_cfg_t test_cfg();
     sae_cfg_t cfg;
@@ -375,7 +384,7 @@ module tb_axil #(
       end else begin
         req = read_order.pop_front();
         if (req.child == NONE) begin
-          if (s_axi_rresp != RESP_DECERR || s_axi_rdata != '0)
+          if (s_axi_rresp != DECERR || s_axi_rdata != '0)
             fail($sformatf("read of 0x%08h: got %0d/0x%08h, expected DECERR", req.addr,
                            s_axi_rresp, s_axi_rdata));
         end else if (s_axi_rresp != child_resp(req.child, req.serial, 0) ||
@@ -394,7 +403,7 @@ module tb_axil #(
       end else begin
         req = write_order.pop_front();
         if (req.child == NONE) begin
-          if (s_axi_bresp != RESP_DECERR)
+          if (s_axi_bresp != DECERR)
             fail($sformatf("write of 0x%08h: got %0d, expected DECERR", req.addr, s_axi_bresp));
         end else begin
           if (s_axi_bresp != child_resp(req.child, req.serial, 1))

@@ -1,6 +1,26 @@
 // Unit testbench of the timing unit, trigger and clock controller
 module tb_control
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::csr_addr_t;
+  import sae_pkg::bx_t;
+  import sae_pkg::seq_t;
+  import sae_pkg::MAX_LANES;
+  import sae_pkg::ENERGY_W;
+  import sae_pkg::PHASE_W;
+  import sae_pkg::sae_rd_req_t;
+  import sae_pkg::sae_rd_rsp_t;
+  import sae_pkg::sae_wr_req_t;
+  import sae_pkg::sae_wr_rsp_t;
+  import sae_pkg::sae_resp_e;
+  import sae_pkg::RESP_OKAY;
+  import sae_pkg::RESP_SLVERR;
+  import sae_pkg::RESP_DECERR;
+  import sae_pkg::sae_sched_t;
+  import sae_pkg::sae_mode_e;
+  import sae_pkg::sae_clk_en_t;
+  import sae_pkg::sae_q_beat_t;
+  import sae_pkg::sae_enc_result_t;
   import tb_control_models::*;
 #(
   parameter int unsigned CHANNELS = 64,
@@ -9,13 +29,45 @@ module tb_control
 
   localparam sae_cfg_t    CFG       = sae_build(CHANNELS, LATENT);
   localparam logic [31:0] ALL_LANES = (1 << (CHANNELS / 8)) - 1;
-  localparam int unsigned L         = CFG.orbit_len;
-  localparam int unsigned DRAIN     = CFG.latency + 40;
+  localparam int unsigned L         = ORBIT_LEN;
+  localparam int unsigned DRAIN     = LATENCY + 40;
   localparam longint      WATCHDOG  = 3_000_000;
   localparam int          N_CHILD   = 3;
   localparam int          GLOBAL    = 0;
   localparam int          TIMING    = 1;
   localparam int          TRIGGER   = 2;
+
+  // Register map
+  localparam csr_addr_t ADDR_ID            = 16'h0000;
+  localparam csr_addr_t ADDR_BUILD         = 16'h0004;
+  localparam csr_addr_t ADDR_MODE          = 16'h0008;
+  localparam csr_addr_t ADDR_OUT_LANES     = 16'h000C;
+  localparam csr_addr_t ADDR_LANE_EN       = 16'h0010;
+  localparam csr_addr_t ADDR_CLK_EN        = 16'h0014;
+  localparam csr_addr_t ADDR_SWAP          = 16'h0018;
+  localparam csr_addr_t ADDR_STATUS        = 16'h001C;
+  localparam csr_addr_t ADDR_SCRATCH       = 16'h0020;
+  localparam csr_addr_t ADDR_UPSET         = 16'h0400;
+  localparam csr_addr_t ADDR_TIMING        = 16'h0800;
+  localparam csr_addr_t ADDR_BX            = 16'h0800;
+  localparam csr_addr_t ADDR_ORBIT         = 16'h0804;
+  localparam csr_addr_t ADDR_TIMING_STATUS = 16'h0808;
+  localparam csr_addr_t ADDR_OZ_MISS       = 16'h080C;
+  localparam csr_addr_t ADDR_ALIGNS        = 16'h0810;
+  localparam csr_addr_t ADDR_SKIPS         = 16'h0814;
+  localparam csr_addr_t ADDR_THR_HI        = 16'h1800;
+  localparam csr_addr_t ADDR_THR_LO        = 16'h1804;
+  localparam csr_addr_t ADDR_PRESCALE      = 16'h1808;
+  localparam csr_addr_t ADDR_CNT_HI        = 16'h180C;
+  localparam csr_addr_t ADDR_CNT_LO        = 16'h1810;
+  localparam csr_addr_t ADDR_ZS_THR        = 16'h1814;
+
+  // Upset counter units
+  localparam int UPSET_GLOBAL  = 0;
+  localparam int UPSET_TIMING  = 1;
+  localparam int UPSET_LINK    = 2;
+  localparam int UPSET_TRIGGER = 9;
+  localparam int UPSET_DECODER = 12;
 
   // ---------------------------------------------------------------------------
   // Clock, resets and the units
@@ -60,7 +112,7 @@ module tb_control
   logic               init_done = 1'b0;
   logic               aligned = 1'b0;
   logic               active_bank = 1'b0;
-  logic [N_UNITS-1:0] extra_upset = '0;
+  logic [UPSET_UNITS-1:0] extra_upset = '0;
   sae_q_beat_t        q_beat = '0;
 
   sae_sched_t           sched;
@@ -80,13 +132,13 @@ module tb_control
   logic                 timing_upset;
   logic                 trigger_upset;
   logic                 global_upset;
-  logic [N_UNITS-1:0]   unit_upset;
+  logic [UPSET_UNITS-1:0]   unit_upset;
 
   always_comb begin
     unit_upset = extra_upset;
-    unit_upset[UNIT_GLOBAL]  = global_upset;
-    unit_upset[UNIT_TIMING]  = timing_upset;
-    unit_upset[UNIT_TRIGGER] = trigger_upset;
+    unit_upset[UPSET_GLOBAL]  = global_upset;
+    unit_upset[UPSET_TIMING]  = timing_upset;
+    unit_upset[UPSET_TRIGGER] = trigger_upset;
   end
 
   sae_clock_ctrl #(
@@ -409,9 +461,9 @@ module tb_control
 
       // Counts of this edge, then clears and writes, which win
       tm.apply_counter_steps();
-      for (int u = 0; u < N_UNITS; u++) begin
+      for (int u = 0; u < UPSET_UNITS; u++) begin
         if (unit_upset[u]) gm.upset_count[u] = saturate_add(gm.upset_count[u], 1);
-        if (unit_upset[u] && u == UNIT_DECODER) upset_seen = now;
+        if (unit_upset[u] && u == UPSET_DECODER) upset_seen = now;
       end
       for (int c = 0; c < N_CHILD; c++) begin
         if (wr_req_valid[c] && wr_req_ready[c]) begin
@@ -493,7 +545,7 @@ module tb_control
     while (!(sched.run && sched.phase == 4'(phase) && sched.bx == 12'(bx)));
   endtask
 
-  task automatic command(sae_fc_e cmd);
+  task automatic command(logic [1:0] cmd);
     fc_valid = 1'b1;
     fc_cmd   = cmd;
     @(negedge clk);
@@ -599,10 +651,10 @@ module tb_control
     rst_n = 1'b0;
     cycles(4);
     fork
-      csr_read(GLOBAL, REGION_GLOBAL + REG_ID, id, r0);
-      csr_read(TIMING, REGION_TIMING + REG_TM_BX, bx, r1);
-      csr_read(TRIGGER, REGION_TRIG + REG_TR_THR_HI, thr, r2);
-      csr_write(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'hCAFE_F00D, 4'hF, r3);
+      csr_read(GLOBAL, ADDR_ID, id, r0);
+      csr_read(TIMING, ADDR_BX, bx, r1);
+      csr_read(TRIGGER, ADDR_THR_HI, thr, r2);
+      csr_write(GLOBAL, ADDR_SCRATCH, 32'hCAFE_F00D, 4'hF, r3);
       begin
         @(negedge clk);
         rst_n = 1'b1;
@@ -611,11 +663,11 @@ module tb_control
     check(rd_handshake[GLOBAL] == 0 && rd_handshake[TIMING] == 0 &&
           rd_handshake[TRIGGER] == 0 && wr_handshake[GLOBAL] == 0,
           "requests not taken in the first cycle after reset");
-    check(id == SAE_ID_VALUE && r0 == RESP_OKAY, "ID after reset");
+    check(id == 32'h5341_4531 && r0 == RESP_OKAY, "ID after reset");
     check(bx == 0 && r1 == RESP_OKAY, "BX after reset");
     check(thr == 32'hFFFFF && r2 == RESP_OKAY, "THR_HI after reset");
     check(r3 == RESP_OKAY, "SCRATCH write after reset");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'hCAFE_F00D, "SCRATCH");
+    read_expect(GLOBAL, ADDR_SCRATCH, 32'hCAFE_F00D, "SCRATCH");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -626,57 +678,57 @@ module tb_control
     csr_addr_t holes[$];
 
     // Reset values and read-only registers
-    read_expect(GLOBAL, REGION_GLOBAL + REG_BUILD, {8'd1, 8'd24, 8'(LATENT), 8'(CHANNELS)}, "BUILD");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_MODE, 0, "MODE");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 2, "OUT_LANES");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_LANE_EN, ALL_LANES, "LANE_EN");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F, "CLK_EN");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_SWAP, 0, "SWAP");
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 1, "PRESCALE");
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_ZS_THR, 0, "ZS_THR");
-    foreach (gm.upset_count[u]) csr_read(GLOBAL, REGION_UPSET + 16'(4 * u), rd_data, rd_resp);
+    read_expect(GLOBAL, ADDR_BUILD, {8'd1, 8'(ACCUMULATOR_WIDTH), 8'(LATENT), 8'(CHANNELS)}, "BUILD");
+    read_expect(GLOBAL, ADDR_MODE, 0, "MODE");
+    read_expect(GLOBAL, ADDR_OUT_LANES, 2, "OUT_LANES");
+    read_expect(GLOBAL, ADDR_LANE_EN, ALL_LANES, "LANE_EN");
+    read_expect(GLOBAL, ADDR_CLK_EN, 32'h1F, "CLK_EN");
+    read_expect(GLOBAL, ADDR_SWAP, 0, "SWAP");
+    read_expect(TRIGGER, ADDR_PRESCALE, 1, "PRESCALE");
+    read_expect(TRIGGER, ADDR_ZS_THR, 0, "ZS_THR");
+    foreach (gm.upset_count[u]) csr_read(GLOBAL, ADDR_UPSET + 16'(4 * u), rd_data, rd_resp);
     for (int a = 0; a <= 'h20; a += 4) csr_write(GLOBAL, 16'(a), 32'h0, 4'h0, wr_resp);
-    for (int a = 0; a <= 'h14; a += 4) csr_read(TIMING, REGION_TIMING + 16'(a), rd_data, rd_resp);
+    for (int a = 0; a <= 'h14; a += 4) csr_read(TIMING, ADDR_TIMING + 16'(a), rd_data, rd_resp);
 
     // Status inputs
     init_done = 1'b1;
-    read_expect(GLOBAL, REGION_GLOBAL + REG_STATUS, 32'h1, "STATUS init");
+    read_expect(GLOBAL, ADDR_STATUS, 32'h1, "STATUS init");
     aligned = 1'b1;
     active_bank = 1'b1;
-    read_expect(GLOBAL, REGION_GLOBAL + REG_STATUS, 32'hB, "STATUS");
+    read_expect(GLOBAL, ADDR_STATUS, 32'hB, "STATUS");
     active_bank = 1'b0;
 
     // Byte strobes
-    csr_write(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'h1234_5678, 4'hF, wr_resp);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'hAABB_CCDD, 4'b0101, wr_resp);
-    read_expect(GLOBAL, REGION_GLOBAL + REG_SCRATCH, 32'h12BB_56DD, "SCRATCH strobes");
-    csr_write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'h000A_BCDE, 4'b0011, wr_resp);
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'hFBCDE, "THR_HI strobes");
-    csr_write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 32'hFFFF_FFFF, 4'hF, wr_resp);
-    csr_write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 32'h0003_0102, 4'b0010, wr_resp);
-    csr_write(TRIGGER, REGION_TRIG + REG_TR_ZS_THR, 32'h0001_1234, 4'hF, wr_resp);
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_ZS_THR, 32'h1234, "ZS_THR");
+    csr_write(GLOBAL, ADDR_SCRATCH, 32'h1234_5678, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_SCRATCH, 32'hAABB_CCDD, 4'b0101, wr_resp);
+    read_expect(GLOBAL, ADDR_SCRATCH, 32'h12BB_56DD, "SCRATCH strobes");
+    csr_write(TRIGGER, ADDR_THR_HI, 32'h000A_BCDE, 4'b0011, wr_resp);
+    read_expect(TRIGGER, ADDR_THR_HI, 32'hFBCDE, "THR_HI strobes");
+    csr_write(TRIGGER, ADDR_THR_LO, 32'hFFFF_FFFF, 4'hF, wr_resp);
+    csr_write(TRIGGER, ADDR_PRESCALE, 32'h0003_0102, 4'b0010, wr_resp);
+    csr_write(TRIGGER, ADDR_ZS_THR, 32'h0001_1234, 4'hF, wr_resp);
+    read_expect(TRIGGER, ADDR_ZS_THR, 32'h1234, "ZS_THR");
 
     // Legal and illegal values
-    csr_write(GLOBAL, REGION_GLOBAL + REG_MODE, 3, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_MODE, 3, 4'hF, wr_resp);
     check(wr_resp == RESP_SLVERR, "MODE 3 accepted");
-    csr_write(GLOBAL, REGION_GLOBAL + REG_MODE, 3, 4'h0, wr_resp);
+    csr_write(GLOBAL, ADDR_MODE, 3, 4'h0, wr_resp);
     check(wr_resp == RESP_OKAY, "MODE write without strobes");
-    for (int n = 0; n < 8; n++) csr_write(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, n, 4'hF, wr_resp);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 32'h0000_0103, 4'hF, wr_resp);
+    for (int n = 0; n < 8; n++) csr_write(GLOBAL, ADDR_OUT_LANES, n, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_OUT_LANES, 32'h0000_0103, 4'hF, wr_resp);
     check(wr_resp == RESP_OKAY, "OUT_LANES 3 with upper bits");
-    read_expect(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 3, "OUT_LANES");
-    csr_write(GLOBAL, REGION_GLOBAL + REG_LANE_EN, 32'hFFFF_FF5A, 4'hF, wr_resp);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'hFFFF_FFEA, 4'hF, wr_resp);
+    read_expect(GLOBAL, ADDR_OUT_LANES, 3, "OUT_LANES");
+    csr_write(GLOBAL, ADDR_LANE_EN, 32'hFFFF_FF5A, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_CLK_EN, 32'hFFFF_FFEA, 4'hF, wr_resp);
     cycles(3);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F, 4'hF, wr_resp);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_LANE_EN, 32'hFF, 4'hF, wr_resp);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_OUT_LANES, 2, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_CLK_EN, 32'h1F, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_LANE_EN, 32'hFF, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_OUT_LANES, 2, 4'hF, wr_resp);
 
     // Read-only writes and holes
-    csr_write(GLOBAL, REGION_GLOBAL + REG_ID, 0, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_ID, 0, 4'hF, wr_resp);
     check(wr_resp == RESP_SLVERR, "ID write");
-    csr_write(TIMING, REGION_TIMING + REG_TM_ORBIT, 0, 4'hF, wr_resp);
+    csr_write(TIMING, ADDR_ORBIT, 0, 4'hF, wr_resp);
     check(wr_resp == RESP_SLVERR, "ORBIT write");
     holes = '{16'h0024, 16'h0002, 16'h03FC, 16'h0434, 16'h0402, 16'h07FC};
     foreach (holes[i]) begin
@@ -702,14 +754,14 @@ module tb_control
   // ---------------------------------------------------------------------------
 
   task automatic test_fast_commands();
-    sae_fc_e commands[3] = '{FC_RESYNC, FC_LINK_RESET, FC_ORBIT_ZERO};
+    logic [1:0] commands[3] = '{CMD_RESYNC, CMD_LINK_RESET, CMD_ORBIT_ZERO};
     longint  orbit_before;
     foreach (commands[c]) begin
       for (int p = 0; p < PERIOD; p++) begin
         // Leave the orbit counter above zero so that a clear shows
-        if (commands[c] != FC_ORBIT_ZERO) begin
+        if (commands[c] != CMD_ORBIT_ZERO) begin
           wait_phase(3);
-          command(FC_ORBIT_ZERO);
+          command(CMD_ORBIT_ZERO);
           wait_phase(0);
           check(sched.orbit != 0, "orbit counter did not move");
         end
@@ -718,11 +770,11 @@ module tb_control
         command(commands[c]);
         if (p != PERIOD - 1) wait_phase(0);
         case (commands[c])
-          FC_RESYNC: begin
+          CMD_RESYNC: begin
             check(resync && !link_reset, "resync pulse missing at period start");
             check(sched.orbit == 0, "orbit not cleared by resync");
           end
-          FC_LINK_RESET: begin
+          CMD_LINK_RESET: begin
             check(resync && link_reset, "link-reset pulses missing at period start");
             check(sched.orbit == 0, "orbit not cleared by link-reset");
           end
@@ -739,14 +791,14 @@ module tb_control
 
     // Two commands in one period
     wait_phase(1);
-    command(FC_RESYNC);
+    command(CMD_RESYNC);
     wait_phase(6);
-    command(FC_ORBIT_ZERO);
+    command(CMD_ORBIT_ZERO);
     wait_phase(0);
     check(resync && sched.bx == 0 && sched.orbit == 0, "resync with orbit-zero");
     wait_phase(3);
-    command(FC_LINK_RESET);
-    command(FC_RESYNC);
+    command(CMD_LINK_RESET);
+    command(CMD_RESYNC);
     wait_phase(0);
     check(resync && link_reset, "link-reset with resync");
   endtask
@@ -757,23 +809,23 @@ module tb_control
     // Mismatch
     jump_to(100);
     wait_phase(4);
-    command(FC_ORBIT_ZERO);
+    command(CMD_ORBIT_ZERO);
     wait_phase(0);
     check(sched.bx == 0, "orbit-zero BX");
     wait_phase(PERIOD - 1);
     check(sched.realign, "realign flag after an orbit-zero miss");
-    read_expect(TIMING, REGION_TIMING + REG_TM_OZ_MISS, 32'(tm.oz_miss), "OZ_MISS");
+    read_expect(TIMING, ADDR_OZ_MISS, 32'(tm.oz_miss), "OZ_MISS");
 
     // Counter already at the wrap
     jump_to(L - 3);
     wait_bx_phase(L - 1, 7);
     realigns = realign_count;
-    command(FC_ORBIT_ZERO);
+    command(CMD_ORBIT_ZERO);
     wait_phase(0);
     check(sched.bx == 0, "orbit-zero at the wrap");
     cycles(PERIOD);
     check(realign_count == realigns, "realign flag without a miss");
-    csr_read(TIMING, REGION_TIMING + REG_TM_OZ_MISS, rd_data, rd_resp);
+    csr_read(TIMING, ADDR_OZ_MISS, rd_data, rd_resp);
   endtask
 
   task automatic test_orbit_wrap();
@@ -782,14 +834,14 @@ module tb_control
     orbit = sched.orbit;
     wait_bx_phase(0, 0);
     check(sched.orbit == orbit + 1, "orbit counter at the wrap");
-    read_expect(TIMING, REGION_TIMING + REG_TM_ORBIT, orbit + 1, "ORBIT");
+    read_expect(TIMING, ADDR_ORBIT, orbit + 1, "ORBIT");
 
     // One whole orbit by counting
     wait_bx_phase(L - 1, 9);
     wait_bx_phase(0, 0);
     check(sched.orbit == orbit + 2, "orbit counter after a full orbit");
-    read_expect(TIMING, REGION_TIMING + REG_TM_ORBIT, orbit + 2, "ORBIT");
-    csr_read(TIMING, REGION_TIMING + REG_TM_BX, rd_data, rd_resp);
+    read_expect(TIMING, ADDR_ORBIT, orbit + 2, "ORBIT");
+    csr_read(TIMING, ADDR_BX, rd_data, rd_resp);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -804,13 +856,13 @@ module tb_control
     logic [31:0] aligns;
     logic [31:0] skips;
 
-    write(TIMING, REGION_TIMING + REG_TM_ALIGNS, 0);
-    write(TIMING, REGION_TIMING + REG_TM_SKIPS, 0);
+    write(TIMING, ADDR_ALIGNS, 0);
+    write(TIMING, ADDR_SKIPS, 0);
     for (int d = -9; d <= 9; d++) begin
       int p;
       p = $urandom_range(PERIOD - 1, 0);
-      csr_read(TIMING, REGION_TIMING + REG_TM_ALIGNS, aligns, rd_resp);
-      csr_read(TIMING, REGION_TIMING + REG_TM_SKIPS, skips, rd_resp);
+      csr_read(TIMING, ADDR_ALIGNS, aligns, rd_resp);
+      csr_read(TIMING, ADDR_SKIPS, skips, rd_resp);
       wait_phase(p);
       bx_before = int'(sched.bx);
       request_shift(d);
@@ -832,8 +884,8 @@ module tb_control
                                                   sched.bx, expect_bx));
       wait_phase(PERIOD - 1);
       check(!sched.realign, $sformatf("shift %0d: realign %0d", d, sched.realign));
-      read_expect(TIMING, REGION_TIMING + REG_TM_ALIGNS, aligns + (d != 0), "ALIGNS");
-      read_expect(TIMING, REGION_TIMING + REG_TM_SKIPS, skips, "SKIPS");
+      read_expect(TIMING, ADDR_ALIGNS, aligns + (d != 0), "ALIGNS");
+      read_expect(TIMING, ADDR_SKIPS, skips, "SKIPS");
     end
 
     // A request while the period is stretched replaces the first
@@ -848,7 +900,7 @@ module tb_control
     // Moves earlier than one period, checked cycle by cycle against the model
     foreach (EARLIER[i]) begin
       int shorts;
-      csr_read(TIMING, REGION_TIMING + REG_TM_SKIPS, skips, rd_resp);
+      csr_read(TIMING, ADDR_SKIPS, skips, rd_resp);
       wait_phase($urandom_range(PERIOD - 1, 0));
       shorts = 0;
       request_shift(-EARLIER[i]);
@@ -858,7 +910,7 @@ module tb_control
       end while (!(sched.run && sched.phase == 0));
       check((shorts != 0) == (EARLIER[i] <= 49), $sformatf("earlier by %0d: %0d short periods",
                                                            EARLIER[i], shorts));
-      read_expect(TIMING, REGION_TIMING + REG_TM_SKIPS, skips + (EARLIER[i] > 49 ? 5 : 0),
+      read_expect(TIMING, ADDR_SKIPS, skips + (EARLIER[i] > 49 ? 5 : 0),
                   "SKIPS");
       cycles(30);
     end
@@ -873,11 +925,11 @@ module tb_control
     jump_to(10);
 
     // Clearing one counter leaves the others
-    write(TIMING, REGION_TIMING + REG_TM_OZ_MISS, 0);
-    write(TIMING, REGION_TIMING + REG_TM_BX, 0);
-    csr_read(TIMING, REGION_TIMING + REG_TM_SKIPS, rd_data, rd_resp);
+    write(TIMING, ADDR_OZ_MISS, 0);
+    write(TIMING, ADDR_BX, 0);
+    csr_read(TIMING, ADDR_SKIPS, rd_data, rd_resp);
     check(rd_data > 1000, "SKIPS lost its count");
-    csr_read(TIMING, REGION_TIMING + REG_TM_ALIGNS, rd_data, rd_resp);
+    csr_read(TIMING, ADDR_ALIGNS, rd_data, rd_resp);
     check(rd_data != 0, "ALIGNS lost its count");
   endtask
 
@@ -892,10 +944,10 @@ module tb_control
     // Register arm well before the cutoff
     jump_to(L - 8);
     cutoffs = cutoff_count;
-    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    write(GLOBAL, ADDR_SWAP, 1);
     @(negedge clk);
     check(swap_pending, "SWAP write did not arm");
-    csr_read(TIMING, REGION_TIMING + REG_TM_STATUS, rd_data, rd_resp);
+    csr_read(TIMING, ADDR_TIMING_STATUS, rd_data, rd_resp);
     check(rd_data[4], "timing STATUS without the pending swap");
     wait_bx_phase(0, 0);
     seq_zero = int'(sched.seq);
@@ -908,9 +960,9 @@ module tb_control
 
     // Register arm between the cutoff and swap_go waits for the next orbit
     jump_to(L - 6);
-    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    write(GLOBAL, ADDR_SWAP, 1);
     wait_bx_phase(0, 1);
-    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 32'hFFFF_FFFF);
+    write(GLOBAL, ADDR_SWAP, 32'hFFFF_FFFF);
     wait_swap_go(30);
     @(negedge clk);
     check(swap_pending, "late arm was lost");
@@ -922,15 +974,15 @@ module tb_control
     check(!swap_pending, "pending after the second swap");
 
     // A SWAP write without bit 0 does nothing
-    csr_write(GLOBAL, REGION_GLOBAL + REG_SWAP, 32'hFFFF_FFFE, 4'hF, wr_resp);
-    csr_write(GLOBAL, REGION_GLOBAL + REG_SWAP, 32'h1, 4'hE, wr_resp);
+    csr_write(GLOBAL, ADDR_SWAP, 32'hFFFF_FFFE, 4'hF, wr_resp);
+    csr_write(GLOBAL, ADDR_SWAP, 32'h1, 4'hE, wr_resp);
     cycles(3);
     check(!swap_pending, "SWAP write without bit 0 armed");
 
     // Command arm before the cutoff
     jump_to(L - 6);
     wait_bx_phase(L - 2, 3);
-    command(FC_BANK_SWAP);
+    command(CMD_BANK_SWAP);
     cutoffs = cutoff_count;
     wait_swap_go(40);
     check(cutoff_count == cutoffs + 1, "command arm before the cutoff");
@@ -938,7 +990,7 @@ module tb_control
     // Command in the cutoff period arms after the cutoff
     jump_to(L - 4);
     wait_bx_phase(L - 1, 3);
-    command(FC_BANK_SWAP);
+    command(CMD_BANK_SWAP);
     cutoffs = cutoff_count;
     wait_bx_phase(0, 5);
     check(cutoff_count == cutoffs && swap_pending, "command in the cutoff period");
@@ -949,8 +1001,8 @@ module tb_control
     // Command and SWAP write in the cutoff period give one swap
     jump_to(L - 5);
     wait_bx_phase(L - 1, 0);
-    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
-    command(FC_BANK_SWAP);
+    write(GLOBAL, ADDR_SWAP, 1);
+    command(CMD_BANK_SWAP);
     cutoffs = cutoff_count;
     wait_swap_go(40);
     check(cutoff_count == cutoffs + 1, "merged arm");
@@ -959,23 +1011,23 @@ module tb_control
 
     // Orbit-zero at the wrap is no natural wrap
     jump_to(L - 5);
-    write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+    write(GLOBAL, ADDR_SWAP, 1);
     wait_bx_phase(L - 1, 8);
     cutoffs = cutoff_count;
-    command(FC_ORBIT_ZERO);
+    command(CMD_ORBIT_ZERO);
     cycles(3 * PERIOD);
     check(cutoff_count == cutoffs && swap_pending, "swap at an orbit-zero realignment");
 
     // Orbit-zero in mid orbit, then the natural wrap
     wait_phase(4);
-    command(FC_ORBIT_ZERO);
+    command(CMD_ORBIT_ZERO);
     cycles(3 * PERIOD);
     check(cutoff_count == cutoffs && swap_pending, "swap at a mid-orbit orbit-zero");
 
     // Resync at the wrap
     jump_to(L - 3);
     wait_bx_phase(L - 1, 2);
-    command(FC_RESYNC);
+    command(CMD_RESYNC);
     cycles(3 * PERIOD);
     check(cutoff_count == cutoffs && swap_pending, "swap at a resync");
 
@@ -1000,7 +1052,7 @@ module tb_control
     // Bank-swap command in every phase
     for (int p = 0; p < PERIOD; p++) begin
       wait_phase(p);
-      command(FC_BANK_SWAP);
+      command(CMD_BANK_SWAP);
     end
     jump_to(L - 2);
     cutoffs = cutoff_count;
@@ -1021,15 +1073,15 @@ module tb_control
     logic [31:0] count;
 
     seq = 0;
-    write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 1);
+    write(TRIGGER, ADDR_PRESCALE, 1);
 
     // Thresholds at and around the score
     repeat (6) begin
       latent = random_latent(90);
       score = score_of(latent);
       for (int delta = -1; delta <= 1; delta++) begin
-        write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'(score + delta));
-        write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 32'(score - delta));
+        write(TRIGGER, ADDR_THR_HI, 32'(score + delta));
+        write(TRIGGER, ADDR_THR_LO, 32'(score - delta));
         cycles(2);
         send_crossing(seq++, latent, $urandom_range(1, 0) == 1, 1'b0);
         cycles(2);
@@ -1039,27 +1091,27 @@ module tb_control
       end
     end
 
-    csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, rd_data, rd_resp);
-    csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, rd_data, rd_resp);
+    csr_read(TRIGGER, ADDR_CNT_HI, rd_data, rd_resp);
+    csr_read(TRIGGER, ADDR_CNT_LO, rd_data, rd_resp);
 
     // Largest and smallest scores
     for (int k = 0; k < 16; k++) latent[k] = 8'h80;
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'h40000);
+    write(TRIGGER, ADDR_THR_HI, 32'h40000);
     cycles(2);
     send_crossing(seq++, latent, 1'b0, 1'b1);
     cycles(8);
     latent = '0;
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 0);
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 0);
+    write(TRIGGER, ADDR_THR_HI, 0);
+    write(TRIGGER, ADDR_THR_LO, 0);
     cycles(2);
     send_crossing(seq++, latent, 1'b0, 1'b0);
     cycles(8);
 
     // Prescaler with passing and failing data
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 32'hFFFFF);
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 60000);
+    write(TRIGGER, ADDR_THR_HI, 32'hFFFFF);
+    write(TRIGGER, ADDR_THR_LO, 60000);
     foreach (prescales[i]) begin
-      write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, prescales[i]);
+      write(TRIGGER, ADDR_PRESCALE, prescales[i]);
       cycles(2);
       repeat (24) begin
         send_crossing(seq++, random_latent(85), 1'b0, 1'b0);
@@ -1083,8 +1135,8 @@ module tb_control
     cycles(6);
 
     // Counter clears racing a count
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, 0);
-    write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, 0);
+    write(TRIGGER, ADDR_THR_HI, 0);
+    write(TRIGGER, ADDR_THR_LO, 0);
     cycles(2);
     send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
     cycles(6);
@@ -1092,25 +1144,25 @@ module tb_control
       send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
       begin
         cycles(3);
-        csr_write(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0, 4'h0, wr_resp);
+        csr_write(TRIGGER, ADDR_CNT_HI, 0, 4'h0, wr_resp);
       end
     join
     cycles(4);
     check(wr_handshake[TRIGGER] == result_cycle, "CNT_HI clear did not meet the count");
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0, "CNT_HI after the race");
+    read_expect(TRIGGER, ADDR_CNT_HI, 0, "CNT_HI after the race");
     fork
       send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
       begin
         cycles(3);
-        write(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, 32'h1234);
+        write(TRIGGER, ADDR_CNT_LO, 32'h1234);
       end
     join
     cycles(4);
     check(wr_handshake[TRIGGER] == result_cycle, "CNT_LO clear did not meet the count");
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, 0, "CNT_LO after the race");
+    read_expect(TRIGGER, ADDR_CNT_LO, 0, "CNT_LO after the race");
     send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
     cycles(6);
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 2, "CNT_HI after the race and two counts");
+    read_expect(TRIGGER, ADDR_CNT_HI, 2, "CNT_HI after the race and two counts");
 
     // Saturation
     @(negedge clk);
@@ -1124,12 +1176,12 @@ module tb_control
     repeat (4) begin
       send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
       cycles(5);
-      csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, count, rd_resp);
+      csr_read(TRIGGER, ADDR_CNT_HI, count, rd_resp);
     end
     check(count == 32'hFFFF_FFFF, "CNT_HI did not saturate");
-    write(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0);
-    read_expect(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, 0, "CNT_HI after clear");
-    write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, 1);
+    write(TRIGGER, ADDR_CNT_HI, 0);
+    read_expect(TRIGGER, ADDR_CNT_HI, 0, "CNT_HI after clear");
+    write(TRIGGER, ADDR_PRESCALE, 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1139,7 +1191,7 @@ module tb_control
   task automatic test_clock_enables();
     int on_cycles;
 
-    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ZERO_SUP);
+    write(GLOBAL, ADDR_MODE, ZERO_SUPPRESSION_MODE);
     check(clk_en.bypass && clk_en.encoder, "enables right after the change to bypass");
     on_cycles = 0;
     while (clk_en.encoder) begin
@@ -1153,11 +1205,11 @@ module tb_control
     send_crossing(0, random_latent(50), 1'b0, 1'b0);
     cycles(6);
 
-    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_TOP12);
+    write(GLOBAL, ADDR_MODE, TOP12_MODE);
     cycles(10);
-    write(GLOBAL, REGION_GLOBAL + REG_MODE, 3);
-    check(cfg_mode == MODE_TOP12, "MODE 3 changed the mode");
-    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ENCODER);
+    write(GLOBAL, ADDR_MODE, 3);
+    check(cfg_mode == TOP12_MODE, "MODE 3 changed the mode");
+    write(GLOBAL, ADDR_MODE, ENCODER_MODE);
     check(clk_en.encoder && clk_en.trigger && clk_en.bypass, "enables after the change back");
     on_cycles = 0;
     while (clk_en.bypass) begin
@@ -1167,17 +1219,17 @@ module tb_control
     check(on_cycles == DRAIN, $sformatf("bypass drain %0d cycles", on_cycles));
 
     // A short visit to bypass
-    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ZERO_SUP);
+    write(GLOBAL, ADDR_MODE, ZERO_SUPPRESSION_MODE);
     cycles(20);
-    write(GLOBAL, REGION_GLOBAL + REG_MODE, MODE_ENCODER);
+    write(GLOBAL, ADDR_MODE, ENCODER_MODE);
     cycles(DRAIN + 10);
 
     // Register enables
     for (int b = 0; b < 5; b++) begin
-      write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F ^ (1 << b));
+      write(GLOBAL, ADDR_CLK_EN, 32'h1F ^ (1 << b));
       cycles(3);
     end
-    write(GLOBAL, REGION_GLOBAL + REG_CLK_EN, 32'h1F);
+    write(GLOBAL, ADDR_CLK_EN, 32'h1F);
     send_crossing(1, random_latent(50), 1'b0, 1'b0);
     cycles(6);
   endtask
@@ -1195,39 +1247,39 @@ module tb_control
     @(negedge clk);
     check(!timing_upset && u_timing.u_orbit.copy1 == u_timing.u_orbit.copy0,
           "timing copy not repaired");
-    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_TIMING, 1, "timing upset count");
+    read_expect(GLOBAL, ADDR_UPSET + 4 * UPSET_TIMING, 1, "timing upset count");
 
     force u_trigger.u_thr_hi.copy2 = 20'h12345;
     release u_trigger.u_thr_hi.copy2;
     @(negedge clk);
     check(!trigger_upset && u_trigger.u_thr_hi.copy2 == u_trigger.u_thr_hi.copy0,
           "trigger copy not repaired");
-    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_TRIGGER, 1, "trigger upset count");
+    read_expect(GLOBAL, ADDR_UPSET + 4 * UPSET_TRIGGER, 1, "trigger upset count");
 
     force u_clock_ctrl.u_scratch.copy0 = 32'h0BAD_0BAD;
     release u_clock_ctrl.u_scratch.copy0;
     @(negedge clk);
     check(u_clock_ctrl.u_scratch.copy0 == u_clock_ctrl.u_scratch.copy1,
           "global copy not repaired");
-    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_GLOBAL, 1, "global upset count");
+    read_expect(GLOBAL, ADDR_UPSET + 4 * UPSET_GLOBAL, 1, "global upset count");
 
     // Upsets of other units, and a clear racing a count
-    extra_upset[UNIT_LINK] = 1'b1;
+    extra_upset[UPSET_LINK] = 1'b1;
     cycles(7);
-    extra_upset[UNIT_LINK] = 1'b0;
-    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_LINK, 7, "link upset count");
+    extra_upset[UPSET_LINK] = 1'b0;
+    read_expect(GLOBAL, ADDR_UPSET + 4 * UPSET_LINK, 7, "link upset count");
     fork
-      write(GLOBAL, REGION_UPSET + 4 * UNIT_DECODER, 0);
+      write(GLOBAL, ADDR_UPSET + 4 * UPSET_DECODER, 0);
       begin
         @(negedge clk);
-        extra_upset[UNIT_DECODER] = 1'b1;
+        extra_upset[UPSET_DECODER] = 1'b1;
         @(negedge clk);
-        extra_upset[UNIT_DECODER] = 1'b0;
+        extra_upset[UPSET_DECODER] = 1'b0;
       end
     join
     check(wr_handshake[GLOBAL] == upset_seen, "decoder upset did not meet the clear");
-    read_expect(GLOBAL, REGION_UPSET + 4 * UNIT_DECODER, 0, "decoder count after the race");
-    for (int u = 0; u < N_UNITS; u++) csr_read(GLOBAL, REGION_UPSET + 16'(4 * u), rd_data, rd_resp);
+    read_expect(GLOBAL, ADDR_UPSET + 4 * UPSET_DECODER, 0, "decoder count after the race");
+    for (int u = 0; u < UPSET_UNITS; u++) csr_read(GLOBAL, ADDR_UPSET + 16'(4 * u), rd_data, rd_resp);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1246,9 +1298,9 @@ module tb_control
         end
         2: request_shift(int'($urandom_range(18, 0)) - 9);
         3: request_position($urandom_range(L - 1, 0), $urandom_range(PERIOD - 1, 0));
-        4: write(GLOBAL, REGION_GLOBAL + REG_SWAP, 1);
+        4: write(GLOBAL, ADDR_SWAP, 1);
         5: jump_to(L - 1 - $urandom_range(3, 0), 1'b0);
-        6: csr_read(TIMING, REGION_TIMING + 16'(4 * $urandom_range(5, 0)), rd_data, rd_resp);
+        6: csr_read(TIMING, ADDR_TIMING + 16'(4 * $urandom_range(5, 0)), rd_data, rd_resp);
         default: cycles($urandom_range(25, 1));
       endcase
     end
@@ -1260,9 +1312,9 @@ module tb_control
     int seq;
     seq = 0;
     repeat (crossings / 16) begin
-      write(TRIGGER, REGION_TRIG + REG_TR_THR_HI, $urandom_range(120000, 0));
-      write(TRIGGER, REGION_TRIG + REG_TR_THR_LO, $urandom_range(60000, 0));
-      write(TRIGGER, REGION_TRIG + REG_TR_PRESCALE, $urandom_range(9, 0));
+      write(TRIGGER, ADDR_THR_HI, $urandom_range(120000, 0));
+      write(TRIGGER, ADDR_THR_LO, $urandom_range(60000, 0));
+      write(TRIGGER, ADDR_PRESCALE, $urandom_range(9, 0));
       cycles(3);
       repeat (16) begin
         send_crossing(seq++, random_latent($urandom_range(127, 1)), $urandom_range(3, 0) == 0,
@@ -1270,8 +1322,8 @@ module tb_control
         cycles($urandom_range(12, 0));
       end
       cycles(4);
-      csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_HI, rd_data, rd_resp);
-      csr_read(TRIGGER, REGION_TRIG + REG_TR_CNT_LO, rd_data, rd_resp);
+      csr_read(TRIGGER, ADDR_CNT_HI, rd_data, rd_resp);
+      csr_read(TRIGGER, ADDR_CNT_LO, rd_data, rd_resp);
     end
   endtask
 

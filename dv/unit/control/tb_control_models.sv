@@ -1,6 +1,31 @@
 // Reference models of the timing unit, the trigger and the global registers
 package tb_control_models;
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::csr_addr_t;
+  import sae_pkg::sae_resp_e;
+  import sae_pkg::RESP_OKAY;
+  import sae_pkg::RESP_SLVERR;
+  import sae_pkg::RESP_DECERR;
+
+  // Schedule and latency
+  localparam int unsigned PERIOD    = 10;
+  localparam int unsigned ORBIT_LEN = 3564;
+  localparam int unsigned LATENCY   = 76;
+
+  // Register map
+  localparam int unsigned UPSET_UNITS = 13;
+  localparam int unsigned ACCUMULATOR_WIDTH = 24;  // BUILD field, from the requirements
+
+  // Fast command codes
+  localparam logic [1:0] CMD_ORBIT_ZERO = 2'd0;
+  localparam logic [1:0] CMD_RESYNC     = 2'd1;
+  localparam logic [1:0] CMD_LINK_RESET = 2'd2;
+  localparam logic [1:0] CMD_BANK_SWAP  = 2'd3;
+
+  // MODE values
+  localparam logic [1:0] ENCODER_MODE          = 2'd0;
+  localparam logic [1:0] ZERO_SUPPRESSION_MODE = 2'd1;
+  localparam logic [1:0] TOP12_MODE            = 2'd2;
 
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
@@ -100,9 +125,9 @@ package tb_control_models;
       end
       if (fc_valid) begin
         case (fc_cmd)
-          2'd0: oz_cmd = 1;
-          2'd1: resync_cmd = 1;
-          2'd2: link_reset_cmd = 1;
+          CMD_ORBIT_ZERO: oz_cmd = 1;
+          CMD_RESYNC:     resync_cmd = 1;
+          CMD_LINK_RESET: link_reset_cmd = 1;
           default: bank_swap_cmd = 1;
         endcase
       end
@@ -269,7 +294,7 @@ package tb_control_models;
     int          lane_en;
     int          clk_en;
     logic [31:0] scratch;
-    longint unsigned upset_count[N_UNITS];
+    longint unsigned upset_count[UPSET_UNITS];
     bit          swap_req_next;
     bit          swap_req;
     // Cycles since the mode left encoder and since it left bypass, -1 while in it
@@ -283,11 +308,11 @@ package tb_control_models;
       foreach (upset_count[u]) upset_count[u] = 0;
       swap_req_next = 0; swap_req = 0;
       encoder_idle = -1;
-      bypass_idle = longint'(cfg.latency) + 40;
+      bypass_idle = longint'(LATENCY) + 40;
     endfunction
 
     function int drain();
-      return int'(cfg.latency) + 40;
+      return int'(LATENCY) + 40;
     endfunction
 
     // Expected enables of the current cycle, as {calib, deskew, encoder, trigger, bypass}
@@ -310,13 +335,13 @@ package tb_control_models;
                        output sae_resp_e resp);
       data = '0;
       resp = RESP_OKAY;
-      if (addr >= 16'h0400 && addr < 16'h0400 + 4 * N_UNITS && addr[1:0] == 0) begin
+      if (addr >= 16'h0400 && addr < 16'h0400 + 4 * UPSET_UNITS && addr[1:0] == 0) begin
         data = upset_count[(addr - 16'h0400) / 4][31:0];
         return;
       end
       case (addr)
         16'h000: data = 32'h5341_4531;
-        16'h004: data = {8'd1, 8'(cfg.acc_width), 8'(cfg.n_latent), 8'(cfg.n_channels)};
+        16'h004: data = {8'd1, 8'(ACCUMULATOR_WIDTH), 8'(cfg.n_latent), 8'(cfg.n_channels)};
         16'h008: data = 32'(mode);
         16'h00C: data = 32'(out_lanes);
         16'h010: data = 32'(lane_en);
@@ -330,7 +355,7 @@ package tb_control_models;
 
     function sae_resp_e write(csr_addr_t addr, logic [31:0] data, logic [3:0] strb);
       logic [31:0] merged;
-      if (addr >= 16'h0400 && addr < 16'h0400 + 4 * N_UNITS && addr[1:0] == 0) begin
+      if (addr >= 16'h0400 && addr < 16'h0400 + 4 * UPSET_UNITS && addr[1:0] == 0) begin
         upset_count[(addr - 16'h0400) / 4] = 0;
         return RESP_OKAY;
       end

@@ -4,7 +4,15 @@ module tb_encoder #(
     parameter int LATENT   = 16
 );
 
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::DATA_W;
+  import sae_pkg::seq_t;
+  import sae_pkg::sae_act_beat_t;
+  import sae_pkg::sae_q_beat_t;
+  import sae_pkg::sae_wt_rd_t;
+  import sae_pkg::sae_bias_rd_t;
+  import sae_pkg::sae_acc_beat_t;
   import tb_encoder_model_pkg::*;
 
   localparam sae_cfg_t CFG = sae_build(CHANNELS, LATENT);
@@ -37,7 +45,7 @@ module tb_encoder #(
   } density_e;
 
   typedef struct {
-    bit [WT_SLICES-1:0] en;
+    bit [WEIGHT_SLICES-1:0] en;
     int                 word;
     bit                 first;
     bit                 layer2;
@@ -78,7 +86,7 @@ module tb_encoder #(
   sae_act_beat_t                               act_beat;
   sae_q_beat_t                                 q_beat;
   sae_wt_rd_t                                  wt_rd;
-  logic          [  WT_SLICES-1:0][DATA_W-1:0] wt_data;
+  logic          [  WEIGHT_SLICES-1:0][DATA_W-1:0] wt_data;
   logic                                        wt_ded;
   sae_acc_beat_t                               acc_beat;
   sae_bias_rd_t                                bias_rd;
@@ -121,14 +129,14 @@ module tb_encoder #(
   // Test state
   tb_encoder_model                               model;
 
-  bit              [           63:0]             wt_mem        [  WT_SLICES][  WT_WORDS];
+  bit              [           63:0]             wt_mem        [  WEIGHT_SLICES][  WEIGHT_WORDS];
   bit              [           63:0]             bias_mem      [BIAS_SLICES][BIAS_WORDS];
 
   sae_act_beat_t                                 act_plan      [int];
   read_t                                         read_plan     [int];
   beat_t                                         acc_plan      [int];
   beat_t                                         q_plan        [int];
-  logic            [  WT_SLICES-1:0][DATA_W-1:0] wt_plan       [int];
+  logic            [  WEIGHT_SLICES-1:0][DATA_W-1:0] wt_plan       [int];
   bit                                            wt_ded_plan   [int];
   logic            [BIAS_SLICES-1:0][DATA_W-1:0] bias_plan     [int];
   bit                                            bias_ded_plan [int];
@@ -259,8 +267,8 @@ module tb_encoder #(
         model.bias2[k].bias = ($urandom_range(0, 1) != 0) ? 8388607 : -8388608;
     end
 
-    for (int s = 0; s < WT_SLICES; s++) begin
-      for (int w = 0; w < WT_WORDS; w++) wt_mem[s][w] = model.weight_word(s, w, junk());
+    for (int s = 0; s < WEIGHT_SLICES; s++) begin
+      for (int w = 0; w < WEIGHT_WORDS; w++) wt_mem[s][w] = model.weight_word(s, w, junk());
     end
     for (int l = 0; l < BIAS_SLICES; l++) begin
       for (int w = 0; w < BIAS_WORDS; w++) bias_mem[l][w] = model.bias_word(l, w, junk());
@@ -366,13 +374,13 @@ module tb_encoder #(
   function automatic void check_reads();
     read_t                             rd;
     bit                                planned;
-    logic  [WT_SLICES-1:0][DATA_W-1:0] data;
+    logic  [WEIGHT_SLICES-1:0][DATA_W-1:0] data;
 
     planned = read_plan.exists(cyc);
     if (planned) begin
       rd = read_plan[cyc];
       read_plan.delete(cyc);
-      for (int s = 0; s < WT_SLICES; s++) begin
+      for (int s = 0; s < WEIGHT_SLICES; s++) begin
         if (wt_rd.en[s] && !rd.en[s])
           fail($sformatf("read of slice %0d whose operand is zero or gated", s));
         if (!wt_rd.en[s] && rd.en[s])
@@ -398,9 +406,9 @@ module tb_encoder #(
       fail($sformatf("unscheduled weight read en %h first %0b", wt_rd.en, wt_rd.first));
     end
 
-    for (int s = 0; s < WT_SLICES; s++) begin
+    for (int s = 0; s < WEIGHT_SLICES; s++) begin
       if (wt_rd.en[s]) begin
-        if (int'(wt_rd.word) >= WT_WORDS) fail("weight word out of range");
+        if (int'(wt_rd.word) >= WEIGHT_WORDS) fail("weight word out of range");
         else data[s] = wt_mem[s][wt_rd.word];
       end else begin
         data[s] = junk();
@@ -557,7 +565,7 @@ module tb_encoder #(
       wt_data <= wt_plan[cyc];
       wt_plan.delete(cyc);
     end else begin
-      for (int s = 0; s < WT_SLICES; s++) wt_data[s] <= junk();
+      for (int s = 0; s < WEIGHT_SLICES; s++) wt_data[s] <= junk();
     end
     if (bias_plan.exists(cyc)) begin
       bias_data <= bias_plan[cyc];

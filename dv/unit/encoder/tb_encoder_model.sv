@@ -4,6 +4,13 @@ package tb_encoder_model_pkg;
   localparam int MAX_IN = 64;
   localparam int HIDDEN = 32;
   localparam int MAX_Z = 16;
+  localparam int PERIOD = 10;
+
+  // Weight store slices
+  localparam int WEIGHT_SLICES = 32;
+  localparam int WEIGHT_WORDS  = 10;
+  localparam int BIAS_SLICES   = 8;
+  localparam int BIAS_WORDS    = 6;
 
   typedef struct {
     int bias;

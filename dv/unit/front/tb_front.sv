@@ -1,9 +1,48 @@
 // Unit testbench of calibration, deskew and quantization
 module tb_front;
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::bx_t;
+  import sae_pkg::seq_t;
+  import sae_pkg::csr_addr_t;
+  import sae_pkg::csr_data_t;
+  import sae_pkg::MAX_LANES;
+  import sae_pkg::PHASE_W;
+  import sae_pkg::PSUM_W;
+  import sae_pkg::QOFF_W;
+  import sae_pkg::GAIN_W;
+  import sae_pkg::DESKEW_SLOTS;
+  import sae_pkg::sae_mode_e;
+  import sae_pkg::MODE_ENCODER;
+  import sae_pkg::MODE_ZERO_SUP;
+  import sae_pkg::MODE_TOP12;
+  import sae_pkg::MODE_RESERVED;
+  import sae_pkg::sae_resp_e;
+  import sae_pkg::RESP_OKAY;
+  import sae_pkg::RESP_DECERR;
+  import sae_pkg::sae_rd_req_t;
+  import sae_pkg::sae_rd_rsp_t;
+  import sae_pkg::sae_wr_req_t;
+  import sae_pkg::sae_wr_rsp_t;
+  import sae_pkg::sae_sched_t;
+  import sae_pkg::sae_tag_t;
+  import sae_pkg::sae_lane_beat_t;
+  import sae_pkg::sae_xing_start_t;
+  import sae_pkg::sae_energy_beat_t;
+  import sae_pkg::sae_act_beat_t;
+  import sae_pkg::sae_xing_info_t;
   import front_model_pkg::front_model;
 
   parameter int unsigned CHANNELS = 64;
+
+  localparam int unsigned PERIOD       = 10;
+  localparam int unsigned MODULE_SUM_W = 22;
+
+  // Calibration registers
+  localparam csr_addr_t CALIBRATION_BASE = 16'h1400;
+  localparam csr_addr_t PEDESTAL         = 16'h000;
+  localparam csr_addr_t GAIN             = 16'h100;
+  localparam csr_addr_t QOFFSET          = 16'h200;
 
   localparam sae_cfg_t CFG = sae_build(CHANNELS, 16);
   localparam int unsigned N_LANES = CHANNELS / 8;
@@ -699,7 +738,7 @@ module tb_front;
         crossing_t crossing = expected[info_queue.pop_front()];
         check_latency("xing_info", crossing.last, 0, info_latency);
         if (xing_info.tag !== crossing.tag || xing_info.exponent !== 4'(crossing.exponent) ||
-            xing_info.module_sum !== SUM_W'(crossing.module_sum) ||
+            xing_info.module_sum !== MODULE_SUM_W'(crossing.module_sum) ||
             xing_info.saturated !== crossing.saturated) begin
           fail($sformatf(
                "xing_info e %0d sum %0d sat %0d tag %p, expected e %0d sum %0d sat %0d tag %p",
@@ -877,7 +916,7 @@ module tb_front;
   task automatic csr_write(csr_addr_t offset, csr_data_t data, logic [3:0] strb, sae_resp_e resp);
     wr_expect.push_back(resp);
     wr_req_valid = 1'b1;
-    wr_req.addr  = REGION_CALIB + offset;
+    wr_req.addr  = CALIBRATION_BASE + offset;
     wr_req.data  = data;
     wr_req.strb  = strb;
     #1;
@@ -893,7 +932,7 @@ module tb_front;
     rd_expect_resp.push_back(resp);
     rd_expect_data.push_back(data);
     rd_req_valid = 1'b1;
-    rd_req.addr  = REGION_CALIB + offset;
+    rd_req.addr  = CALIBRATION_BASE + offset;
     #1;
     while (!rd_req_ready) begin
       @(negedge clk);
@@ -909,13 +948,13 @@ module tb_front;
 
   task automatic program_epoch(int e);
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      csr_write(REG_CAL_PED_BASE + csr_addr_t'(4 * ch), epoch_ped[e][ch], 4'b0011, RESP_OKAY);
-      csr_write(REG_CAL_GAIN_BASE + csr_addr_t'(4 * ch), epoch_gain[e][ch], 4'b0011, RESP_OKAY);
+      csr_write(PEDESTAL + csr_addr_t'(4 * ch), epoch_ped[e][ch], 4'b0011, RESP_OKAY);
+      csr_write(GAIN + csr_addr_t'(4 * ch), epoch_gain[e][ch], 4'b0011, RESP_OKAY);
     end
-    csr_write(REG_CAL_QOFFSET, epoch_qoff[e], 4'b0001, RESP_OKAY);
+    csr_write(QOFFSET, epoch_qoff[e], 4'b0001, RESP_OKAY);
     for (int ch = 0; ch < CHANNELS; ch += 7) begin
-      csr_read(REG_CAL_PED_BASE + csr_addr_t'(4 * ch), epoch_ped[e][ch], RESP_OKAY);
-      csr_read(REG_CAL_GAIN_BASE + csr_addr_t'(4 * ch), epoch_gain[e][ch], RESP_OKAY);
+      csr_read(PEDESTAL + csr_addr_t'(4 * ch), epoch_ped[e][ch], RESP_OKAY);
+      csr_read(GAIN + csr_addr_t'(4 * ch), epoch_gain[e][ch], RESP_OKAY);
     end
     wait_responses();
   endtask
@@ -926,34 +965,34 @@ module tb_front;
     rd_expect_resp.push_back(RESP_OKAY);
     rd_expect_data.push_back(32'd256);
     wr_req_valid = 1'b1;
-    wr_req.addr  = REGION_CALIB + REG_CAL_PED_BASE + 16'h4;
+    wr_req.addr  = CALIBRATION_BASE + PEDESTAL + 16'h4;
     wr_req.data  = 32'h0000_1234;
     wr_req.strb  = 4'hF;
     rd_req_valid = 1'b1;
-    rd_req.addr  = REGION_CALIB + REG_CAL_GAIN_BASE;
+    rd_req.addr  = CALIBRATION_BASE + GAIN;
     #1;
     if (!wr_req_ready || !rd_req_ready) fail("request not taken in the first cycle after reset");
     @(negedge clk);
     wr_req_valid = 1'b0;
     rd_req_valid = 1'b0;
-    csr_read(REG_CAL_PED_BASE + 16'h4, 32'h1234, RESP_OKAY);
+    csr_read(PEDESTAL + 16'h4, 32'h1234, RESP_OKAY);
 
     // Byte strobes
-    csr_write(REG_CAL_PED_BASE + 16'h8, 32'hFFFF_ABCD, 4'b0001, RESP_OKAY);
-    csr_read(REG_CAL_PED_BASE + 16'h8, 32'h0000_00CD, RESP_OKAY);
-    csr_write(REG_CAL_PED_BASE + 16'h8, 32'h0000_5600, 4'b0010, RESP_OKAY);
-    csr_read(REG_CAL_PED_BASE + 16'h8, 32'h0000_56CD, RESP_OKAY);
-    csr_write(REG_CAL_GAIN_BASE + 16'hC, 32'hFFFF_FFFF, 4'b0010, RESP_OKAY);
-    csr_read(REG_CAL_GAIN_BASE + 16'hC, 32'h0000_0F00, RESP_OKAY);
-    csr_write(REG_CAL_GAIN_BASE + 16'hC, 32'hFFFF_FFFF, 4'b1100, RESP_OKAY);
-    csr_read(REG_CAL_GAIN_BASE + 16'hC, 32'h0000_0F00, RESP_OKAY);
-    csr_write(REG_CAL_QOFFSET, 32'hFFFF_FFF5, 4'b0001, RESP_OKAY);
-    csr_read(REG_CAL_QOFFSET, 32'h5, RESP_OKAY);
-    csr_write(REG_CAL_QOFFSET, 32'h0, 4'b0000, RESP_OKAY);
-    csr_read(REG_CAL_QOFFSET, 32'h5, RESP_OKAY);
-    csr_write(REG_CAL_QOFFSET, 32'h0, 4'b1111, RESP_OKAY);
-    csr_read(REG_CAL_GAIN_BASE + csr_addr_t'(4 * (CHANNELS - 1)), 32'd256, RESP_OKAY);
-    csr_read(REG_CAL_PED_BASE + csr_addr_t'(4 * (CHANNELS - 1)), 32'd0, RESP_OKAY);
+    csr_write(PEDESTAL + 16'h8, 32'hFFFF_ABCD, 4'b0001, RESP_OKAY);
+    csr_read(PEDESTAL + 16'h8, 32'h0000_00CD, RESP_OKAY);
+    csr_write(PEDESTAL + 16'h8, 32'h0000_5600, 4'b0010, RESP_OKAY);
+    csr_read(PEDESTAL + 16'h8, 32'h0000_56CD, RESP_OKAY);
+    csr_write(GAIN + 16'hC, 32'hFFFF_FFFF, 4'b0010, RESP_OKAY);
+    csr_read(GAIN + 16'hC, 32'h0000_0F00, RESP_OKAY);
+    csr_write(GAIN + 16'hC, 32'hFFFF_FFFF, 4'b1100, RESP_OKAY);
+    csr_read(GAIN + 16'hC, 32'h0000_0F00, RESP_OKAY);
+    csr_write(QOFFSET, 32'hFFFF_FFF5, 4'b0001, RESP_OKAY);
+    csr_read(QOFFSET, 32'h5, RESP_OKAY);
+    csr_write(QOFFSET, 32'h0, 4'b0000, RESP_OKAY);
+    csr_read(QOFFSET, 32'h5, RESP_OKAY);
+    csr_write(QOFFSET, 32'h0, 4'b1111, RESP_OKAY);
+    csr_read(GAIN + csr_addr_t'(4 * (CHANNELS - 1)), 32'd256, RESP_OKAY);
+    csr_read(PEDESTAL + csr_addr_t'(4 * (CHANNELS - 1)), 32'd0, RESP_OKAY);
 
     // Holes and channels beyond the build
     csr_read(16'h204, 32'h0, RESP_DECERR);
@@ -962,9 +1001,9 @@ module tb_front;
     csr_write(16'h208, 32'h1, 4'hF, RESP_DECERR);
     csr_write(16'h3F0, 32'h1, 4'hF, RESP_DECERR);
     if (CHANNELS < 64) begin
-      csr_read(REG_CAL_PED_BASE + csr_addr_t'(4 * CHANNELS), 32'h0, RESP_DECERR);
-      csr_write(REG_CAL_GAIN_BASE + csr_addr_t'(4 * CHANNELS), 32'h1, 4'hF, RESP_DECERR);
-      csr_read(REG_CAL_GAIN_BASE + 16'hFC, 32'h0, RESP_DECERR);
+      csr_read(PEDESTAL + csr_addr_t'(4 * CHANNELS), 32'h0, RESP_DECERR);
+      csr_write(GAIN + csr_addr_t'(4 * CHANNELS), 32'h1, 4'hF, RESP_DECERR);
+      csr_read(GAIN + 16'hFC, 32'h0, RESP_DECERR);
     end
 
     // Back-pressure on the responses
@@ -972,11 +1011,11 @@ module tb_front;
     wr_rsp_ready = 1'b0;
     fork
       begin
-        csr_write(REG_CAL_PED_BASE + 16'h10, 32'h77, 4'hF, RESP_OKAY);
-        csr_write(REG_CAL_PED_BASE + 16'h14, 32'h78, 4'hF, RESP_OKAY);
+        csr_write(PEDESTAL + 16'h10, 32'h77, 4'hF, RESP_OKAY);
+        csr_write(PEDESTAL + 16'h14, 32'h78, 4'hF, RESP_OKAY);
       end
       begin
-        csr_read(REG_CAL_PED_BASE + 16'h4, 32'h1234, RESP_OKAY);
+        csr_read(PEDESTAL + 16'h4, 32'h1234, RESP_OKAY);
         csr_read(16'h3FC, 32'h0, RESP_DECERR);
       end
       begin
@@ -985,7 +1024,7 @@ module tb_front;
         wr_rsp_ready = 1'b1;
       end
     join
-    csr_read(REG_CAL_PED_BASE + 16'h14, 32'h78, RESP_OKAY);
+    csr_read(PEDESTAL + 16'h14, 32'h78, RESP_OKAY);
     wait_responses();
   endtask
 

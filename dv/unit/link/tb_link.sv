@@ -1,6 +1,21 @@
 // Link receiver testbench
 module tb_link
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::MAX_LANES;
+  import sae_pkg::PHASE_W;
+  import sae_pkg::bx_t;
+  import sae_pkg::seq_t;
+  import sae_pkg::sae_rd_req_t;
+  import sae_pkg::sae_rd_rsp_t;
+  import sae_pkg::sae_wr_req_t;
+  import sae_pkg::sae_wr_rsp_t;
+  import sae_pkg::sae_sched_t;
+  import sae_pkg::sae_lane_beat_t;
+  import sae_pkg::sae_resp_e;
+  import sae_pkg::RESP_OKAY;
+  import sae_pkg::RESP_SLVERR;
+  import sae_pkg::RESP_DECERR;
   import tb_link_pkg::*;
 #(
     parameter int CHANNELS = 64
@@ -14,6 +29,10 @@ module tb_link
   localparam int MISS_LIMIT = 100;
   localparam int HISTORY = 4;
   localparam int LAG = 2;  // the model runs two cycles behind the inputs
+
+  // Link register resets
+  localparam int LOCK_GOOD_RESET = 4;
+  localparam int LOCK_BAD_RESET  = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -38,7 +57,8 @@ module tb_link
     );
   end
 
-  assign rst_core_n = majority3(rst_tmr_n);
+  assign rst_core_n = (rst_tmr_n[0] & rst_tmr_n[1]) | (rst_tmr_n[0] & rst_tmr_n[2]) |
+                      (rst_tmr_n[1] & rst_tmr_n[2]);
 
   logic                                 rd_req_valid;
   logic                                 rd_req_ready;
@@ -260,8 +280,8 @@ module tb_link
       history[h].live = 0;
       for (int l = 0; l < N; l++) expected[h][l] = '{default: 0};
     end
-    lock_good_reg   = int'(CFG.lock_good);
-    lock_bad_reg    = int'(CFG.lock_bad);
+    lock_good_reg   = LOCK_GOOD_RESET;
+    lock_bad_reg    = LOCK_BAD_RESET;
     al_state        = AL_WAIT;
     al_aligned      = 0;
     al_arrived      = '0;

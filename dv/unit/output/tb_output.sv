@@ -1,6 +1,18 @@
 // Unit test of the bypass formats and the output formatter
 module tb_output;
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::bx_t;
+  import sae_pkg::seq_t;
+  import sae_pkg::sae_mode_e;
+  import sae_pkg::MODE_ENCODER;
+  import sae_pkg::MODE_ZERO_SUP;
+  import sae_pkg::MODE_TOP12;
+  import sae_pkg::sae_sched_t;
+  import sae_pkg::sae_xing_info_t;
+  import sae_pkg::sae_enc_result_t;
+  import sae_pkg::sae_energy_beat_t;
+  import sae_pkg::sae_byp_result_t;
   import tb_output_model::*;
 
   localparam sae_cfg_t CFG = sae_build(CHANNELS, LATENT);
@@ -13,8 +25,8 @@ module tb_output;
   localparam int unsigned WATCHDOG = 200000;
 
   typedef struct {
-    logic [OUT_LANES-1:0][15:0] data;
-    logic [OUT_LANES-1:0]       valid;
+    logic [OUTPUT_LANES-1:0][15:0] data;
+    logic [OUTPUT_LANES-1:0]       valid;
     logic                       sof;
     logic                       eof;
     logic                       trig_valid;
@@ -32,8 +44,8 @@ module tb_output;
   sae_byp_result_t                        byp_result;
   logic                                   clk_en;
 
-  logic             [OUT_LANES-1:0][15:0] out_data;
-  logic             [OUT_LANES-1:0]       out_valid;
+  logic             [OUTPUT_LANES-1:0][15:0] out_data;
+  logic             [OUTPUT_LANES-1:0]       out_valid;
   logic                                   out_sof;
   logic                                   out_eof;
   logic                                   trig_valid;
@@ -173,7 +185,7 @@ module tb_output;
     x.module_sum = 22'($urandom);
     x.saturated  = 1'($urandom_range(1));
     for (int c = 0; c < CHANNELS; c++) x.energy[c] = 16'($urandom);
-    for (int k = 0; k < MAX_LATENT; k++) x.latent[k] = 8'($urandom);
+    for (int k = 0; k < LATENT_SLOTS; k++) x.latent[k] = 8'($urandom);
     x.score       = 20'($urandom);
     x.trig        = 2'($urandom);
     x.ded         = $urandom_range(3) == 0;
@@ -327,7 +339,7 @@ module tb_output;
         sae_enc_result_t r = '0;
         r.valid = 1'b1;
         r.seq   = seq;
-        for (int k = 0; k < MAX_LATENT; k++) r.latent[k] = x.latent[k];
+        for (int k = 0; k < LATENT_SLOTS; k++) r.latent[k] = x.latent[k];
         r.score = x.score;
         r.trig = x.trig;
         r.ded = x.ded;
@@ -337,7 +349,7 @@ module tb_output;
       frame(x, THRESHOLD, words);
       for (int f = 0; f < 10; f++) begin
         out_t o;
-        int unsigned at = last + CFG.latency - 9 + f;
+        int unsigned at = last + LATENCY - 9 + f;
         o.data  = '0;
         o.valid = '0;
         for (int l = 0; l < int'(x.lanes); l++) begin
@@ -355,10 +367,10 @@ module tb_output;
 
       crossings[i] = x;
       cycle += x.period_len;
-      bx  = (bx == bx_t'(CFG.orbit_len - 1)) ? '0 : bx + 1'b1;
+      bx  = (bx == bx_t'(ORBIT_LEN - 1)) ? '0 : bx + 1'b1;
       seq = seq + 1'b1;
     end
-    end_cycle = cycle + CFG.latency + 20;
+    end_cycle = cycle + LATENCY + 20;
   endfunction
 
   // Drive on the falling edge, so cycle k's inputs are sampled at the end of k

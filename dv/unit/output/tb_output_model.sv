@@ -1,6 +1,11 @@
 // Reference model of the output frames and the bypass formats
 package tb_output_model;
-  import sae_pkg::*;
+  import sae_pkg::bx_t;
+  import sae_pkg::seq_t;
+  import sae_pkg::sae_mode_e;
+  import sae_pkg::MODE_ENCODER;
+  import sae_pkg::MODE_ZERO_SUP;
+  import sae_pkg::MODE_TOP12;
 
 `ifndef SAE_TB_CHANNELS
   `define SAE_TB_CHANNELS 64
@@ -12,25 +17,37 @@ package tb_output_model;
   localparam int unsigned CHANNELS = `SAE_TB_CHANNELS;
   localparam int unsigned LATENT = `SAE_TB_LATENT;
 
+  // Frame and trigger timing
+  localparam int unsigned LATENCY   = 76;
+  localparam int unsigned ORBIT_LEN = 3564;
+
+  // Field widths of the frame
+  localparam int unsigned INPUT_LANES  = 8;
+  localparam int unsigned OUTPUT_LANES = 4;
+  localparam int unsigned LATENT_SLOTS = 16;
+  localparam int unsigned EXPONENT_W   = 4;
+  localparam int unsigned MODULE_SUM_W = 22;
+  localparam int unsigned SCORE_W      = 20;
+
   typedef struct {
-    int unsigned          period_len;
-    int unsigned          last_cycle;
-    bx_t                  bx;
-    seq_t                 seq;
-    sae_mode_e            mode;
-    int unsigned          lanes;
-    logic [MAX_LANES-1:0] lane_err;
-    logic                 realign;
-    logic [EXP_W-1:0]     exponent;
-    logic [SUM_W-1:0]     module_sum;
-    logic                 saturated;
-    logic [ENERGY_W-1:0]  energy[CHANNELS];
-    logic [ACT_W-1:0]     latent[MAX_LATENT];
-    logic [SCORE_W-1:0]   score;
-    logic [1:0]           trig;
-    logic                 ded;
-    int unsigned          enc_delay;
-    bit                   drop_record;         // encoder or bypass record never sent
+    int unsigned             period_len;
+    int unsigned             last_cycle;
+    bx_t                     bx;
+    seq_t                    seq;
+    sae_mode_e               mode;
+    int unsigned             lanes;
+    logic [INPUT_LANES-1:0]  lane_err;
+    logic                    realign;
+    logic [EXPONENT_W-1:0]   exponent;
+    logic [MODULE_SUM_W-1:0] module_sum;
+    logic                    saturated;
+    logic [15:0]             energy[CHANNELS];
+    logic [7:0]              latent[LATENT_SLOTS];
+    logic [SCORE_W-1:0]      score;
+    logic [1:0]              trig;
+    logic                    ded;
+    int unsigned             enc_delay;
+    bit                      drop_record;  // encoder or bypass record never sent
   } crossing_t;
 
   function automatic logic [15:0] crc_bitwise(logic [15:0] words[$], int unsigned count);
@@ -58,6 +75,16 @@ package tb_output_model;
     end
   endfunction
 
+  // Mode field of word 1, from its own table rather than a cast of the mode type
+  function automatic logic [1:0] mode_field(sae_mode_e mode);
+    case (mode)
+      MODE_ENCODER:  return 2'd0;
+      MODE_ZERO_SUP: return 2'd1;
+      MODE_TOP12:    return 2'd2;
+      default:       return 2'd3;
+    endcase
+  endfunction
+
   function automatic void frame(const ref crossing_t x, input logic [15:0] threshold,
                                 output logic [15:0] words[$]);
     int unsigned        n = x.lanes;
@@ -78,8 +105,8 @@ package tb_output_model;
     end else
       case (x.mode)
         MODE_ENCODER: begin
-          logic [ACT_W-1:0] z[MAX_LATENT];
-          for (int k = 0; k < MAX_LATENT; k++) z[k] = (k < int'(LATENT)) ? x.latent[k] : '0;
+          logic [7:0] z[LATENT_SLOTS];
+          for (int k = 0; k < LATENT_SLOTS; k++) z[k] = (k < int'(LATENT)) ? x.latent[k] : '0;
           for (int k = 0; k < 8; k++) payload.push_back({z[2*k+1], z[2*k]});
           payload.push_back(x.score[15:0]);
           payload.push_back({x.trig, x.exponent, 6'd0, x.score[19:16]});
@@ -117,7 +144,7 @@ package tb_output_model;
 
     words = {};
     words.push_back({4'h5, x.bx});
-    words.push_back({x.lane_err, 2'(x.mode), 2'(n - 2), ded, truncated, x.saturated, x.realign});
+    words.push_back({x.lane_err, mode_field(x.mode), 2'(n - 2), ded, truncated, x.saturated, x.realign});
     for (int w = 2; w < int'(size) - 1; w++) begin
       words.push_back(w - 2 < payload.size() ? payload[w-2] : 16'd0);
     end

@@ -3,12 +3,33 @@ module tb_weights #(
     parameter int CHANNELS = 64,
     parameter int LATENT   = 16
 );
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::DATA_W;
+  import sae_pkg::seq_t;
+  import sae_pkg::sae_rd_req_t;
+  import sae_pkg::sae_rd_rsp_t;
+  import sae_pkg::sae_wr_req_t;
+  import sae_pkg::sae_wr_rsp_t;
+  import sae_pkg::sae_wt_rd_t;
+  import sae_pkg::sae_bias_rd_t;
+  import sae_pkg::sae_resp_e;
+  import sae_pkg::RESP_OKAY;
+  import sae_pkg::RESP_SLVERR;
+  import sae_pkg::RESP_DECERR;
 
   localparam sae_cfg_t CFG = sae_build(CHANNELS, LATENT);
   localparam int MAX_CYC = 60000;
   localparam int RSP_WAIT = 3000;
-  localparam int NWORDS = WT_SLICES * WT_WORDS + BIAS_SLICES * BIAS_WORDS;
+
+  // Bank layout
+  localparam int WEIGHT_SLICES = 32;
+  localparam int WEIGHT_WORDS  = 10;
+  localparam int BIAS_SLICES   = 8;
+  localparam int BIAS_WORDS    = 6;
+  localparam int SLICES        = WEIGHT_SLICES + BIAS_SLICES;
+  localparam int NWORDS        = WEIGHT_SLICES * WEIGHT_WORDS + BIAS_SLICES * BIAS_WORDS;
+  localparam int SCRUB_RESET   = 2;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -34,7 +55,7 @@ module tb_weights #(
   logic                                       array_en_req = 1'b1;
   logic                                       array_en_next;
   sae_wt_rd_t                                 wt_rd = '0;
-  logic         [  WT_SLICES-1:0][DATA_W-1:0] wt_data;
+  logic         [  WEIGHT_SLICES-1:0][DATA_W-1:0] wt_data;
   logic                                       wt_ded;
   sae_bias_rd_t                               bias_rd = '0;
   logic         [BIAS_SLICES-1:0][DATA_W-1:0] bias_data;
@@ -89,9 +110,9 @@ module tb_weights #(
   // ---------------------------------------------------------------------------
 
   logic [ 7:0] hsiao_column[64];
-  logic [63:0] model_data  [ 2] [SLICES][WT_WORDS];
-  logic [71:0] model_ded   [ 2] [SLICES][WT_WORDS];  // flips of an uncorrectable word
-  int          busy        [ 2] [SLICES][WT_WORDS];  // outstanding slow-control accesses
+  logic [63:0] model_data  [ 2] [SLICES][WEIGHT_WORDS];
+  logic [71:0] model_ded   [ 2] [SLICES][WEIGHT_WORDS];  // flips of an uncorrectable word
+  int          busy        [ 2] [SLICES][WEIGHT_WORDS];  // outstanding slow-control accesses
   int          expect_corr [ 2];
   int          errors = 0;
   int          cyc = 0;
@@ -133,11 +154,11 @@ module tb_weights #(
   endfunction
 
   function automatic int words_of(int slice);
-    return (slice < WT_SLICES) ? WT_WORDS : BIAS_WORDS;
+    return (slice < WEIGHT_SLICES) ? WEIGHT_WORDS : BIAS_WORDS;
   endfunction
 
   function automatic bit mapped(int slice, int word);
-    if (slice < WT_SLICES) begin
+    if (slice < WEIGHT_SLICES) begin
       if (word < CFG.n_channels / 8) return 1;
       if (word == 8 || word == 9)
         return (slice % 4 < 2 ? 8 * (slice % 4) : 8 * (slice % 4 - 2)) < CFG.n_latent;
@@ -145,7 +166,7 @@ module tb_weights #(
     end
     if (slice < SLICES) begin
       if (word < 4) return 1;
-      if (word == 4 || word == 5) return 8 * (word - 4) + (slice - WT_SLICES) < CFG.n_latent;
+      if (word == 4 || word == 5) return 8 * (word - 4) + (slice - WEIGHT_SLICES) < CFG.n_latent;
     end
     return 0;
   endfunction
@@ -168,7 +189,7 @@ module tb_weights #(
   // Storage access for upsets
   // ---------------------------------------------------------------------------
 
-  logic [71:0] peek             [2][SLICES][WT_WORDS];
+  logic [71:0] peek             [2][SLICES][WEIGHT_WORDS];
   logic        inject_go = 1'b0;
   int          inject_bank;
   int          inject_slice;
@@ -177,7 +198,7 @@ module tb_weights #(
 
   for (genvar b = 0; b < 2; b++) begin : g_pb
     for (genvar s = 0; s < SLICES; s++) begin : g_ps
-      for (genvar w = 0; w < ((s < WT_SLICES) ? WT_WORDS : BIAS_WORDS); w++) begin : g_pw
+      for (genvar w = 0; w < ((s < WEIGHT_SLICES) ? WEIGHT_WORDS : BIAS_WORDS); w++) begin : g_pw
         assign peek[b][s][w] = dut.g_bank[b].u_bank.g_slice[s].u_regfile.g_word[w].word_q;
         always @(negedge clk) begin
           if (inject_go && inject_bank == b && inject_slice == s && inject_word == w) begin
@@ -259,13 +280,13 @@ module tb_weights #(
   int   l2b_switch_cyc = -1000;
   int   crossing_count;  // layer-one first reads since reset
   int   refresh_crossing = -1;
-  int   array_reads                                                    [2] [SLICES][WT_WORDS];
+  int   array_reads                                                    [2] [SLICES][WEIGHT_WORDS];
 
   typedef struct {
     bit                           valid;
-    logic [WT_SLICES-1:0]         wt_en;
+    logic [WEIGHT_SLICES-1:0]         wt_en;
     logic [BIAS_SLICES-1:0]       bias_en;
-    logic [WT_SLICES-1:0][63:0]   wt_expect;
+    logic [WEIGHT_SLICES-1:0][63:0]   wt_expect;
     logic [BIAS_SLICES-1:0][63:0] bias_expect;
     bit                           wt_ded;
     bit                           bias_ded;
@@ -273,9 +294,9 @@ module tb_weights #(
 
   array_expect_t pending_expect[4];
 
-  function automatic logic [WT_SLICES-1:0] random_en();
-    logic [WT_SLICES-1:0] en;
-    for (int s = 0; s < WT_SLICES; s++) en[s] = ($urandom % 100) < en_density;
+  function automatic logic [WEIGHT_SLICES-1:0] random_en();
+    logic [WEIGHT_SLICES-1:0] en;
+    for (int s = 0; s < WEIGHT_SLICES; s++) en[s] = ($urandom % 100) < en_density;
     return en;
   endfunction
 
@@ -303,7 +324,7 @@ module tb_weights #(
     int                              ph;
     sae_wt_rd_t                      wt;
     sae_bias_rd_t                    bias;
-    logic          [  WT_SLICES-1:0] wt_force;
+    logic          [  WEIGHT_SLICES-1:0] wt_force;
     logic          [BIAS_SLICES-1:0] bias_force;
     int                              wt_crossing;
     int                              bias_crossing;
@@ -373,10 +394,10 @@ module tb_weights #(
       crossing_count++;
     end
     if (array_en_next && wt_crossing >= 0 && refresh_of(wt_crossing)) begin
-      for (int s = 0; s < WT_SLICES; s++) wt_force[s] = mapped(s, wt.word);
+      for (int s = 0; s < WEIGHT_SLICES; s++) wt_force[s] = mapped(s, wt.word);
     end
     if (array_en_next && bias_crossing >= 0 && refresh_of(bias_crossing)) begin
-      for (int l = 0; l < BIAS_SLICES; l++) bias_force[l] = mapped(WT_SLICES + l, bias.word);
+      for (int l = 0; l < BIAS_SLICES; l++) bias_force[l] = mapped(WEIGHT_SLICES + l, bias.word);
     end
 
     wt_rd   <= wt;
@@ -390,7 +411,7 @@ module tb_weights #(
       e.valid = 1;
       e.wt_en = wt.en;
       e.bias_en = bias.en;
-      for (int s = 0; s < WT_SLICES; s++) begin
+      for (int s = 0; s < WEIGHT_SLICES; s++) begin
         if (wt.en[s] || wt_force[s]) array_reads[wb][s][wt.word]++;
         if (wt.en[s]) begin
           e.wt_expect[s] = read_value(wb, s, wt.word);
@@ -398,10 +419,10 @@ module tb_weights #(
         end
       end
       for (int l = 0; l < BIAS_SLICES; l++) begin
-        if (bias.en[l] || bias_force[l]) array_reads[bb][WT_SLICES+l][bias.word]++;
+        if (bias.en[l] || bias_force[l]) array_reads[bb][WEIGHT_SLICES+l][bias.word]++;
         if (bias.en[l]) begin
-          e.bias_expect[l] = read_value(bb, WT_SLICES + l, bias.word);
-          if (model_ded[bb][WT_SLICES+l][bias.word] != '0) e.bias_ded = 1;
+          e.bias_expect[l] = read_value(bb, WEIGHT_SLICES + l, bias.word);
+          if (model_ded[bb][WEIGHT_SLICES+l][bias.word] != '0) e.bias_ded = 1;
         end
       end
     end
@@ -413,7 +434,7 @@ module tb_weights #(
     array_expect_t e;
     e = pending_expect[(cyc+1)%4];
     if (!e.valid) return;
-    for (int s = 0; s < WT_SLICES; s++) begin
+    for (int s = 0; s < WEIGHT_SLICES; s++) begin
       if (e.wt_en[s] && wt_data[s] !== e.wt_expect[s]) begin
         fail($sformatf("wt_data[%0d] %h expected %h", s, wt_data[s], e.wt_expect[s]));
       end
@@ -807,7 +828,7 @@ module tb_weights #(
     for (int b = 0; b < 2; b++) begin
       expect_corr[b] = 0;
       for (int s = 0; s < SLICES; s++) begin
-        for (int w = 0; w < WT_WORDS; w++) begin
+        for (int w = 0; w < WEIGHT_WORDS; w++) begin
           model_data[b][s][w]  = '0;
           model_ded[b][s][w]   = '0;
           busy[b][s][w]        = 0;
@@ -824,7 +845,7 @@ module tb_weights #(
     swap_crossing    = -1;
     crossing_count   = 0;
     refresh_crossing = -1;
-    scrub_value      = 16'(CFG.scrub_interval);
+    scrub_value      = 16'(SCRUB_RESET);
     rd_queue.delete();
     wr_queue.delete();
     rd_pending.bank = -1;
@@ -984,7 +1005,7 @@ module tb_weights #(
           for (int s = 0; s < SLICES; s++) begin
             if (dut.array_wb_en[b][s]) begin
               $display("cycle %0d array correction bank %0d slice %0d word %0d", cyc, b, s,
-                       s < WT_SLICES ? dut.array_wb_wt_word : dut.array_wb_bias_word);
+                       s < WEIGHT_SLICES ? dut.array_wb_wt_word : dut.array_wb_bias_word);
             end
           end
           if (dut.maint_corr[b]) begin
@@ -993,6 +1014,7 @@ module tb_weights #(
           end
         end
       end
+      // Size of the store's own read queue, for the cover points only
       for (int i = 0; i < CFG.queue_depth; i++) begin
         if (dut.u_csr.rd_entry[i].valid && dut.u_csr.rd_entry[i].state == 0) begin
           if (draining_seen && !dut.draining && dut.u_csr.rd_entry[i].bank != dut.active_bank)
@@ -1039,11 +1061,11 @@ module tb_weights #(
           l = $urandom % BIAS_SLICES;
           w = 4 + $urandom % 2;
           if (swap_state == 0 && mapped(
-                  WT_SLICES + l, w
+                  WEIGHT_SLICES + l, w
               ) && clean(
-                  b_act, WT_SLICES + l, w
-              ) && busy[b_act][WT_SLICES+l][w] == 0) begin
-            flip(b_act, WT_SLICES + l, w, one_bit());
+                  b_act, WEIGHT_SLICES + l, w
+              ) && busy[b_act][WEIGHT_SLICES+l][w] == 0) begin
+            flip(b_act, WEIGHT_SLICES + l, w, one_bit());
             expect_corr[b_act]++;
           end
           wait_cycles(40 + $urandom % 40);
