@@ -235,6 +235,7 @@ module tb_front;
   int                             expected_count;
 
   int                             errors = 0;
+  bit                             verdict_given = 1'b0;
   int                             cycle = -6;
   bit                             started = 1'b0;
 
@@ -257,6 +258,12 @@ module tb_front;
     if (errors > 20) begin
       $display("RESULT: FAIL");
       $fatal(1, "too many errors");
+    end
+
+    // The output checks run on the same edge as the verdict and can come after it
+    if (verdict_given) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "error after the verdict");
     end
   endfunction
 
@@ -755,8 +762,10 @@ module tb_front;
       end
     end
 
-    // Bypass energies
-    if (byp_beat.valid) begin
+    // Bypass energies, where the empty gap beat shows as well
+    if (byp_beat.valid && byp_beat.mode == MODE_RESERVED) begin
+      if (!byp_beat.first || byp_beat.energy != '0) fail("empty bypass beat not first or not zero");
+    end else if (byp_beat.valid) begin
       if (byp_queue.size() == 0) fail("unexpected bypass beat");
       else begin
         int        key = byp_queue.pop_front();
@@ -1093,6 +1102,7 @@ module tb_front;
         seen_clipped, seen_resync_drop, seen_disabled, seen_lane_err, seen_bypass);
     $display("tb_front: upset cycles calib %0d deskew %0d quant %0d", calib_upsets, deskew_upsets,
              quant_upsets);
+    verdict_given = 1'b1;
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
