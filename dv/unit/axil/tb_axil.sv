@@ -264,6 +264,7 @@ module tb_axil #(
   longint       cycle;
   longint       last_progress;
   int unsigned  errors;
+  bit           verdict_given = 1'b0;
   bit           first_after_reset;
 
   // Coverage counters
@@ -283,6 +284,10 @@ module tb_axil #(
   task automatic fail(string what);
     errors++;
     $display("ERROR: cycle %0d: %s", cycle, what);
+    if (verdict_given) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "error after the verdict");
+    end
   endtask
 
   task automatic finish_fail();
@@ -628,6 +633,7 @@ module tb_axil #(
           n_w_first == 0 || n_aw_first == 0 || n_decerr == 0 ||
           (DEPTH > 1 && n_blocked == 0))
         fail("a traffic case was never reached");
+      verdict_given = 1'b1;
       if (errors != 0) finish_fail();
       $display("RESULT: PASS");
       $finish;

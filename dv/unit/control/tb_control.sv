@@ -237,12 +237,17 @@ module tb_control
   // ---------------------------------------------------------------------------
 
   int     errors = 0;
+  bit     verdict_given = 1'b0;
   longint now = -1;
 
   task automatic check(bit condition, string message);
     if (!condition) begin
       errors++;
       if (errors <= 20) $display("ERROR at cycle %0d: %s", now, message);
+      if (verdict_given) begin
+        $display("RESULT: FAIL");
+        $fatal(1, "error after the verdict");
+      end
     end
   endtask
 
@@ -1351,6 +1356,7 @@ module tb_control
     end
     check(tr.pending.size() == 0, "trigger results missing");
     $display("cycles %0d, trigger results %0d, swaps %0d", now, result_count, go_count);
+    verdict_given = 1'b1;
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;

@@ -148,6 +148,7 @@ module tb_encoder #(
 
   int                                            cyc;
   int                                            errors;
+  bit                                            verdict_given = 1'b0;
   int                                            next_xid;
   int                                            next_seq;
   bit                                            clk_en_value;
@@ -170,6 +171,10 @@ module tb_encoder #(
     if (errors >= MAX_ERRORS) begin
       $display("RESULT: FAIL");
       $fatal(1, "too many errors");
+    end
+    if (verdict_given) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "error after the verdict");
     end
   endfunction
 
@@ -676,6 +681,7 @@ module tb_encoder #(
     $display(
         "latent beats %0d saturated values %0d ties %0d weight ded %0d bias ded %0d stretched %0d",
         n_l2_beats, n_sat_q, tb_encoder_model::ties, n_wt_ded, n_bias_ded, n_stretched);
+    verdict_given = 1'b1;
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;

@@ -127,6 +127,7 @@ module tb_link
 
   int cycle = 0;
   int errors = 0;
+  bit verdict_given = 1'b0;
 
   // Sender and lane faults
   int bx_start;
@@ -221,6 +222,10 @@ module tb_link
   task automatic fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (verdict_given) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "error after the verdict");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -990,6 +995,7 @@ module tb_link
     $display("measurement retries %0d", retries);
     if (commits == 0 || reads_checked == 0 || last_checked == 0 || retries == 0)
       fail("checks did not run");
+    verdict_given = 1'b1;
     if (errors != 0) begin
       $display("RESULT: FAIL");
       $fatal(1, "%0d errors", errors);

@@ -115,6 +115,7 @@ module tb_weights #(
   int          busy        [ 2] [SLICES][WEIGHT_WORDS];  // outstanding slow-control accesses
   int          expect_corr [ 2];
   int          errors = 0;
+  bit          verdict_given = 1'b0;
   int          cyc = 0;
 
   typedef struct packed {
@@ -182,6 +183,10 @@ module tb_weights #(
     if (errors > 20) begin
       $display("RESULT: FAIL");
       $fatal(1, "too many errors");
+    end
+    if (verdict_given) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "error after the verdict");
     end
   endtask
 
@@ -1283,6 +1288,7 @@ module tb_weights #(
              cover_slverr, cover_decerr, cover_swaps, cover_writeback);
     $display("coverage: reads moved at drain end %0d, at array gating %0d", cover_moved_drain,
              cover_moved_gate);
+    verdict_given = 1'b1;
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
