@@ -1,6 +1,21 @@
 // Link receiver testbench
 module tb_link
-  import sae_pkg::*;
+  import sae_pkg::sae_cfg_t;
+  import sae_pkg::sae_build;
+  import sae_pkg::MAX_LANES;
+  import sae_pkg::PHASE_W;
+  import sae_pkg::bx_t;
+  import sae_pkg::seq_t;
+  import sae_pkg::sae_rd_req_t;
+  import sae_pkg::sae_rd_rsp_t;
+  import sae_pkg::sae_wr_req_t;
+  import sae_pkg::sae_wr_rsp_t;
+  import sae_pkg::sae_sched_t;
+  import sae_pkg::sae_lane_beat_t;
+  import sae_pkg::sae_resp_e;
+  import sae_pkg::RESP_OKAY;
+  import sae_pkg::RESP_SLVERR;
+  import sae_pkg::RESP_DECERR;
   import tb_link_pkg::*;
 #(
     parameter int CHANNELS = 64
@@ -14,6 +29,10 @@ module tb_link
   localparam int MISS_LIMIT = 100;
   localparam int HISTORY = 4;
   localparam int LAG = 2;  // the model runs two cycles behind the inputs
+
+  // Link register resets
+  localparam int LOCK_GOOD_RESET = 4;
+  localparam int LOCK_BAD_RESET  = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -38,7 +57,8 @@ module tb_link
     );
   end
 
-  assign rst_core_n = majority3(rst_tmr_n);
+  assign rst_core_n = (rst_tmr_n[0] & rst_tmr_n[1]) | (rst_tmr_n[0] & rst_tmr_n[2]) |
+                      (rst_tmr_n[1] & rst_tmr_n[2]);
 
   logic                                 rd_req_valid;
   logic                                 rd_req_ready;
@@ -107,6 +127,7 @@ module tb_link
 
   int cycle = 0;
   int errors = 0;
+  bit verdict_given = 1'b0;
 
   // Sender and lane faults
   int bx_start;
@@ -201,6 +222,10 @@ module tb_link
   task automatic fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (verdict_given) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "error after the verdict");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -260,8 +285,8 @@ module tb_link
       history[h].live = 0;
       for (int l = 0; l < N; l++) expected[h][l] = '{default: 0};
     end
-    lock_good_reg   = int'(CFG.lock_good);
-    lock_bad_reg    = int'(CFG.lock_bad);
+    lock_good_reg   = LOCK_GOOD_RESET;
+    lock_bad_reg    = LOCK_BAD_RESET;
     al_state        = AL_WAIT;
     al_aligned      = 0;
     al_arrived      = '0;
@@ -970,6 +995,7 @@ module tb_link
     $display("measurement retries %0d", retries);
     if (commits == 0 || reads_checked == 0 || last_checked == 0 || retries == 0)
       fail("checks did not run");
+    verdict_given = 1'b1;
     if (errors != 0) begin
       $display("RESULT: FAIL");
       $fatal(1, "%0d errors", errors);
