@@ -69,7 +69,7 @@ Outside CI:
 
 | Target | What it runs |
 | --- | --- |
-| `make test-full` | `make test` plus the 20,000-crossing bit-exact run and the 100,000-crossing upset and latency run |
+| `make test-full` | `make test` plus the 20,000-crossing bit-exact run, the 100,000-crossing upset and latency run, and a sweep of further seeds over `top.bitexact`, `top.first_cycle`, `top.reset_mid` and `top.upset` |
 | `make onnx` | Installs onnx and onnxruntime with pip and checks the model's network against a QLinearMatMul graph on 10,000 inputs |
 | `make synth` | ASAP7 synthesis of the default build with the OpenROAD flow scripts, OpenSTA at the slow and fast corners, and the netlist checks of the redundant copies (`FLOW_HOME` must be set) |
 | `make gate` | The synthesized netlist in Icarus Verilog: 1,000 cycles from X with every output checked for X after reset, then a recorded top-level run replayed from seeded random flop values against the model's expected outputs |
@@ -227,19 +227,24 @@ Each line is one issue and its reason.
 - Unit modules take their build as one configuration struct, so the layout
   flow cannot lay out a unit at a reduced channel or latent count.
 - The upset runs use their own Verilator build with VPI and run only in the
-  64/16 build on one seed. The datapath upset test excuses the first frame
+  64/16 build. The datapath upset test excuses the first frame
   that differs within 150 cycles of a flip, because the ports do not show
   which crossing held the flop. After a reset-synchronizer flip the upset
   counters are re-read as a new baseline instead of being checked for an
   exact count.
-- CI runs seed 1 only. Other seeds were run by hand on `top.bitexact` (1 to
-  12), `top.first_cycle` and `top.reset_mid` (1, 3, 4) and `top.upset` (3, 4),
-  all passing.
+- `make test` runs seed 1 only. `make test-full` adds seeds 2 to 12 of
+  `top.bitexact` (2,000 crossings each), seeds 2 to 4 of `top.first_cycle`
+  and `top.reset_mid`, and seeds 2 and 3 of `top.upset`. All passed in one
+  run each on 632dbf9. The upset seeds use the -O1 build of `make test-full`.
 - A failing run stops on `$fatal` and writes no coverage file, so a cover
   point reached only by a failing run counts as missed.
-- Unit testbenches take some expected addresses, widths and counts from the
-  design package (`sae_pkg`) instead of their own tables. The top-level lane
-  model computes its CRC itself and checks it against the C model's.
+- Unit testbenches take types, internal port widths and the configuration
+  struct from `sae_pkg`, and every expected address, reset value, count,
+  field width and latency from their own tables. The decoder's bound checker
+  still takes the child of an address from `csr_decode` and its queue depth
+  from the configuration struct, so it would share an error in them.
+  `unit.axil` checks both against its own table. The top-level lane model
+  computes its CRC itself and checks it against the C model's.
 - The design keeps swap-pending set in STATUS for about one period after the
   swap cutoff (two periods in the weight store STATUS) and shows the new
   active bank about two periods after it. The specification and the model
