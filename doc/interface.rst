@@ -477,7 +477,11 @@ two and requantization, and then becomes the shadow bank.
 
 The swap-pending bit reads the same in the global, timing and weight store
 STATUS registers. It is set from the arming of a swap until the swap takes
-effect at its cutoff.
+effect at its cutoff. From the cycle after the cutoff, the three STATUS
+registers read swap-pending 0 and the new active bank, even though the old
+bank is read until the crossing of the following period starts. The draining
+bit of the weight store STATUS is set from that same cycle until the old bank
+becomes the shadow bank.
 
 Slow-control access
 ~~~~~~~~~~~~~~~~~~~

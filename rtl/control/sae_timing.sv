@@ -403,7 +403,7 @@ module sae_timing
 
   assign resync       = pulses.resync;
   assign link_reset   = pulses.link_reset;
-  assign swap_pending = swap.armed || swap.committed;
+  assign swap_pending = swap.armed;
   assign swap_seq     = state.seq;
 
   // ---------------------------------------------------------------------------

@@ -429,7 +429,7 @@ module sae_top
     .swap_seq     (swap_seq),
     .swap_armed   (swap_pending),
     .init_done    (init_done),
-    .active_bank  (active_bank),
+    .status_bank  (active_bank),
     .upset        (unit_upset[UNIT_WEIGHT])
   );
 

@@ -47,7 +47,7 @@ module sae_weight_store
     input logic swap_armed,
 
     output logic init_done,
-    output logic active_bank,
+    output logic status_bank,
     output logic upset
 );
 
@@ -60,8 +60,7 @@ module sae_weight_store
 
   logic                                          wt_bank;
   logic                                          bias_bank;
-  logic                                          swap_pending;
-  logic                                          status_swap_pending;
+  logic                                          active_bank;
   logic                                          draining;
   logic           [      BANKS-1:0]              read_maint_ok;
   logic           [      BANKS-1:0]              scrub_ok;
@@ -160,7 +159,7 @@ module sae_weight_store
       .wt_bank       (wt_bank),
       .bias_bank     (bias_bank),
       .active_bank   (active_bank),
-      .swap_pending  (swap_pending),
+      .status_bank   (status_bank),
       .draining      (draining),
       .read_maint_ok (read_maint_ok),
       .scrub_ok      (scrub_ok),
@@ -169,10 +168,6 @@ module sae_weight_store
       .kill_bank     (kill_bank),
       .upset         (swap_upset)
   );
-
-  // The timing unit holds an armed swap until swap_go, and the swap state
-  // covers the rest until the new bank is in use
-  assign status_swap_pending = swap_armed || swap_pending;
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -333,8 +328,8 @@ module sae_weight_store
       .wr_rsp_ready     (wr_rsp_ready),
       .wr_rsp           (wr_rsp),
       .init_done        (init_done),
-      .active_bank      (active_bank),
-      .swap_pending     (status_swap_pending),
+      .active_bank      (status_bank),
+      .swap_pending     (swap_armed),
       .draining         (draining),
       .write_ok         (write_ok),
       .write_issue_ok   (write_issue_ok),

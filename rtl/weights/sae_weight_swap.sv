@@ -27,7 +27,7 @@ module sae_weight_swap
     output logic bias_bank,
 
     output logic             active_bank,
-    output logic             swap_pending,
+    output logic             status_bank,
     output logic             draining,
     output logic [BANKS-1:0] read_maint_ok,
     output logic [BANKS-1:0] scrub_ok,
@@ -144,10 +144,13 @@ module sae_weight_swap
   assign idle = regs.state == SWAP_IDLE;
   assign active_bank = regs.class_bank[CLASS_L1_WEIGHT];
   assign array_quiet = !array_en && (regs.array_history == '0);
-  assign swap_pending = (regs.state == SWAP_CUTOFF) ||
-                        ((regs.state == SWAP_SWITCH) && (active_bank != regs.new_bank));
-  assign draining     = (regs.state == SWAP_DRAIN) ||
-                        ((regs.state == SWAP_SWITCH) && (active_bank == regs.new_bank));
+
+  // STATUS shows the new bank from the cycle after the cutoff, about two
+  // periods before the array reads move to it, and the old bank as draining
+  // until it is released. The cutoff only comes in SWAP_IDLE, where new_bank
+  // follows the other bank.
+  assign status_bank = idle ? active_bank : regs.new_bank;
+  assign draining    = !idle;
 
   // Slow-control writes accepted before the cutoff may still issue until
   // swap_go. The first read of the new bank comes at least nine cycles later,
@@ -171,6 +174,8 @@ module sae_weight_swap
   a_no_swap_in_swap :
   assert property (@(posedge clk) disable iff (!rst_n)
     swap_go |-> regs.state inside {SWAP_IDLE, SWAP_CUTOFF});
+  a_status_at_cutoff :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |=> status_bank != $past(active_bank));
 `endif
 
 endmodule

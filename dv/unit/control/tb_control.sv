@@ -237,12 +237,12 @@ module tb_control
     data = '0;
     resp = RESP_OKAY;
     if (child == GLOBAL) begin
-      gm.read(addr, {active_bank, tm.armed || tm.committed, aligned, init_done}, data, resp);
+      gm.read(addr, {active_bank, tm.armed, aligned, init_done}, data, resp);
     end else if (child == TIMING) begin
       case (addr)
         16'h0800: data = 32'(tm.bx);
         16'h0804: data = tm.orbit[31:0];
-        16'h0808: data = {27'd0, tm.armed || tm.committed, 4'(tm.phase)};
+        16'h0808: data = {27'd0, tm.armed, 4'(tm.phase)};
         16'h080C: data = tm.oz_miss[31:0];
         16'h0810: data = tm.aligns[31:0];
         16'h0814: data = tm.skips[31:0];
@@ -312,7 +312,7 @@ module tb_control
             $sformatf("orbit %0d, expected %0d", sched.orbit, tm.orbit));
       check(resync == tm.resync_out, "resync pulse");
       check(link_reset == tm.link_reset_out, "link_reset pulse");
-      check(swap_pending == (tm.armed || tm.committed), "swap_pending");
+      check(swap_pending == (tm.armed), "swap_pending");
       check(swap_cutoff == tm.cutoff, "swap_cutoff");
       check(swap_go == tm.go, "swap_go");
       check(!swap_go || swap_seq == 3'(tm.seq), "swap_seq");

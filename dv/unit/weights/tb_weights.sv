@@ -80,7 +80,7 @@ module tb_weights #(
       .swap_seq    (swap_seq),
       .swap_armed  (1'b0),
       .init_done   (init_done),
-      .active_bank (active_bank),
+      .status_bank (active_bank),
       .upset       (upset)
   );
 
