@@ -234,10 +234,6 @@ Each line is one issue and its reason.
 - Unit testbenches take some expected addresses, widths and counts from the
   design package (`sae_pkg`) instead of their own tables. The top-level lane
   model computes its CRC itself and checks it against the C model's.
-- The model re-arms a bank-swap command that arrives in the period of the
-  swap cutoff, where the specification folds it into that swap, and it clears
-  swap-pending at the cutoff, one period earlier than the design's STATUS
-  bits. No run reads STATUS in that window or sends the command then.
 - The model has no scrubber. In `top.weights_scrub_write` it corrects and
   counts the flipped word at the next access instead, which matches the
   design only once the test's write has completed.
