@@ -245,13 +245,6 @@ Each line is one issue and its reason.
   from the configuration struct, so it would share an error in them.
   `unit.axil` checks both against its own table. The top-level lane model
   computes its CRC itself and checks it against the C model's.
-- The design keeps swap-pending set in STATUS for about one period after the
-  swap cutoff (two periods in the weight store STATUS) and shows the new
-  active bank about two periods after it. The specification and the model
-  clear the bit and change the bank at the cutoff, and the three registers
-  disagree in between. `top.swap_cutoff` fails on this. A bank-swap command
-  in the cutoff period is folded into that swap by both the design and the
-  model, and frames match the model.
 - The model has no scrubber, because the specification gives only its rate,
   not which word it reads in which cycle. In `top.weights_scrub_write` the
   model corrects and counts the flipped word at the next access instead,
