@@ -73,28 +73,16 @@ module sae_encoder_array
   logic [ROWS-1:0]            low_nonzero_q;
   logic [ROWS-1:0]            high_nonzero_q;
 
-  // Zero flags, clocked when one of them changes
-  logic flags_en;
-  logic flags_clk;
-
-  assign flags_en = clk_en && ({issue_operands.low_nonzero, issue_operands.high_nonzero}
-                               != {low_nonzero_q, high_nonzero_q});
-
-  sae_clock_gate u_gate_flags (
-      .clk (clk),
-      .en  (flags_en),
-      .gclk(flags_clk)
+  // Zero flags
+  sae_encoder_flags #(
+      .T(logic [2*ROWS-1:0])
+  ) u_flags (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clk_en(clk_en),
+      .d     ({issue_operands.low_nonzero, issue_operands.high_nonzero}),
+      .q     ({low_nonzero_q, high_nonzero_q})
   );
-
-  always_ff @(posedge flags_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_nonzero_q  <= '0;
-      high_nonzero_q <= '0;
-    end else if (clk_en) begin
-      low_nonzero_q  <= issue_operands.low_nonzero;
-      high_nonzero_q <= issue_operands.high_nonzero;
-    end
-  end
 
   logic operand_clk;
 
@@ -184,10 +172,6 @@ module sae_encoder_array
   // Weight flags only come with a read
   a_ded_read :
   assert property (@(posedge clk) disable iff (!rst_n) wt_ded |-> mul_tag.valid);
-
-  a_flags_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !flags_en |=> $stable({low_nonzero_q, high_nonzero_q}));
 `endif
 
 endmodule

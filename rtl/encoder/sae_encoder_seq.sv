@@ -193,31 +193,16 @@ module sae_encoder_seq
   logic [ROWS-1:0]            low_nonzero_q;
   logic [ROWS-1:0]            high_nonzero_q;
 
-  // Zero flags, clocked when one of them changes
-  logic flags_en;
-  logic flags_clk;
-
-  assign flags_en = clk_en &&
-                    ({operands_d.low_nonzero, operands_d.high_nonzero, l2_go && hidden_ded} !=
-                     {low_nonzero_q, high_nonzero_q, issue_ded});
-
-  sae_clock_gate u_gate_flags (
-      .clk (clk),
-      .en  (flags_en),
-      .gclk(flags_clk)
+  // Zero flags
+  sae_encoder_flags #(
+      .T(logic [2*ROWS:0])
+  ) u_flags (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clk_en(clk_en),
+      .d     ({operands_d.low_nonzero, operands_d.high_nonzero, l2_go && hidden_ded}),
+      .q     ({low_nonzero_q, high_nonzero_q, issue_ded})
   );
-
-  always_ff @(posedge flags_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_nonzero_q  <= '0;
-      high_nonzero_q <= '0;
-      issue_ded      <= 1'b0;
-    end else if (clk_en) begin
-      low_nonzero_q  <= operands_d.low_nonzero;
-      high_nonzero_q <= operands_d.high_nonzero;
-      issue_ded      <= l2_go && hidden_ded;
-    end
-  end
 
   // A zero operand keeps its register
   logic operand_clk;
@@ -257,10 +242,6 @@ module sae_encoder_seq
   // Layer one never reaches the layer-two cycles
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !(l1_go && l2_go));
-
-  a_flags_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !flags_en |=> $stable({low_nonzero_q, high_nonzero_q, issue_ded}));
 `endif
 
 endmodule
