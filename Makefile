@@ -8,7 +8,7 @@ NETLIST ?= build/synth/sae_top.v
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full coverage formal mutants onnx synth gate power clean
+.PHONY: ci lint elab test test-full coverage formal mutants onnx synth gate gate-rtl power clean
 
 ci: lint elab test formal mutants coverage
 
@@ -72,6 +72,9 @@ GATE_PARALLEL ?= 2
 
 gate:
 	GATE_PARALLEL=$(GATE_PARALLEL) scripts/gate.sh test $(NETLIST)
+
+gate-rtl:
+	scripts/gate.sh rtl
 
 power:
 	GATE_PARALLEL=$(GATE_PARALLEL) scripts/gate.sh power $(NETLIST)

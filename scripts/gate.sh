@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level replay of the sae_top netlist in Icarus, and its power from the replay activity
 #
-# usage: scripts/gate.sh test|power NETLIST
+# usage: scripts/gate.sh test|power NETLIST, or scripts/gate.sh rtl
 set -u -o pipefail
 
 mode=${1:-}
@@ -23,12 +23,14 @@ fail() {
 }
 
 case $mode in
-  test|power) ;;
-  *) fail "usage: scripts/gate.sh test|power NETLIST" ;;
+  test|power|rtl) ;;
+  *) fail "usage: scripts/gate.sh test|power NETLIST, or scripts/gate.sh rtl" ;;
 esac
-[ -n "$netlist" ] && [ -f "$netlist" ] || fail "netlist '$netlist' not found, run make synth first"
-netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
-for tool in verilator iverilog vvp gcc sta gzip python3 flock; do
+if [ "$mode" != rtl ]; then
+  [ -n "$netlist" ] && [ -f "$netlist" ] || fail "netlist '$netlist' not found, run make synth first"
+  netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
+fi
+for tool in verilator iverilog vvp gcc sta gzip python3 flock yosys; do
   command -v $tool >/dev/null || fail "$tool not found"
 done
 [[ $parallel =~ ^[1-3]$ ]] || fail "GATE_PARALLEL must be 1, 2 or 3"
@@ -56,21 +58,8 @@ build_testbench() {
   echo "$key" >"$build/tb_top.key"
 }
 
-# Netlist, cell models, VPI tasks and replay testbench
-build_replay() {
-  local cells="--fast-flops --table-cells"
-  [ "${GATE_STOCK_CELLS:-0}" = 1 ] && cells=""
-  local key
-  key=$( (sha1sum <"$netlist"; cat dv/gate/tb_gate.sv dv/gate/sim_cells.py dv/gate/sae_gate_fork.c; echo "$cells") |
-        sha1sum)
-  if [ -f "$build/tb_gate.vvp" ] && [ "$(cat "$build/tb_gate.key" 2>/dev/null)" = "$key" ]; then
-    echo "gate: reusing the compiled netlist"
-    return
-  fi
-  rm -f "$build/tb_gate.key"
-  echo "gate: compiling $netlist"
-  python3 dv/gate/sim_cells.py $cells "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
-
+# VPI tasks and the Icarus configuration
+build_icarus_setup() {
   local include
   include=$(dirname "$(readlink -f "$(command -v iverilog)")")/../include/iverilog
   [ -f "$include/vpi_user.h" ] || fail "vpi_user.h not found in $include"
@@ -86,6 +75,24 @@ build_replay() {
   for f in "$lib"/*; do ln -s "$(readlink -f "$f")" "$build/ivl/"; done
   rm "$build/ivl/vvp.conf"
   grep -v '^functor:nodangle' "$lib/vvp.conf" >"$build/ivl/vvp.conf"
+}
+
+# Netlist, cell models, VPI tasks and replay testbench
+build_replay() {
+  local cells="--fast-flops --table-cells"
+  [ "${GATE_STOCK_CELLS:-0}" = 1 ] && cells=""
+  local key
+  key=$( (sha1sum <"$netlist"; cat dv/gate/tb_gate.sv dv/gate/sim_cells.py dv/gate/sae_gate_fork.c; echo "$cells") |
+        sha1sum)
+  if [ -f "$build/tb_gate.vvp" ] && [ "$(cat "$build/tb_gate.key" 2>/dev/null)" = "$key" ]; then
+    echo "gate: reusing the compiled netlist"
+    return
+  fi
+  rm -f "$build/tb_gate.key"
+  echo "gate: compiling $netlist"
+  python3 dv/gate/sim_cells.py $cells "$platform/verilog/stdcell" "$build/asap7_cells.v" || fail "cell library"
+
+  build_icarus_setup
 
   # attribute lines only cost Icarus memory
   sed -E '/^\s*\(\*.*\*\)\s*$/d' "$netlist" >"$build/netlist.v" || fail "cannot copy the netlist"
@@ -94,6 +101,30 @@ build_replay() {
     fail "Icarus compile failed, see build/gate/logs/tb_gate.build.log"
   rm -f "$build/netlist.v"
   echo "$key" >"$build/tb_gate.key"
+}
+
+# The RTL, elaborated by Yosys into plain Verilog for Icarus, replayed by the same testbench. Its
+# registers without reset start from X, as in silicon they start from an unknown value.
+build_rtl_replay() {
+  local key
+  key=$( (cat rtl/sae.f $(find rtl -type f | sort) dv/gate/tb_gate.sv dv/gate/sae_gate_fork.c) | sha1sum)
+  if [ -f "$build/tb_rtl.vvp" ] && [ -f "$build/sae_gate_fork.vpi" ] &&
+     [ "$(cat "$build/tb_rtl.key" 2>/dev/null)" = "$key" ]; then
+    echo "gate: reusing the compiled RTL"
+    return
+  fi
+  rm -f "$build/tb_rtl.key"
+  echo "gate: compiling the RTL (64 channels, latent 16)"
+  [ -f "$build/sae_gate_fork.vpi" ] && [ -f "$build/ivl/vvp.conf" ] || build_icarus_setup
+  yosys -q -l "$build/logs/rtl.yosys.log" -p "read_slang -f rtl/sae.f --top sae_top -D SYNTHESIS \
+    --ignore-assertions -G CHANNELS=64 -G LATENT=16; proc; bwmuxmap; opt_clean; \
+    write_verilog -noattr $build/rtl.v" >/dev/null 2>&1 ||
+    fail "Yosys could not write the RTL, see build/gate/logs/rtl.yosys.log"
+  iverilog -B "$build/ivl" -g2012 -o "$build/tb_rtl.vvp" -s tb_gate dv/gate/tb_gate.sv "$build/rtl.v" \
+    >"$build/logs/tb_rtl.build.log" 2>&1 ||
+    fail "Icarus compile of the RTL failed, see build/gate/logs/tb_rtl.build.log"
+  rm -f "$build/rtl.v"
+  echo "$key" >"$build/tb_rtl.key"
 }
 
 # record NAME PLUSARGS...: run tb_top and keep its vectors
@@ -111,6 +142,10 @@ replay() {
   vvp -M "$build" -msae_gate_fork -n "$build/tb_gate.vvp" +max_failures=${GATE_MAX_FAILURES:-200} "$@"
 }
 
+replay_rtl() {
+  vvp -M "$build" -msae_gate_fork -n "$build/tb_rtl.vvp" +max_failures=${GATE_MAX_FAILURES:-200} "$@"
+}
+
 # summary LOG: cycles and time of one replay, from its last line
 summary() {
   sed -n 's/^cycles \([0-9]*\), .*failures \([0-9]*\), \([0-9]*\) s$/\1 cycles, \2 failures, \3 s/p' "$1" | tail -1
@@ -118,12 +153,27 @@ summary() {
 
 flock 9
 build_testbench
-build_replay
+[ "$mode" != rtl ] && build_replay
+[ "$mode" != power ] && build_rtl_replay
 flock -u 9
 
-# The X start checks reset alone: after the internal reset releases, every output must be 0 or 1.
-# The compared runs start every flop from a seeded random value, as the RTL runs do, because the
-# cell models keep an X that the netlist masks with a zero flag where silicon has a definite value.
+# The RTL replay from X compares every frame with the model. It shows a register that is read before
+# it was ever loaded, which the seeded netlist replay below could hide.
+if [ "$mode" = rtl ]; then
+  record bitexact +test=bitexact +crossings=$crossings
+  start=$SECONDS
+  replay_rtl +vectors="$build/bitexact.vec" >"$build/logs/bitexact_rtl_x.log" 2>&1
+  echo "gate: bitexact on the RTL from X replayed $(summary "$build/logs/bitexact_rtl_x.log") in $((SECONDS - start)) s"
+  grep -q "RESULT: PASS" "$build/logs/bitexact_rtl_x.log" ||
+    fail "RTL from X differs from the model, see build/gate/logs/bitexact_rtl_x.log"
+  echo "RESULT: PASS"
+  exit 0
+fi
+
+# The netlist from X checks reset alone: after the internal reset releases, every output must be 0
+# or 1. The compared netlist run starts every flop from a seeded random value, because the adders of
+# the encoder columns fold the first-operation clear into terms such as acc | ~acc, which stay X in
+# simulation while the accumulator has not been loaded since power-up.
 if [ "$mode" = test ]; then
   record bitexact +test=bitexact +crossings=$crossings
   start=$SECONDS
@@ -132,10 +182,14 @@ if [ "$mode" = test ]; then
   [ "$parallel" -lt 2 ] && wait $x_run
   replay +vectors="$build/bitexact.vec" +random_init >"$build/logs/bitexact.gate.log" 2>&1
   wait $x_run
+  replay_rtl +vectors="$build/bitexact.vec" >"$build/logs/bitexact_rtl_x.log" 2>&1
   echo "gate: bitexact from X replayed $(summary "$build/logs/bitexact_x.gate.log")"
   echo "gate: bitexact from a seeded start replayed $(summary "$build/logs/bitexact.gate.log")"
+  echo "gate: bitexact on the RTL from X replayed $(summary "$build/logs/bitexact_rtl_x.log")"
   echo "gate: replays done in $((SECONDS - start)) s"
   status=0
+  grep -q "RESULT: PASS" "$build/logs/bitexact_rtl_x.log" ||
+    { echo "gate: RTL from X differs from the model, see build/gate/logs/bitexact_rtl_x.log"; status=1; }
   grep -q "RESULT: PASS" "$build/logs/bitexact_x.gate.log" ||
     { echo "gate: an output is unknown or wrong after reset, see build/gate/logs/bitexact_x.gate.log"; status=1; }
   grep -q "RESULT: PASS" "$build/logs/bitexact.gate.log" ||
