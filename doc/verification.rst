@@ -1065,7 +1065,21 @@ correction and DED counters. The trigger bits follow at cycle 2,340. The RTL
 run that recorded the vectors starts from random values and matches the
 model, so either the RTL loads these operands where the netlist does not, or
 the block uses an operand that was never loaded and the random start hides
-it. This needs a look at the RTL.
+it.
+
+A later trace settled it. ``make gate-rtl`` elaborates the RTL with Yosys,
+starts every register without reset at X and replays the same
+``top.bitexact`` vectors, and all 4,890 cycles match the model. No X reaches
+the nonzero flags, the read tag, the read enables or the write-back. The
+flags are reset and load on the same edge as their operands, so a set flag
+always belongs to a loaded operand. In the netlist (632dbf9), synthesis has
+folded the clear of the first layer-one operation into the accumulator
+adder. Bit 19 of column 1's sum then comes out as ``acc_q[19] | ~acc_q[19]``
+(cells ``_161314_``, ``_161313_`` and ``_161268_``), which is always 1 in
+silicon but X in simulation while ``acc_q`` has never been loaded. Columns 0
+and 7 behave the same way. From there the X takes the path above, and the
+write-back that stores X only ever writes back the corrected copy of the word
+just read, so in silicon it cannot change a stored word.
 
 A replay of the same vectors with the unmodified platform models
 (``GATE_STOCK_CELLS=1``) shows the X on the same ports from the same cycles,

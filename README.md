@@ -166,15 +166,18 @@ Each line is one issue and its reason.
   mode. The figures take the clock as ideal, so clock buffers and wires are
   left out and the ratios are likely to rise after clock-tree synthesis.
   `make power` takes about 47 minutes.
-- Started from X, the netlist's frames turn X in encoder mode: operand
-  registers of the encoder sequencer that are never loaded after power-up
-  reach the accumulators while their nonzero flags are set, and the X then
-  spreads through the array port's write-back into stored weight words. The
-  RTL with random initial values (seeds 1 to 12 of `top.bitexact`) and the
-  netlist with seeded random flop values match the model, but the path has
-  not been traced in the RTL. `make gate` therefore checks the reset from X
-  over 1,000 cycles and compares frames from a seeded random start, which
-  could hide a dependence on power-up state.
+- Started from X, the netlist's frames turn X in encoder mode, but the RTL
+  does not depend on power-up state. `make gate-rtl` replays `top.bitexact`
+  on the RTL (elaborated by Yosys) with every register without reset at X,
+  and it matches the model over all 4,890 cycles. Synthesis folds the
+  first-operation clear of the column accumulators into the adder, so a sum
+  bit becomes a term such as `acc_q | ~acc_q` of an accumulator bit not yet
+  loaded since power-up, which is always 1 in silicon but X in simulation.
+  The X then reaches the hidden values, the weight read enables and the
+  array port's write-back, and puts X into stored words in simulation only,
+  because a write-back only returns the corrected copy of the word just read.
+  The netlist is therefore checked from X over reset alone and compared from
+  a seeded random start.
 - The smallest setup margins of `make synth` on 437307e are +154.3 ps at a
   clock-gating check and +164.0 ps to a flop, with an ideal clock and no
   wires. The path reports of that run were not kept. On b7dccd1 the worst
