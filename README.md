@@ -72,7 +72,8 @@ Outside CI:
 | `make test-full` | `make test` plus the 20,000-crossing bit-exact run, the 100,000-crossing upset and latency run, and a sweep of further seeds over `top.bitexact`, `top.first_cycle`, `top.reset_mid` and `top.upset` |
 | `make onnx` | Installs onnx and onnxruntime with pip and checks the model's network against a QLinearMatMul graph on 10,000 inputs |
 | `make synth` | ASAP7 synthesis of the default build with the OpenROAD flow scripts, OpenSTA at the slow and fast corners, and the netlist checks of the redundant copies (`FLOW_HOME` must be set) |
-| `make gate` | The synthesized netlist in Icarus Verilog: 1,000 cycles from X with every output checked for X after reset, then a recorded top-level run replayed from seeded random flop values against the model's expected outputs |
+| `make gate` | The synthesized netlist in Icarus Verilog: 1,000 cycles from X with every output checked for X after reset, then a recorded top-level run replayed from seeded random flop values against the model's expected outputs, and then the RTL replay of `make gate-rtl` |
+| `make gate-rtl` | The same recorded run replayed on the RTL as elaborated by Yosys, with every register without reset starting at X |
 | `make power` | Three power windows on the netlist in Icarus and OpenSTA `report_power` |
 | `make pnr` | Unit-by-unit layout with the OpenROAD flow on ASAP7 (`PNR_UNITS` picks units) |
 
