@@ -210,8 +210,9 @@ alone, so the multipliers behind a zero operand do not toggle.
      - Gates
      - Open when
    * - every unit
-     - ``sae_tmr_reg`` of three bits or more
-     - 343
+     - ``sae_tmr_reg`` of three bits or more, except the 29 that are
+       written in every cycle
+     - 314
      - a write or a mismatch of the copies
    * - weight store
      - bank words
@@ -316,7 +317,7 @@ alone, so the multipliers behind a zero operand do not toggle.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 2,016
+     - 1,987
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

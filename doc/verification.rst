@@ -395,7 +395,7 @@ script before it compiles.
      - 6 flops
    * - gate
      - One of the three enable latches of any ``sae_clock_gate``
-     - 6,048 latches of 2,016 gates
+     - 5,961 latches of 1,987 gates
    * - datapath
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
