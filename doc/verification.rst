@@ -367,7 +367,11 @@ later is picked up without editing any list. It writes ``upset_targets.txt``
 (class and path of every target) and ``upset_datapath.vlt`` into the build
 directory. A triplicated register counts as configuration when its instance
 name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
-``u_scrub`` and so on), and as control state otherwise.
+``u_scrub`` and so on), and as control state otherwise. The elaboration
+defines ``SYNTHESIS``, so flops that only feed assertions are not targets.
+Untriplicated flops outside the datapath units are classed by the module that
+holds them, and a flop that falls in no class stops the script, so that new
+unprotected state cannot go without upsets unnoticed.
 
 The counts below are what the script printed when we ran it by hand on the
 64/16 build of commit b7dccd1. The upset build of ``make test`` runs the same
@@ -401,6 +405,26 @@ script before it compiles.
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
      - 1,400 variables
+   * - calib
+     - A pedestal, gain or product stage of one calibration lane
+     - 24 variables
+   * - link
+     - The input word, valid flag, CRC accumulator, stage B word or beat
+       energy of one link lane
+     - 40 variables
+   * - port
+     - A weight or bias data word of the array port
+     - 40 words
+   * - writeback
+     - A write-back codeword of the array port
+     - 40 codewords
+   * - maint
+     - The raw, fixed or written codeword of the maintenance pipeline
+     - 3 codewords
+   * - hold
+     - The response payload of a register slave (``rd_hold``, ``wr_hold``,
+       and the read data of the weight store's queue)
+     - 11 registers
 
 ``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
 when the run starts, and a path that does not resolve fails the run. A flip
@@ -471,6 +495,79 @@ specification allows for the crossing that held the flop, and compares every
 other frame and trigger word as usual. A second differing frame after one
 flip, or any difference outside a frame, fails the run. The run prints the
 flips and the excused frames per unit.
+
+Unprotected flops outside the datapath
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some flops outside the datapath units are neither triplicated nor covered by
+SECDED. For each class we take the allowed effect of one flip from the
+radiation part of the specification and check exactly that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Allowed effect of one flip
+     - Run
+   * - calib, link, port
+     - These flops carry crossing data, so the datapath rule applies. The
+       crossing in flight may differ, and nothing else. A link lane flip may
+       also count one CRC error on its own lane, as a wrong word on the wire
+       would. No other link counter may move.
+     - ``top.upset_stream``
+   * - writeback
+     - A flip between the load of the codeword and its write leaves one wrong
+       bit in the stored word. SECDED must correct it and count it once in
+       ``CORR`` of that bank when the word is next read, and ``DED`` must not
+       move. A flip while no write-back is pending changes nothing.
+     - ``top.upset_writeback``
+   * - maint
+     - The next stage decodes the codeword again, so no read answer and no
+       stored weight may differ and ``DED`` must not move. ``CORR`` may count
+       the flip as a corrected word, at most once per flip.
+     - ``top.upset_maint``
+   * - hold
+     - The register behind the slave does not change, so the next read must
+       return the model's value. The specification does not say what a
+       response that waits in the register at the time of the flip may carry,
+       so the run counts the changed responses instead of failing on them.
+     - ``top.upset_hold``
+
+``top.upset_stream`` flips the three classes in turn, one flip every 28 to
+30 crossings, and runs half of the flips in encoder mode, where the array port
+data words reach a frame. The frame of the crossing in flight is excused as in
+``top.upset_datapath``, and the link counters of every lane are read before and
+after each link flip.
+
+``top.upset_writeback`` flips a bit of a mapped word of the active bank, polls
+the write-back codeword of that slice at every falling edge, and flips one of
+its bits in the cycle after it loads, before the word is written back. After
+all rounds and a further 70 crossings (every mapped word is read at least once
+in 64 crossings) ``CORR`` must equal two per round that landed and one per
+round that did not, and ``DED`` must be unchanged. The same number of flips
+then goes into idle codewords, after which the counters must not have moved,
+and both banks are read back against the model.
+
+``top.upset_maint`` posts a shadow-bank read or read-modify-write with random
+strobes, flips a maintenance codeword bit one to eight cycles later, and
+checks each answer against the model. After 200 crossings, enough for a full
+scrub pass of both banks, ``DED`` must be unchanged and ``CORR`` may have
+risen by at most the number of flips. Both banks are then read back.
+
+``top.upset_hold`` flips every hold register six times while idle and six
+times while a response waits in it. The waiting flip lands at the first
+falling edge at which the slave's pending flag is set, or, for the weight
+store's read queue, two cycles after the decoder accepted the read. Each flip
+is followed by a read of the same register that must match the model.
+
+Every assertion is off for the two edges after a flip in these runs. The
+port, write-back, maintenance and hold registers have hold or stability
+assertions that report the flip itself. After a link word flip, Verilator
+also let ``a_write`` of the lane's ``u_stage`` see a ``d`` that the register
+never loaded, which means that part of the logic behind the flipped word still
+used its old value at the next edge. A VPI write between edges is therefore
+not always seen by every combinational path at the next edge, and a flip can
+act later in some paths than in others.
 
 Directed cases
 ~~~~~~~~~~~~~~

@@ -7,6 +7,7 @@
   import "DPI-C" function int sae_upset_width(input int index);
   import "DPI-C" function int sae_upset_bit(input int index, input int bit_index);
   import "DPI-C" function int sae_upset_flip(input int index, input int bit_index);
+  import "DPI-C" function int sae_upset_word(input int index, input int word);
 
   // Target list
   int upset_index[string][$];
@@ -598,6 +599,359 @@
     $display("upset word_gate: %0d flips in %0d gate latches", upset_flips["gate"], gates.size());
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Untriplicated flops outside the datapath units
+
+  function automatic bit upset_contains(string name, string part);
+    for (int i = 0; i + part.len() <= name.len(); i++)
+      if (name.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit upset_has_class(string kind);
+    sae_checks::check(upset_index.exists(kind), {"no upset targets of class ", kind});
+    return upset_index.exists(kind);
+  endfunction
+
+  task automatic upset_link_counts(output logic [31:0] counts[24]);
+    counts = '{default: 0};
+    for (int l = 0; l < int'(N_LANES); l++)
+      for (int r = 0; r < 3; r++) upset_read(32'h1104 + 32'(32 * l + 4 * r), counts[3 * l + r]);
+  endtask
+
+  task automatic upset_bank_counts(output int corr[2], output int ded[2]);
+    for (int bank = 0; bank < 2; bank++) begin
+      logic [31:0] value;
+      upset_read(32'h2008 + 32'(4 * bank), value);
+      corr[bank] = int'(value);
+      upset_read(32'h2010 + 32'(4 * bank), value);
+      ded[bank] = int'(value);
+    end
+  endtask
+
+  // Calibration stages, link lane words and array port data words, each flip
+  // allowed to spoil the one crossing that holds it
+  string upset_stream_classes[3] = '{"calib", "link", "port"};
+
+  task automatic test_upset_stream();
+    int flips;
+    int first_cycle;
+    int crc_counted;
+    int modes[4] = '{0, 1, 0, 2};
+    if (!$value$plusargs("flips=%d", flips)) flips = 90;
+    if (!upset_load_targets()) return;
+    foreach (upset_stream_classes[c]) begin
+      if (!upset_has_class(upset_stream_classes[c])) return;
+      upset_datapath_flips[upset_stream_classes[c]] = 0;
+      upset_spoiled_frames[upset_stream_classes[c]] = 0;
+    end
+    bring_up(30);
+    first_cycle = cycle;
+
+    for (int k = 0; k < flips; k++) begin
+      string kind = upset_stream_classes[k % 3];
+      int index = upset_index[kind][$urandom_range(upset_index[kind].size() - 1, 0)];
+      int bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
+      int lane = -1;
+      logic [31:0] counts_start[24];
+      logic [31:0] counts_end[24];
+      bit took;
+
+      // array port data reaches a frame in encoder mode only, so half the flips run there
+      if (k % 18 == 0) config_write(32'h0008, 32'(modes[(k / 18) % 4]));
+      lanes.pattern.kind = $urandom_range(4, 0);
+      lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 30;
+      if (kind == "link") begin
+        void'($sscanf(sae_upset_name(index), "u_dut.u_link_rx.g_lane[%d]", lane));
+        upset_link_counts(counts_start);
+      end
+      wait_cycles($urandom_range(9, 0));
+      upset_spoiled_bx = -1;
+      upset_datapath_unit = kind;
+
+      // Assertions are off for the two edges after the flip. The port data words have
+      // hold assertions that report the flip itself, and after a link word flip the
+      // simulator let a_write of the lane's stage register see a d that the register
+      // never loaded, so part of the logic used the word from before the flip.
+      $assertoff;
+      upset_flip_now(index, bit_index, took);
+      upset_datapath_flip_cycle = cycle;
+      wait_cycles(2);
+      $asserton;
+      sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
+      if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);
+      upset_datapath_flips[kind]++;
+      wait_cycles(SPOIL_WINDOW + 128);
+
+      // A link word flip may cost its lane one bad frame, as a wire error would
+      if (lane >= 0) begin
+        upset_link_counts(counts_end);
+        for (int l = 0; l < int'(N_LANES); l++)
+          for (int r = 0; r < 3; r++) begin
+            longint rise = longint'(counts_end[3 * l + r]) - longint'(counts_start[3 * l + r]);
+            sae_checks::check(rise == 0 || (rise == 1 && l == lane && r == 0), $sformatf(
+                              "flip of %s bit %0d: link counter %h went from %0d to %0d", sae_upset_name(index),
+                              bit_index, 32'h1104 + 32'(32 * l + 4 * r), counts_start[3 * l + r], counts_end[3 * l + r]));
+            if (rise == 1 && l == lane && r == 0) crc_counted++;
+          end
+      end
+    end
+    upset_datapath_flip_cycle = -1;
+    config_write(32'h0008, 32'h0);
+    wait_crossings(50);
+    begin
+      string line = "";
+      foreach (upset_stream_classes[c])
+        line = {line, $sformatf(" %s %0d/%0d", upset_stream_classes[c], upset_datapath_flips[upset_stream_classes[c]],
+                                upset_spoiled_frames[upset_stream_classes[c]])};
+      $display("upset stream: crossings %0d, flips/spoiled frames by class%s, link flips counted as CRC errors %0d",
+               (cycle - first_cycle) / 10, line, crc_counted);
+      $display("upset stream: frames %0d, latency checks %0d, mismatching output cycles %0d", frames_seen,
+               latency_checks, mismatch_cycles);
+    end
+  endtask
+
+  // A weight flip in the active bank, then a flip of the write-back codeword that
+  // the array port loads for it, landing before the word is written back
+  task automatic test_upset_writeback();
+    int rounds;
+    int landed;
+    int missed;
+    int idle_flips;
+    int active;
+    int by_slice[int];
+    int corr_expected[2];
+    int corr[2];
+    int ded_start[2];
+    int ded[2];
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
+    if (!upset_load_targets()) return;
+    if (!upset_has_class("writeback") || !upset_has_class("weight")) return;
+    foreach (upset_index["writeback"][i]) begin
+      int index = upset_index["writeback"][i];
+      for (int s = 0; s < 40; s++)
+        if (upset_contains(sae_upset_name(index), $sformatf("g_wb_data[%0d]", s))) by_slice[s] = index;
+    end
+    sae_checks::check(by_slice.size() == 40, $sformatf("write-back words of %0d slices found", by_slice.size()));
+    bring_up(20);
+    lanes.pattern.occupancy = 100;
+    active = sae_dpi_info(INFO_ACTIVE_BANK);
+    upset_bank_counts(corr_expected, ded_start);
+
+    for (int k = 0; k < rounds; k++) begin
+      int index;
+      int bank;
+      int slice;
+      int word;
+      int code;
+      int start[3];
+      bit moved;
+      bit took;
+      do index = upset_index["weight"][$urandom_range(upset_index["weight"].size() - 1, 0)];
+      while (!upset_word_mapped(sae_upset_name(index), bank, slice, word) || bank != active);
+      upset_flip_now(index, $urandom_range(sae_upset_width(index) - 1, 0), took);
+      sae_checks::check(took, {"flip did not read back in ", sae_upset_name(index)});
+      corr_expected[bank]++;
+
+      // The codeword changes at the edge that loads it and is written at the next one
+      code = by_slice[slice];
+      for (int w = 0; w < 3; w++) start[w] = sae_upset_word(code, w);
+      moved = 0;
+      for (int c = 0; c < 200 && !moved; c++) begin
+        @(negedge clk);
+        #1.1ns;
+        for (int w = 0; w < 3; w++) if (sae_upset_word(code, w) != start[w]) moved = 1;
+      end
+      if (!moved) begin
+        missed++;
+      end else begin
+        $assertoff;
+        took = sae_upset_flip(code, $urandom_range(sae_upset_width(code) - 1, 0)) != 0;
+        wait_cycles(2);
+        $asserton;
+        sae_checks::check(took, {"flip did not read back in ", sae_upset_name(code)});
+        corr_expected[bank]++;
+        landed++;
+      end
+      wait_crossings($urandom_range(20, 5));
+    end
+
+    // Every mapped word is read again within 64 crossings
+    wait_crossings(70);
+    upset_bank_counts(corr, ded);
+    for (int b = 0; b < 2; b++)
+      sae_checks::check(corr[b] == corr_expected[b] && ded[b] == ded_start[b], $sformatf(
+                        "bank %0d after write-back flips: CORR %0d DED %0d, expected %0d and %0d", b, corr[b],
+                        ded[b], corr_expected[b], ded_start[b]));
+
+    // With no error pending nothing is written back, so these flips must stay unseen
+    for (int k = 0; k < rounds; k++) begin
+      int code = upset_index["writeback"][$urandom_range(upset_index["writeback"].size() - 1, 0)];
+      bit took;
+      wait_cycles($urandom_range(40, 5));
+      $assertoff;
+      upset_flip_now(code, $urandom_range(sae_upset_width(code) - 1, 0), took);
+      wait_cycles(2);
+      $asserton;
+      sae_checks::check(took, {"flip did not read back in ", sae_upset_name(code)});
+      idle_flips++;
+    end
+    wait_crossings(70);
+    upset_bank_counts(corr, ded);
+    for (int b = 0; b < 2; b++)
+      sae_checks::check(corr[b] == corr_expected[b] && ded[b] == ded_start[b], $sformatf(
+                        "bank %0d after idle write-back flips: CORR %0d DED %0d, expected %0d and %0d", b,
+                        corr[b], ded[b], corr_expected[b], ded_start[b]));
+    read_image(0);
+    read_image(1);
+    $display("upset writeback: %0d weight flips, %0d write-back flips landed before their write, %0d words corrected elsewhere first, %0d idle flips, CORR %0d %0d as expected",
+             rounds, landed, missed, idle_flips, corr_expected[0], corr_expected[1]);
+    sae_checks::check(landed >= rounds / 2, $sformatf("only %0d of %0d write-back flips landed", landed, rounds));
+  endtask
+
+  // Maintenance codewords flipped under shadow-bank reads and read-modify-writes
+  task automatic test_upset_maint();
+    int codes[$];
+    int shadow;
+    int flips;
+    int corr_start[2];
+    int ded_start[2];
+    int corr[2];
+    int ded[2];
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 200;
+    if (!upset_load_targets()) return;
+    if (!upset_has_class("maint")) return;
+    codes = upset_index["maint"];
+    bring_up(20);
+    shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+    upset_bank_counts(corr_start, ded_start);
+
+    for (int round = 0; round < rounds; round++) begin
+      int index = codes[$urandom_range(codes.size() - 1, 0)];
+      int slice = $urandom_range(39, 0);
+      int word = $urandom_range(9, 0);
+      bit took;
+      if (!word_mapped(slice, word)) continue;
+      if ($urandom_range(1, 0) != 0)
+        void'(post(1, bank_addr(shadow, slice, word, $urandom_range(1, 0)), $urandom, 4'($urandom_range(15, 1))));
+      else void'(post(0, bank_addr(shadow, slice, word, $urandom_range(1, 0))));
+      wait_cycles($urandom_range(8, 1));
+      $assertoff;
+      upset_flip_now(index, $urandom_range(sae_upset_width(index) - 1, 0), took);
+      wait_cycles(2);
+      $asserton;
+      sae_checks::check(took, {"flip did not read back in ", sae_upset_name(index)});
+      flips++;
+      drain_axi();
+    end
+
+    // A scrub pass of both banks at two cycles per word takes about 150 crossings
+    wait_crossings(200);
+    upset_bank_counts(corr, ded);
+    sae_checks::check(ded[0] == ded_start[0] && ded[1] == ded_start[1],
+                      $sformatf("DED went from %0d %0d to %0d %0d after codeword flips", ded_start[0], ded_start[1],
+                                ded[0], ded[1]));
+    sae_checks::check(corr[0] + corr[1] - corr_start[0] - corr_start[1] <= flips,
+                      $sformatf("CORR rose by %0d %0d after %0d codeword flips", corr[0] - corr_start[0],
+                                corr[1] - corr_start[1], flips));
+    read_image(shadow);
+    read_image(shadow ^ 1);
+    mixed_traffic(100);
+    $display("upset maint: %0d flips in %0d codeword registers, CORR rose by %0d %0d, DED by %0d %0d", flips,
+             codes.size(), corr[0] - corr_start[0], corr[1] - corr_start[1], ded[0] - ded_start[0],
+             ded[1] - ded_start[1]);
+  endtask
+
+  // Response hold registers of the register slaves, flipped while idle and while
+  // a response waits in them
+  function automatic logic [31:0] upset_hold_address(string name);
+    case (upset_unit(name))
+      0: return 32'h0020;
+      1: return 32'h080C;
+      2: return 32'h1000;
+      3: return 32'h1500 + 32'(4 * $urandom_range(int'(CHANNELS) - 1, 0));
+      7: return 32'h2004;
+      9: return 32'h1814;
+      default: begin
+        sae_checks::check(0, {"hold register in an unexpected unit: ", name});
+        return 32'h0020;
+      end
+    endcase
+  endfunction
+
+  task automatic test_upset_hold();
+    int holds[$];
+    int idle_flips;
+    int waiting_flips;
+    int changed;
+    int unseen;
+    if (!upset_load_targets()) return;
+    if (!upset_has_class("hold")) return;
+    holds = upset_index["hold"];
+    bring_up(20);
+    write_reg(32'h0020, 32'h5A17_C3E9);
+
+    for (int round = 0; round < 6; round++)
+      foreach (holds[h]) begin
+        string name = sae_upset_name(holds[h]);
+        logic [31:0] addr = upset_hold_address(name);
+        bit write = upset_contains(name, "wr_hold");
+        int pending = -1;
+        logic [31:0] value;
+        sae_axi_op op;
+        bit took;
+        bit flipped;
+
+        // idle: the next access loads the register again
+        drain_axi();
+        wait_cycles($urandom_range(9, 1));
+        $assertoff;
+        upset_flip_now(holds[h], $urandom_range(sae_upset_width(holds[h]) - 1, 0), took);
+        wait_cycles(2);
+        $asserton;
+        sae_checks::check(took, {"flip did not read back in ", name});
+        idle_flips++;
+        read_reg(addr, value);
+        if (write) write_reg(addr, value);
+
+        // waiting: the flip lands between the slave's capture and the decoder's take
+        if (upset_contains(name, "_hold"))
+          pending = upset_find({name.substr(0, name.len() - 9), write ? ".u_wr_pending.copy0" : ".u_rd_pending.copy0"});
+        op = post(write, addr, value);
+        op.check = 0;
+        flipped = 0;
+        for (int c = 0; c < 60 && !flipped && !op.done; c++) begin
+          @(negedge clk);
+          #1.1ns;
+          if (pending >= 0 ? sae_upset_bit(pending, 0) != 0 : op.accepted >= 0 && cycle > op.accepted + 1) begin
+            $assertoff;
+            took = sae_upset_flip(holds[h], $urandom_range(sae_upset_width(holds[h]) - 1, 0)) != 0;
+            flipped = 1;
+            wait_cycles(2);
+            $asserton;
+            sae_checks::check(took, {"flip did not read back in ", name});
+          end
+        end
+        wait_op(op);
+        if (flipped) waiting_flips++;
+        else unseen++;
+        if (op.resp != 2'(op.exp_resp) || (!write && op.resp == 0 && ((op.rdata ^ op.exp_data) & op.exp_mask) != 0)) begin
+          changed++;
+          $display("[%0t] flip of %s while its response waited: %s %h answered %0d %h, model %0d %h", $time, name,
+                   write ? "write" : "read", addr, op.resp, write ? 32'h0 : op.rdata, op.exp_resp,
+                   write ? 32'h0 : op.exp_data);
+        end
+
+        // the register itself must read back as before
+        read_reg(addr, value);
+      end
+    sae_checks::check(unseen == 0, $sformatf("%0d responses left before a flip could land", unseen));
+    mixed_traffic(100);
+    $display("upset hold: %0d hold registers, %0d idle flips, %0d flips while a response waited, %0d responses changed by them",
+             holds.size(), idle_flips, waiting_flips, changed);
+  endtask
+
   task automatic upset_run(string name);
     case (name)
       "upset_probe": test_upset_probe();
@@ -607,6 +961,10 @@
       "upset_bank_tag": test_upset_bank_tag();
       "upset_reset_sync": test_upset_reset_sync();
       "upset_word_gate": test_upset_word_gate();
+      "upset_stream": test_upset_stream();
+      "upset_writeback": test_upset_writeback();
+      "upset_maint": test_upset_maint();
+      "upset_hold": test_upset_hold();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
   endtask

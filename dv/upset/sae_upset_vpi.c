@@ -101,6 +101,15 @@ int sae_upset_bit(int index, int bit)
   return (int)((value.value.vector[bit / 32].aval >> (bit % 32)) & 1u);
 }
 
+int sae_upset_word(int index, int word)
+{
+  s_vpi_value value;
+  if (word < 0 || word >= (targets[index].width + 31) / 32)
+    return 0;
+  read_vector(targets[index].handle, &value);
+  return (int)value.value.vector[word].aval;
+}
+
 /* Inverts one bit and reads it back. Returns 1 when the new value took. */
 int sae_upset_flip(int index, int bit)
 {
@@ -138,6 +147,7 @@ const char *sae_upset_kind(int index) { (void)index; return ""; }
 const char *sae_upset_name(int index) { (void)index; return ""; }
 int sae_upset_width(int index) { (void)index; return 0; }
 int sae_upset_bit(int index, int bit) { (void)index; (void)bit; return 0; }
+int sae_upset_word(int index, int word) { (void)index; (void)word; return 0; }
 int sae_upset_flip(int index, int bit) { (void)index; (void)bit; return 0; }
 
 #endif
