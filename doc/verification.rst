@@ -533,11 +533,15 @@ radiation part of the specification and check exactly that.
        so the run counts the changed responses instead of failing on them.
      - ``top.upset_hold``
 
-``top.upset_stream`` flips the three classes in turn, one flip every 28 to
-30 crossings, and runs half of the flips in encoder mode, where the array port
+``top.upset_stream`` flips the three classes in turn, about one flip every
+22 crossings, and runs half of the flips in encoder mode, where the array port
 data words reach a frame. The frame of the crossing in flight is excused as in
-``top.upset_datapath``, and the link counters of every lane are read before and
-after each link flip.
+``top.upset_datapath``. The counters of the flipped lane are read after each
+link flip, and those of every lane at the start and at the end, where each
+must equal its start value plus the CRC errors that its own flips counted.
+``make test`` runs 30 flips and ``make test-full`` runs 600
+(``top.upset_stream_full``), because 10 flips per class reach only a few of
+the 40 link and 40 port targets.
 
 ``top.upset_writeback`` flips a bit of a mapped word of the active bank, polls
 the write-back codeword of that slice at every falling edge, and flips one of
@@ -562,12 +566,11 @@ is followed by a read of the same register that must match the model.
 
 Every assertion is off for the two edges after a flip in these runs. The
 port, write-back, maintenance and hold registers have hold or stability
-assertions that report the flip itself. After a link word flip, Verilator
-also let ``a_write`` of the lane's ``u_stage`` see a ``d`` that the register
-never loaded, which means that part of the logic behind the flipped word still
-used its old value at the next edge. A VPI write between edges is therefore
-not always seen by every combinational path at the next edge, and a flip can
-act later in some paths than in others.
+assertions that report the flip itself. After one link word flip in lane 0,
+``a_write`` of the lane's ``u_stage`` also fired, which says that the register
+did not load the ``d`` sampled at that edge. We have not found the cause. In a
+small harness a flipped flop reached the combinational logic behind it and the
+next flop at the following edge as expected.
 
 Directed cases
 ~~~~~~~~~~~~~~

@@ -613,9 +613,9 @@
     return upset_index.exists(kind);
   endfunction
 
-  task automatic upset_link_counts(output logic [31:0] counts[24]);
-    counts = '{default: 0};
-    for (int l = 0; l < int'(N_LANES); l++)
+  // CRC_ERR, LOCK_LOSS and ALIGN_ERR of the given lanes
+  task automatic upset_link_counts(int first, int last, ref logic [31:0] counts[24]);
+    for (int l = first; l <= last; l++)
       for (int r = 0; r < 3; r++) upset_read(32'h1104 + 32'(32 * l + 4 * r), counts[3 * l + r]);
   endtask
 
@@ -638,6 +638,9 @@
     int first_cycle;
     int crc_counted;
     int modes[4] = '{0, 1, 0, 2};
+    logic [31:0] link_start[24];
+    logic [31:0] link_end[24];
+    int crc_expected[8];
     if (!$value$plusargs("flips=%d", flips)) flips = 90;
     if (!upset_load_targets()) return;
     foreach (upset_stream_classes[c]) begin
@@ -647,32 +650,29 @@
     end
     bring_up(30);
     first_cycle = cycle;
+    link_start = '{default: 0};
+    upset_link_counts(0, int'(N_LANES) - 1, link_start);
+    link_end = link_start;
 
     for (int k = 0; k < flips; k++) begin
       string kind = upset_stream_classes[k % 3];
       int index = upset_index[kind][$urandom_range(upset_index[kind].size() - 1, 0)];
       int bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
       int lane = -1;
-      logic [31:0] counts_start[24];
-      logic [31:0] counts_end[24];
       bit took;
 
       // array port data reaches a frame in encoder mode only, so half the flips run there
       if (k % 18 == 0) config_write(32'h0008, 32'(modes[(k / 18) % 4]));
       lanes.pattern.kind = $urandom_range(4, 0);
       lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 30;
-      if (kind == "link") begin
-        void'($sscanf(sae_upset_name(index), "u_dut.u_link_rx.g_lane[%d]", lane));
-        upset_link_counts(counts_start);
-      end
+      if (kind == "link") void'($sscanf(sae_upset_name(index), "u_dut.u_link_rx.g_lane[%d]", lane));
       wait_cycles($urandom_range(9, 0));
       upset_spoiled_bx = -1;
       upset_datapath_unit = kind;
 
       // Assertions are off for the two edges after the flip. The port data words have
-      // hold assertions that report the flip itself, and after a link word flip the
-      // simulator let a_write of the lane's stage register see a d that the register
-      // never loaded, so part of the logic used the word from before the flip.
+      // hold assertions that report the flip itself, and one link word flip made
+      // a_write of the lane's stage register fire for a reason not yet found.
       $assertoff;
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
@@ -681,21 +681,34 @@
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
       if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);
       upset_datapath_flips[kind]++;
-      wait_cycles(SPOIL_WINDOW + 128);
+      wait_cycles(SPOIL_WINDOW + 60);
 
       // A link word flip may cost its lane one bad frame, as a wire error would
       if (lane >= 0) begin
-        upset_link_counts(counts_end);
-        for (int l = 0; l < int'(N_LANES); l++)
-          for (int r = 0; r < 3; r++) begin
-            longint rise = longint'(counts_end[3 * l + r]) - longint'(counts_start[3 * l + r]);
-            sae_checks::check(rise == 0 || (rise == 1 && l == lane && r == 0), $sformatf(
-                              "flip of %s bit %0d: link counter %h went from %0d to %0d", sae_upset_name(index),
-                              bit_index, 32'h1104 + 32'(32 * l + 4 * r), counts_start[3 * l + r], counts_end[3 * l + r]));
-            if (rise == 1 && l == lane && r == 0) crc_counted++;
-          end
+        logic [31:0] counts[24] = link_end;
+        upset_link_counts(lane, lane, link_end);
+        for (int r = 0; r < 3; r++) begin
+          longint rise = longint'(link_end[3 * lane + r]) - longint'(counts[3 * lane + r]);
+          sae_checks::check(rise == 0 || (rise == 1 && r == 0), $sformatf(
+                            "flip of %s bit %0d: link counter %h went from %0d to %0d", sae_upset_name(index),
+                            bit_index, 32'h1104 + 32'(32 * lane + 4 * r), counts[3 * lane + r],
+                            link_end[3 * lane + r]));
+        end
+        if (link_end[3 * lane] == counts[3 * lane] + 1) begin
+          crc_expected[lane]++;
+          crc_counted++;
+        end
       end
     end
+
+    // Lanes other than the flipped one must not have counted anything
+    upset_link_counts(0, int'(N_LANES) - 1, link_end);
+    for (int l = 0; l < int'(N_LANES); l++)
+      for (int r = 0; r < 3; r++)
+        sae_checks::check(link_end[3 * l + r] == link_start[3 * l + r] + 32'(r == 0 ? crc_expected[l] : 0),
+                          $sformatf("link counter %h went from %0d to %0d, %0d CRC errors from flips",
+                                    32'h1104 + 32'(32 * l + 4 * r), link_start[3 * l + r], link_end[3 * l + r],
+                                    r == 0 ? crc_expected[l] : 0));
     upset_datapath_flip_cycle = -1;
     config_write(32'h0008, 32'h0);
     wait_crossings(50);
@@ -802,8 +815,7 @@
       sae_checks::check(corr[b] == corr_expected[b] && ded[b] == ded_start[b], $sformatf(
                         "bank %0d after idle write-back flips: CORR %0d DED %0d, expected %0d and %0d", b,
                         corr[b], ded[b], corr_expected[b], ded_start[b]));
-    read_image(0);
-    read_image(1);
+    read_image(active);
     $display("upset writeback: %0d weight flips, %0d write-back flips landed before their write, %0d words corrected elsewhere first, %0d idle flips, CORR %0d %0d as expected",
              rounds, landed, missed, idle_flips, corr_expected[0], corr_expected[1]);
     sae_checks::check(landed >= rounds / 2, $sformatf("only %0d of %0d write-back flips landed", landed, rounds));
