@@ -689,6 +689,50 @@ against 6 minutes for the normal build, because of the public variables.
      - 400 in 2,208 weight word latches
      - Both banks equal to the model
 
+The runs of the unprotected flops were made on the RTL with the clock gates
+(commit 632dbf9 with the new targets), seed 1, with the arguments of
+``make test``. CPU times are for the coverage build at -O0.
+
+.. list-table:: Unprotected flops (``make test``)
+   :header-rows: 1
+
+   * - Run
+     - Flips
+     - Result
+     - CPU
+   * - ``top.upset_stream``
+     - 30 (calibration 10, link 10, port 10)
+     - 9 frames excused (calibration 2, link 7, port 0), no other
+       difference among 1,085 frames over 744 crossings, 7 link flips
+       counted as one CRC error of their own lane, no other link counter
+       moved
+     - 153 s
+   * - ``top.upset_writeback``
+     - 24 weight flips, 24 write-back flips that landed before their
+       write, 24 idle write-back flips
+     - ``CORR1`` 48 as expected, ``DED`` unchanged, active bank equal to the
+       model
+     - 189 s
+   * - ``top.upset_maint``
+     - 191 in 3 maintenance codewords
+     - Every answer and both banks equal to the model, ``CORR0`` rose by 38,
+       ``DED`` unchanged
+     - 205 s
+   * - ``top.upset_hold``
+     - 66 idle and 66 with a response waiting, in 11 hold registers
+     - Every later read equal to the model. 60 of the 66 waiting responses
+       changed (every one of the 60 in the five ``sae_csr_slave``, none of
+       the 6 in the weight store's read data, where the flip lands two cycles
+       after acceptance and may miss the entry in use)
+     - 94 s
+
+An earlier 72-flip run of ``top.upset_stream`` excused 25 frames (calibration
+6 of 24 flips, link 19 of 24, port 0 of 24) with no other difference. No port
+data flip has changed a frame so far. A flipped weight bit only matters for
+the one cycle in which the word is multiplied with a nonzero operand, and a
+change in its low bits is often lost in the requantization shift, so the
+port class is weakly exercised by these runs.
+
 Network check
 -------------
 
