@@ -726,9 +726,8 @@ The runs of the unprotected flops were made on the RTL with the clock gates
        after acceptance and may miss the entry in use)
      - 94 s
 
-An earlier 72-flip run of ``top.upset_stream`` excused 25 frames (calibration
-6 of 24 flips, link 19 of 24, port 0 of 24) with no other difference. No port
-data flip has changed a frame so far. A flipped weight bit only matters for
+No port data flip has changed a frame in our runs, which included one
+earlier run of 72 flips. A flipped weight bit only matters for
 the one cycle in which the word is multiplied with a nonzero operand, and a
 change in its low bits is often lost in the requantization shift, so the
 port class is weakly exercised by these runs.
