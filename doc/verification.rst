@@ -566,7 +566,11 @@ is followed by a read of the same register that must match the model.
 
 Every assertion is off for the two edges after a flip in these runs. The
 port, write-back, maintenance and hold registers have hold or stability
-assertions that report the flip itself. After one link word flip in lane 0,
+assertions that report the flip itself. Turning off only the flipped instance
+would be better, but Verilator 5.052 applies ``$assertoff`` to the whole
+model. In a small harness with two instances of one module, both
+``$assertoff(0, t.u1)`` and a plain ``$assertoff`` in a task of ``t.u1`` also
+silenced the assertion of ``t.u2``. After one link word flip in lane 0,
 ``a_write`` of the lane's ``u_stage`` also fired, which says that the register
 did not load the ``d`` sampled at that edge. We have not found the cause. In a
 small harness a flipped flop reached the combinational logic behind it and the
