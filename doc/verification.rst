@@ -501,7 +501,10 @@ Unprotected flops outside the datapath
 
 Some flops outside the datapath units are neither triplicated nor covered by
 SECDED. For each class we take the allowed effect of one flip from the
-radiation part of the specification and check exactly that.
+radiation part of the specification and check exactly that. Note that the
+specification's list of datapath flops names neither the calibration pipeline
+nor the link lanes. We hold them to the datapath rule anyway, since they
+carry nothing but crossing data.
 
 .. list-table::
    :header-rows: 1
@@ -550,7 +553,7 @@ all rounds and a further 70 crossings (every mapped word is read at least once
 in 64 crossings) ``CORR`` must equal two per round that landed and one per
 round that did not, and ``DED`` must be unchanged. The same number of flips
 then goes into idle codewords, after which the counters must not have moved,
-and both banks are read back against the model.
+and the active bank is read back against the model.
 
 ``top.upset_maint`` posts a shadow-bank read or read-modify-write with random
 strobes, flips a maintenance codeword bit one to eight cycles later, and
