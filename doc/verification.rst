@@ -371,11 +371,12 @@ name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
 defines ``SYNTHESIS``, so flops that only feed assertions are not targets.
 Untriplicated flops outside the datapath units are classed by the module that
 holds them, and a flop that falls in no class stops the script, so that new
-unprotected state cannot go without upsets unnoticed.
+unprotected state cannot go without upsets unnoticed. The register inside a
+``sae_gated_reg`` counts as state of the module around it.
 
 The counts below are what the script printed when we ran it by hand on the
-64/16 build of commit b7dccd1. The upset build of ``make test`` runs the same
-script before it compiles.
+64/16 build of the RTL of commit ced70a5. The upset build of ``make test``
+runs the same script before it compiles.
 
 .. list-table:: Targets of the 64/16 build
    :header-rows: 1
@@ -399,12 +400,12 @@ script before it compiles.
      - 6 flops
    * - gate
      - One of the three enable latches of any ``sae_clock_gate``
-     - 6,048 latches of 2,016 gates
+     - 5,961 latches of 1,987 gates
    * - datapath
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
-     - 1,400 variables
+     - 1,379 variables, where each ``sae_gated_reg`` counts as one
    * - calib
      - A pedestal, gain or product stage of one calibration lane
      - 24 variables

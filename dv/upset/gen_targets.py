@@ -178,6 +178,18 @@ def unprotected_class(kind, scope):
     return "writeback" if scope.startswith(".g_wb_data") else "port"
 
 
+def owner(path, module, kinds):
+    """Module whose state a flop is, and the flop's scope inside that module. A
+    sae_gated_reg only wraps a register, which counts as state of the module around it."""
+    if module["origName"] != "sae_gated_reg":
+        return module["origName"], ""
+    parts = path.split(".")
+    for end in range(len(parts) - 1, 0, -1):
+        if ".".join(parts[:end]) in kinds:
+            return kinds[".".join(parts[:end])], "." + ".".join(parts[end:])
+    return "sae_top", "." + ".".join(parts[1:])
+
+
 def write_if_changed(path, text):
     # keeps the timestamp of an unchanged file, so that make has nothing to redo
     if os.path.exists(path):
@@ -230,11 +242,12 @@ def main():
             for word in words:
                 lines.append("%s %s.%s.word_q" % (group, path, word))
         elif kind not in CELLS:
+            state, inner = owner(path, module, kinds)
             for scope, var in flops(module, nodes):
                 target = "%s%s.%s" % (path, scope, var["name"])
-                if kind in UNPROTECTED:
-                    group = unprotected_class(kind, scope)
-                elif unit in DATAPATH_UNITS and kind not in NOT_DATAPATH:
+                if state in UNPROTECTED:
+                    group = unprotected_class(state, inner + scope)
+                elif unit in DATAPATH_UNITS and state not in NOT_DATAPATH:
                     group = "datapath"
                 else:
                     unclassed.append(target)
