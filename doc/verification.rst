@@ -734,11 +734,13 @@ The runs of the unprotected flops were made on the RTL with the clock gates
        after acceptance and may miss the entry in use)
      - 94 s
 
-No port data flip has changed a frame in our runs, which included one
-earlier run of 72 flips. A flipped weight bit only matters for
-the one cycle in which the word is multiplied with a nonzero operand, and a
-change in its low bits is often lost in the requantization shift, so the
-port class is weakly exercised by these runs.
+Port data flips rarely change a frame. A flipped weight bit only matters
+for the one cycle in which the word is multiplied with a nonzero operand, and
+a change in its low bits is often lost in the requantization shift. We ran
+``top.upset_stream`` once by hand with ``+flips=150`` on seed 3 (RTL of commit
+632dbf9, before the gated registers), which excused 54 frames among 3,764
+(calibration 10 of 50 flips, link 42 of 50, port 2 of 50), counted 31 link
+flips as CRC errors and found no other difference in 580 s of CPU time.
 
 Network check
 -------------

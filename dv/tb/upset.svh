@@ -401,6 +401,10 @@
     return 0;
   endfunction
 
+  function automatic bit upset_in_tree(string name);
+    return upset_starts(name, "u_dut.u_bypass.g_level[") || upset_starts(name, "u_dut.u_bypass.u_sort8.");
+  endfunction
+
   task automatic test_upset_datapath();
     int flips;
     int first_cycle;
@@ -440,10 +444,12 @@
       // The flip changes a register between two edges, which the hold assertions of
       // gated groups rightly report, so every assertion is off for the next two edges.
       // A scoped $assertoff would be narrower, but the simulator ignores the scope.
+      // A flag flip in the top-12 tree also breaks a_top_ready when the crossing
+      // reaches the root, so after those flips they stay off for the spoil window.
       $assertoff;
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
-      wait_cycles(2);
+      wait_cycles(upset_in_tree(sae_upset_name(index)) ? SPOIL_WINDOW : 2);
       $asserton;
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
       if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);
@@ -964,6 +970,58 @@
              holds.size(), idle_flips, waiting_flips, changed);
   endtask
 
+  // Flips into the top-12 sort and merge tree in top-12 mode, each allowed to spoil
+  // the crossing in flight, with assertions off until that crossing has left
+  task automatic test_upset_bypass_tree();
+    int tree[$];
+    int flips;
+    int first_cycle;
+    if (!$value$plusargs("flips=%d", flips)) flips = 40;
+    if (!upset_load_targets()) return;
+    foreach (upset_index["datapath"][i])
+      if (upset_in_tree(sae_upset_name(upset_index["datapath"][i]))) tree.push_back(upset_index["datapath"][i]);
+    sae_checks::check(tree.size() > 0, "no top-12 tree targets found");
+    if (tree.size() == 0) return;
+    upset_datapath_flips["tree"] = 0;
+    upset_spoiled_frames["tree"] = 0;
+    bring_up(30);
+    config_write(32'h0008, 32'h2);
+    wait_crossings(20);
+    first_cycle = cycle;
+
+    for (int k = 0; k < flips; k++) begin
+      int index = tree[$urandom_range(tree.size() - 1, 0)];
+      int bit_index;
+      bit took;
+      // every other flip goes into a flag, since a list bit only changes one entry
+      if (k % 2 == 0)
+        for (int j = 0; j < 20 && !upset_contains(sae_upset_name(index), ".last") &&
+                        !upset_contains(sae_upset_name(index), ".valid"); j++)
+          index = tree[$urandom_range(tree.size() - 1, 0)];
+      bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
+      lanes.pattern.kind = $urandom_range(4, 0);
+      lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 30;
+      wait_cycles($urandom_range(9, 0));
+      upset_spoiled_bx = -1;
+      upset_datapath_unit = "tree";
+      $assertoff;
+      upset_flip_now(index, bit_index, took);
+      upset_datapath_flip_cycle = cycle;
+      wait_cycles(SPOIL_WINDOW);
+      $asserton;
+      sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
+      $display("[%0t] flip %s bit %0d, frames excused so far %0d", $time, sae_upset_name(index), bit_index,
+               upset_spoiled_frames["tree"]);
+      upset_datapath_flips["tree"]++;
+      wait_cycles(128);
+    end
+    upset_datapath_flip_cycle = -1;
+    wait_crossings(50);
+    $display("upset bypass_tree: crossings %0d, flips %0d, spoiled frames %0d, frames %0d, mismatching output cycles %0d",
+             (cycle - first_cycle) / 10, upset_datapath_flips["tree"], upset_spoiled_frames["tree"], frames_seen,
+             mismatch_cycles);
+  endtask
+
   task automatic upset_run(string name);
     case (name)
       "upset_probe": test_upset_probe();
@@ -977,6 +1035,7 @@
       "upset_writeback": test_upset_writeback();
       "upset_maint": test_upset_maint();
       "upset_hold": test_upset_hold();
+      "upset_bypass_tree": test_upset_bypass_tree();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
