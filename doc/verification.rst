@@ -497,6 +497,19 @@ other frame and trigger word as usual. A second differing frame after one
 flip, or any difference outside a frame, fails the run. The run prints the
 flips and the excused frames per unit.
 
+A flipped ``valid`` or ``last`` flag in the top-12 sort and merge tree
+(``u_sort8`` and ``g_level[*].u_merge``) makes ``a_top_ready`` fire when the
+crossing reaches the root, because the triplicated booking and the tree then
+disagree on when the list is ready. That is the crossing in flight, which the
+specification lets differ, so after a tree flip the assertions stay off for
+the whole 150-cycle window instead of two edges. ``top.upset_bypass_tree``
+puts 40 flips into the tree in top-12 mode, every other one into a flag. We
+also ran it by hand with ``+tree_window=2 +verilator+error+limit+1000``, so
+that the assertion could fire without stopping the run. ``a_top_ready`` fired
+after two of the 40 flips (``u_sort8.last`` and ``g_level[2].u_merge.last``),
+the run went on without a hang, and the frames and trigger words were the
+same as with the long window (3 frames excused, no other difference).
+
 Unprotected flops outside the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -405,6 +405,14 @@
     return upset_starts(name, "u_dut.u_bypass.g_level[") || upset_starts(name, "u_dut.u_bypass.u_sort8.");
   endfunction
 
+  // Cycles with assertions off after a tree flip. A diagnostic run can set 2 and
+  // +verilator+error+limit+ to watch a_top_ready fire and the frames go on.
+  function automatic int upset_tree_window();
+    int window;
+    if (!$value$plusargs("tree_window=%d", window)) window = SPOIL_WINDOW;
+    return window;
+  endfunction
+
   task automatic test_upset_datapath();
     int flips;
     int first_cycle;
@@ -449,7 +457,7 @@
       $assertoff;
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
-      wait_cycles(upset_in_tree(sae_upset_name(index)) ? SPOIL_WINDOW : 2);
+      wait_cycles(upset_in_tree(sae_upset_name(index)) ? upset_tree_window() : 2);
       $asserton;
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
       if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);
@@ -1007,13 +1015,13 @@
       $assertoff;
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
-      wait_cycles(SPOIL_WINDOW);
+      wait_cycles(upset_tree_window());
       $asserton;
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
       $display("[%0t] flip %s bit %0d, frames excused so far %0d", $time, sae_upset_name(index), bit_index,
                upset_spoiled_frames["tree"]);
       upset_datapath_flips["tree"]++;
-      wait_cycles(128);
+      wait_cycles(SPOIL_WINDOW + 128 - upset_tree_window());
     end
     upset_datapath_flip_cycle = -1;
     wait_crossings(50);
