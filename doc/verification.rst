@@ -558,7 +558,8 @@ link flip, and those of every lane at the start and at the end, where each
 must equal its start value plus the CRC errors that its own flips counted.
 ``make test`` runs 30 flips and ``make test-full`` runs 600
 (``top.upset_stream_full``), because 10 flips per class reach only a few of
-the 40 link and 40 port targets.
+the 40 link and 40 port targets. ``top.upset_stream_full`` has not been run
+yet.
 
 ``top.upset_writeback`` flips a bit of a mapped word of the active bank, polls
 the write-back codeword of that slice at every falling edge, and flips one of
@@ -710,11 +711,11 @@ against 6 minutes for the normal build, because of the public variables.
      - 400 in 2,208 weight word latches
      - Both banks equal to the model
 
-The runs of the unprotected flops were made on the RTL with the clock gates
-(commit 632dbf9 with the new targets), seed 1, with the arguments of
-``make test``. CPU times are for the coverage build at -O0.
+The runs below were made after the merge of the gated registers (RTL of
+commit ced70a5), seed 1, with the arguments of ``make test``. CPU times are
+for the coverage build at -O0.
 
-.. list-table:: Unprotected flops (``make test``)
+.. list-table:: Unprotected flops and tree flips (``make test``)
    :header-rows: 1
 
    * - Run
@@ -727,25 +728,36 @@ The runs of the unprotected flops were made on the RTL with the clock gates
        difference among 1,085 frames over 744 crossings, 7 link flips
        counted as one CRC error of their own lane, no other link counter
        moved
-     - 153 s
+     - 170 s
    * - ``top.upset_writeback``
      - 24 weight flips, 24 write-back flips that landed before their
        write, 24 idle write-back flips
      - ``CORR1`` 48 as expected, ``DED`` unchanged, active bank equal to the
        model
-     - 189 s
+     - 181 s
    * - ``top.upset_maint``
      - 191 in 3 maintenance codewords
-     - Every answer and both banks equal to the model, ``CORR0`` rose by 38,
-       ``DED`` unchanged
-     - 205 s
+     - Every answer and both banks equal to the model, ``CORR0`` rose by
+       32, ``DED`` unchanged
+     - 229 s
    * - ``top.upset_hold``
      - 66 idle and 66 with a response waiting, in 11 hold registers
      - Every later read equal to the model. 60 of the 66 waiting responses
        changed (every one of the 60 in the five ``sae_csr_slave``, none of
        the 6 in the weight store's read data, where the flip lands two cycles
        after acceptance and may miss the entry in use)
-     - 94 s
+     - 89 s
+   * - ``top.upset_bypass_tree``
+     - 40 into the top-12 tree
+     - 3 frames excused, no other difference among 1,546 frames over 1,185
+       crossings
+     - 233 s
+   * - ``top.upset_datapath``
+     - 140, 20 per unit
+     - 14 frames excused (bypass 3, formatter 3, encoder 2, quantization 2,
+       trigger 2, requantization 1, deskew 0), no other difference among
+       4,506 frames over 4,165 crossings
+     - 650 s
 
 Port data flips rarely change a frame. A flipped weight bit only matters
 for the one cycle in which the word is multiplied with a nonzero operand, and
