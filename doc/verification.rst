@@ -367,11 +367,16 @@ later is picked up without editing any list. It writes ``upset_targets.txt``
 (class and path of every target) and ``upset_datapath.vlt`` into the build
 directory. A triplicated register counts as configuration when its instance
 name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
-``u_scrub`` and so on), and as control state otherwise.
+``u_scrub`` and so on), and as control state otherwise. The elaboration
+defines ``SYNTHESIS``, so flops that only feed assertions are not targets.
+Untriplicated flops outside the datapath units are classed by the module that
+holds them, and a flop that falls in no class stops the script, so that new
+unprotected state cannot go without upsets unnoticed. The register inside a
+``sae_gated_reg`` counts as state of the module around it.
 
 The counts below are what the script printed when we ran it by hand on the
-64/16 build of commit b7dccd1. The upset build of ``make test`` runs the same
-script before it compiles.
+64/16 build of the RTL of commit ced70a5. The upset build of ``make test``
+runs the same script before it compiles.
 
 .. list-table:: Targets of the 64/16 build
    :header-rows: 1
@@ -400,7 +405,27 @@ script before it compiles.
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
-     - 1,387 variables, where each ``sae_gated_reg`` counts as one
+     - 1,379 variables, where each ``sae_gated_reg`` counts as one
+   * - calib
+     - A pedestal, gain or product stage of one calibration lane
+     - 24 variables
+   * - link
+     - The input word, valid flag, CRC accumulator, stage B word or beat
+       energy of one link lane
+     - 40 variables
+   * - port
+     - A weight or bias data word of the array port
+     - 40 words
+   * - writeback
+     - A write-back codeword of the array port
+     - 40 codewords
+   * - maint
+     - The raw, fixed or written codeword of the maintenance pipeline
+     - 3 codewords
+   * - hold
+     - The response payload of a register slave (``rd_hold``, ``wr_hold``,
+       and the read data of the weight store's queue)
+     - 11 registers
 
 ``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
 when the run starts, and a path that does not resolve fails the run. A flip
@@ -471,6 +496,103 @@ specification allows for the crossing that held the flop, and compares every
 other frame and trigger word as usual. A second differing frame after one
 flip, or any difference outside a frame, fails the run. The run prints the
 flips and the excused frames per unit.
+
+A flipped ``valid`` or ``last`` flag in the top-12 sort and merge tree
+(``u_sort8`` and ``g_level[*].u_merge``) makes ``a_top_ready`` fire when the
+crossing reaches the root, because the triplicated booking and the tree then
+disagree on when the list is ready. That is the crossing in flight, which the
+specification lets differ, so after a tree flip the assertions stay off for
+the whole 150-cycle window instead of two edges. ``top.upset_bypass_tree``
+puts 40 flips into the tree in top-12 mode, every other one into a flag. We
+also ran it by hand with ``+tree_window=2 +verilator+error+limit+1000``, so
+that the assertion could fire without stopping the run. ``a_top_ready`` fired
+after two of the 40 flips (``u_sort8.last`` and ``g_level[2].u_merge.last``),
+the run went on without a hang, and the frames and trigger words were the
+same as with the long window (3 frames excused, no other difference).
+
+Unprotected flops outside the datapath
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some flops outside the datapath units are neither triplicated nor covered by
+SECDED. For each class we take the allowed effect of one flip from the
+radiation part of the specification and check exactly that. Note that the
+specification's list of datapath flops names neither the calibration pipeline
+nor the link lanes. We hold them to the datapath rule anyway, since they
+carry nothing but crossing data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Allowed effect of one flip
+     - Run
+   * - calib, link, port
+     - These flops carry crossing data, so the datapath rule applies. The
+       crossing in flight may differ, and nothing else. A link lane flip may
+       also count one CRC error on its own lane, as a wrong word on the wire
+       would. No other link counter may move.
+     - ``top.upset_stream``
+   * - writeback
+     - A flip between the load of the codeword and its write leaves one wrong
+       bit in the stored word. SECDED must correct it and count it once in
+       ``CORR`` of that bank when the word is next read, and ``DED`` must not
+       move. A flip while no write-back is pending changes nothing.
+     - ``top.upset_writeback``
+   * - maint
+     - The next stage decodes the codeword again, so no read answer and no
+       stored weight may differ and ``DED`` must not move. ``CORR`` may count
+       the flip as a corrected word, at most once per flip.
+     - ``top.upset_maint``
+   * - hold
+     - The register behind the slave does not change, so the next read must
+       return the model's value. The specification does not say what a
+       response that waits in the register at the time of the flip may carry,
+       so the run counts the changed responses instead of failing on them.
+     - ``top.upset_hold``
+
+``top.upset_stream`` flips the three classes in turn, about one flip every
+22 crossings, and runs half of the flips in encoder mode, where the array port
+data words reach a frame. The frame of the crossing in flight is excused as in
+``top.upset_datapath``. The counters of the flipped lane are read after each
+link flip, and those of every lane at the start and at the end, where each
+must equal its start value plus the CRC errors that its own flips counted.
+``make test`` runs 30 flips and ``make test-full`` runs 600
+(``top.upset_stream_full``), because 10 flips per class reach only a few of
+the 40 link and 40 port targets. ``top.upset_stream_full`` has not been run
+yet.
+
+``top.upset_writeback`` flips a bit of a mapped word of the active bank, polls
+the write-back codeword of that slice at every falling edge, and flips one of
+its bits in the cycle after it loads, before the word is written back. After
+all rounds and a further 70 crossings (every mapped word is read at least once
+in 64 crossings) ``CORR`` must equal two per round that landed and one per
+round that did not, and ``DED`` must be unchanged. The same number of flips
+then goes into idle codewords, after which the counters must not have moved,
+and the active bank is read back against the model.
+
+``top.upset_maint`` posts a shadow-bank read or read-modify-write with random
+strobes, flips a maintenance codeword bit one to eight cycles later, and
+checks each answer against the model. After 200 crossings, enough for a full
+scrub pass of both banks, ``DED`` must be unchanged and ``CORR`` may have
+risen by at most the number of flips. Both banks are then read back.
+
+``top.upset_hold`` flips every hold register six times while idle and six
+times while a response waits in it. The waiting flip lands at the first
+falling edge at which the slave's pending flag is set, or, for the weight
+store's read queue, two cycles after the decoder accepted the read. Each flip
+is followed by a read of the same register that must match the model.
+
+Every assertion is off for the two edges after a flip in these runs. The
+port, write-back, maintenance and hold registers have hold or stability
+assertions that report the flip itself. Turning off only the flipped instance
+would be better, but Verilator 5.052 applies ``$assertoff`` to the whole
+model. In a small harness with two instances of one module, both
+``$assertoff(0, t.u1)`` and a plain ``$assertoff`` in a task of ``t.u1`` also
+silenced the assertion of ``t.u2``. After one link word flip in lane 0,
+``a_write`` of the lane's ``u_stage`` also fired, which says that the register
+did not load the ``d`` sampled at that edge. We have not found the cause. In a
+small harness a flipped flop reached the combinational logic behind it and the
+next flop at the following edge as expected.
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -588,6 +710,62 @@ against 6 minutes for the normal build, because of the public variables.
    * - ``top.upset_word_gate``
      - 400 in 2,208 weight word latches
      - Both banks equal to the model
+
+The runs below were made after the merge of the gated registers (RTL of
+commit ced70a5), seed 1, with the arguments of ``make test``. CPU times are
+for the coverage build at -O0.
+
+.. list-table:: Unprotected flops and tree flips (``make test``)
+   :header-rows: 1
+
+   * - Run
+     - Flips
+     - Result
+     - CPU
+   * - ``top.upset_stream``
+     - 30 (calibration 10, link 10, port 10)
+     - 9 frames excused (calibration 2, link 7, port 0), no other
+       difference among 1,085 frames over 744 crossings, 7 link flips
+       counted as one CRC error of their own lane, no other link counter
+       moved
+     - 170 s
+   * - ``top.upset_writeback``
+     - 24 weight flips, 24 write-back flips that landed before their
+       write, 24 idle write-back flips
+     - ``CORR1`` 48 as expected, ``DED`` unchanged, active bank equal to the
+       model
+     - 181 s
+   * - ``top.upset_maint``
+     - 191 in 3 maintenance codewords
+     - Every answer and both banks equal to the model, ``CORR0`` rose by
+       32, ``DED`` unchanged
+     - 229 s
+   * - ``top.upset_hold``
+     - 66 idle and 66 with a response waiting, in 11 hold registers
+     - Every later read equal to the model. 60 of the 66 waiting responses
+       changed (every one of the 60 in the five ``sae_csr_slave``, none of
+       the 6 in the weight store's read data, where the flip lands two cycles
+       after acceptance and may miss the entry in use)
+     - 89 s
+   * - ``top.upset_bypass_tree``
+     - 40 into the top-12 tree
+     - 3 frames excused, no other difference among 1,546 frames over 1,185
+       crossings
+     - 233 s
+   * - ``top.upset_datapath``
+     - 140, 20 per unit
+     - 14 frames excused (bypass 3, formatter 3, encoder 2, quantization 2,
+       trigger 2, requantization 1, deskew 0), no other difference among
+       4,506 frames over 4,165 crossings
+     - 650 s
+
+Port data flips rarely change a frame. A flipped weight bit only matters
+for the one cycle in which the word is multiplied with a nonzero operand, and
+a change in its low bits is often lost in the requantization shift. We ran
+``top.upset_stream`` once by hand with ``+flips=150`` on seed 3 (RTL of commit
+632dbf9, before the gated registers), which excused 54 frames among 3,764
+(calibration 10 of 50 flips, link 42 of 50, port 2 of 50), counted 31 link
+flips as CRC errors and found no other difference in 580 s of CPU time.
 
 Network check
 -------------
