@@ -134,7 +134,8 @@ against the C reference model) unless another target is named.
 | Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
-| Datapath upsets | 140 flips, 20 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 22 frames excused within 150 cycles of their flip, no other difference among 4,398 frames | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
+| Datapath upsets | 140 flips, 20 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 14 frames excused within 150 cycles of their flip, no other difference among 4,506 frames over 4,165 crossings | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
+| Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 24 flips before their write, 48 corrections counted as expected, no uncorrectable count (`top.upset_writeback`); maintenance codewords: 191 flips, 32 corrections, every read and both banks match the model (`top.upset_maint`); register-slave hold registers: 132 flips, every later read correct (`top.upset_hold`); top-12 tree: 40 flips, 3 frames excused in 1,546 (`top.upset_bypass_tree`) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
 | Coverage of `rtl/` | 99.6% of lines (825/828) and 95.5% of branches (790/827), 2 exclusions | 90% of lines and of branches | `make coverage` |
 | Cover points | 39 of 39 hit | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
@@ -205,18 +206,21 @@ Each line is one issue and its reason.
   accepts either model outcome, chosen at the first cycle where the two
   differ. The specification also leaves open how long software must wait
   after a mode change before clearing an idle unit's clock enable.
-- Some unprotected flops receive no upsets in any run: the calibration
-  pipeline, the link lanes, the array port's data and write-back words, the
-  maintenance codeword registers and the hold registers of the register
-  slaves. The datapath upset test switches every assertion off for the two
-  edges after each flip, because the hold assertions of gated groups report
-  the flip itself and the simulator ignores the scope of `$assertoff`.
-- `top.upset_datapath` fails with seed 1. It flips a `last` bit of the
-  bypass top-12 tree, the bit reaches the tree root after assertions are back
-  on, and `a_top_ready` stops the run. Flips of the tree's valid and last bits
-  need a longer assertion window, or the assertion must be excused for the
-  crossing in flight. The draw changed when each `sae_gated_reg` became one
-  datapath target, so earlier runs did not hit this.
+- Every class of flop now receives upsets. The checks of the untriplicated
+  flops outside the datapath units follow our reading of the specification,
+  whose list of datapath flops names neither the calibration pipeline nor
+  the link lanes and which says nothing about the response hold registers of
+  the register slaves. A flip in such a hold register while a response waits
+  there changes that response (60 of 60 such flips into the `sae_csr_slave`
+  instances in `top.upset_hold`), so one upset can corrupt one slow-control
+  read or write response. Port data flips seldom reach a frame (2 of 50 in a
+  150-flip stream run), so that class is weakly covered, and
+  `top.upset_stream_full` has not been run. The upset runs switch every
+  assertion off for the two edges after a flip, and for the 150-cycle window
+  after a top-12 tree flip, because the hold assertions of gated registers
+  and `a_top_ready` report the flip itself and Verilator 5.052 applies
+  `$assertoff` to the whole model whatever its scope. One link word flip also
+  made `a_write` of a lane's stage register fire, for a reason not yet found.
 - `make pnr` has laid out only units of up to about 8,000 cells.
   `axil_decoder` passed on the RTL before the clock gates and was not laid
   out again. `link_rx`, `requant`, `formatter`,
