@@ -153,6 +153,16 @@ against the C reference model) unless another target is named.
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
 | `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
+## Release state
+
+This state is not named release 1.0. A release must have every feature of
+the requirements, no known data corruption or hang, and every check run on
+its own RTL. Still open are the layouts of `requant`, `formatter` and
+`weight_maintenance` and of the glue of the units past 40,000 cells, `make
+power`, `make gate`, `make test-full` and `make onnx` on the RTL of this
+state, the two missed power targets, and a single upset in a register
+slave's response hold register, which can change one slow-control response.
+
 ## Known issues
 
 Each line is one issue and its reason.
