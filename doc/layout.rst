@@ -98,10 +98,25 @@ Units
 -----
 
 The cut follows the module hierarchy. A unit must stay under about 40,000
-cells, so the large units are either laid out through one representative
-part (one column of the encoder array, one lane of the link receiver) or not
-at all. Cell counts are those of the latest layout run, or rounded from
-synthesis for the units not laid out yet.
+cells, so a larger unit is laid out through its parts, the modules it
+contains. Where a part is repeated we lay out one copy, for example one of
+the 32 encoder columns or one of the three merge nodes of the bypass. Cell
+counts are those of the latest layout run, or rounded from synthesis for the
+units not laid out yet.
+
+Each part is laid out at its own default parameters, and these are the
+parameters of its instances in ``sae_top`` with one exception.
+``sae_regfile`` defaults to 16 words of 72 bits, while a weight bank holds
+files of 10 words (weight slices) and 6 words (bias slices) of 72 bits. The
+``regfile`` layout is therefore larger than any file of a bank, and its read
+multiplexer has one more level. The deskew buffer uses the same module at
+8 words of 16 bits, and the formatter's buffers are laid out with the
+formatter.
+
+``sae_secded_dec`` is purely combinational. Its layout has no clock tree,
+and the SDC clock becomes a virtual clock, so only the paths from the
+codeword inputs to the outputs are timed. They get the 1,500 ps that the
+input and output budgets leave of the period.
 
 .. list-table::
    :header-rows: 1
@@ -110,6 +125,18 @@ synthesis for the units not laid out yet.
      - Top
      - Part of
      - Cells
+   * - ``csr_slave``
+     - ``sae_csr_slave``
+     - calibration, its slow-control port
+     - 271
+   * - ``secded_dec``
+     - ``sae_secded_dec``
+     - weight array port, one of 40 decoders
+     - 523
+   * - ``encoder_seq``
+     - ``sae_encoder_seq``
+     - encoder
+     - 1,032
    * - ``link_lane``
      - ``sae_link_lane``
      - link receiver, one of eight lanes
@@ -118,6 +145,14 @@ synthesis for the units not laid out yet.
      - ``sae_weight_counters``
      - weight store
      - 1,761
+   * - ``encoder_hidden``
+     - ``sae_encoder_hidden``
+     - encoder
+     - 3,000
+   * - ``regfile``
+     - ``sae_regfile``
+     - weight bank, at 16 words instead of 10 or 6
+     - 3,507
    * - ``timing``
      - ``sae_timing``
      - whole unit
@@ -130,6 +165,10 @@ synthesis for the units not laid out yet.
      - ``sae_link_align``
      - link receiver
      - 3,868
+   * - ``zero_sup``
+     - ``sae_zero_sup``
+     - bypass
+     - 5,400
    * - ``encoder_column``
      - ``sae_encoder_column``
      - encoder array, one of 32 columns
@@ -146,6 +185,18 @@ synthesis for the units not laid out yet.
      - ``sae_trigger``
      - whole unit
      - 7,842
+   * - ``sort8``
+     - ``sae_sort8``
+     - bypass
+     - 7,100
+   * - ``encoder_out``
+     - ``sae_encoder_out``
+     - encoder
+     - 9,500
+   * - ``top_merge``
+     - ``sae_top_merge``
+     - bypass, one of three merge nodes
+     - 13,800
    * - ``weight_maintenance``
      - ``sae_weight_maintenance``
      - weight store
@@ -176,9 +227,12 @@ area in square micrometres and peak memory in GB. Cells are the synthesized
 count, and utilization is the cell area over the core area after placement
 and timing repair. The commit is that of the RTL and the settings in the run.
 The clock-gating changes to ``sae_tmr_reg`` and the other units came in with
-``e9ab87a``, and the later commits in the table carry the same RTL and
-settings, changing only this document. The runs at ``22c6af7`` and
-``450121e`` are on the RTL from before those changes.
+``e9ab87a``, and the runs at ``037ae00``, ``8dbc0b0``, ``f76a3d2``,
+``4a5bb73``, ``6fd05bf`` and ``d36b6b9`` are on that RTL. ``485e188`` then
+built the triplicated registers written in every cycle without a clock gate.
+The runs at ``c3678f9`` and later, which include every part, are on the RTL
+with that change. The runs at ``22c6af7`` and ``450121e`` are on the RTL
+from before the clock gates.
 
 .. list-table::
    :header-rows: 1
@@ -198,6 +252,36 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - Peak memory
      - Result
      - Commit
+   * - ``csr_slave``
+     - 271
+     - 39
+     - 52.3 %
+     - +1245.8
+     - 0.0
+     - +1388.0
+     - +28.1
+     - +37.8
+     - 0
+     - 0
+     - 3 min
+     - 1.0
+     - pass
+     - ``9a7a262``
+   * - ``secded_dec``
+     - 523
+     - 76
+     - 53.3 %
+     - +737.4
+     - 0.0
+     - +1149.2
+     - +138.9
+     - +93.5
+     - 0
+     - 0
+     - 3 min
+     - 1.0
+     - pass
+     - ``9a7a262``
    * - ``link_lane``
      - 1,739
      - 305
@@ -228,6 +312,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 1.5
      - pass
      - ``e9ab87a``
+   * - ``regfile``
+     - 3,507
+     - 706
+     - 48.6 %
+     - +630.6
+     - 0.0
+     - +683.5
+     - +64.3
+     - +54.6
+     - 0
+     - 0
+     - 57 min
+     - 3.2
+     - pass
+     - ``7d7dc27``
    * - ``quant``
      - 3,853
      - 695
@@ -422,53 +521,84 @@ Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
-``link_rx`` have settings files but no layout yet, because
-layouts run one at a time and there was no time for them. ``axil_decoder``
-has not been laid out again on the clock-gating RTL. A run of 15,000 to
-35,000 cells is expected to take well over an hour and must not start while
-less than 12 GB of memory is available.
+``link_rx`` have settings files but no layout yet. ``axil_decoder`` has not
+been laid out again on the clock-gating RTL. The parts ``encoder_seq``,
+``encoder_hidden``, ``zero_sup``, ``sort8``, ``encoder_out`` and
+``top_merge`` are not laid out yet either. A run of 15,000 to 35,000 cells
+is expected to take well over an hour and must not start while less than
+12 GB of memory is available.
 
-Units not laid out
-------------------
+Units past 40,000 cells
+-----------------------
 
-These units are past the 40,000-cell limit and cannot be laid out whole with
-this flow. The unit sizes are those of ``make synth``. The sizes of the parts
-come from an earlier hierarchical synthesis of ``sae_top`` in the same flow
-and are rounded.
+These units cannot be laid out whole with this flow, so they are covered by
+the layouts of their parts. What is left is the unit's own logic outside its
+module parts, which only ``make synth`` times. The sizes below come from an
+earlier hierarchical synthesis of ``sae_top`` in the same flow, on the RTL
+before the clock gates, and are rounded. Every part has a settings file, and
+the results table gives those that have been laid out.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Parts that fit
-   * - ``sae_weight_store``
-     - 283,000
-     - ``sae_weight_csr`` (24,000), ``sae_weight_maintenance`` (17,000), ``sae_weight_counters`` (laid out)
-   * - ``sae_weight_bank`` (two in the store)
-     - 91,000 each
-     - none, a bank is 40 register files of 72-bit words
-   * - ``sae_weight_array_port``
-     - 55,000
-     - none as modules, most of it is the SECDED decoders
-   * - ``sae_encoder`` (array)
+     - Parts
+     - Left out
+   * - ``sae_encoder``
      - 176,000
-     - ``sae_encoder_column`` (laid out), ``sae_encoder_out`` (9,500), ``sae_encoder_hidden`` (2,900)
+     - ``sae_encoder_column`` (one of 32), ``sae_encoder_seq``,
+       ``sae_encoder_hidden``, ``sae_encoder_out``
+     - the array's operand registers and flags and the encoder's own logic
+       (1,000)
    * - ``sae_bypass``
      - 58,000
-     - ``sae_sort8`` (7,100), ``sae_top_merge`` (13,800 each), ``sae_zero_sup`` (5,300)
+     - ``sae_sort8``, ``sae_top_merge`` (one of three), ``sae_zero_sup``
+     - input registers, result booking and payload selection (4,500)
+   * - ``sae_weight_store``
+     - 283,000
+     - ``sae_weight_counters``, ``sae_weight_csr``,
+       ``sae_weight_maintenance``, and the parts of the banks and the array
+       port below
+     - its own logic (900)
+   * - ``sae_weight_bank`` (two in the store)
+     - 91,000 each
+     - ``sae_regfile`` at 16 words, in place of the 32 files of 10 words
+       (2,200 each) and 8 files of 6 words (1,400 each)
+     - the choice among the three writers (11,000)
+   * - ``sae_weight_array_port``
+     - 55,000
+     - ``sae_secded_dec`` (one of 40, 500 each)
+     - read tags, data registers and the write-back path (35,000)
    * - ``sae_deskew``
      - 50,000
      - none
+     - all of it
    * - ``sae_calib``
      - 48,000
-     - none
+     - ``sae_csr_slave``
+     - channel constants and lane pipelines (47,800)
+
+The encoder and the bypass are covered except for a few thousand cells of
+their own logic. The weight store is covered through its three children of
+its own and through parts of the banks and the array port, but most of the
+array port is its own logic, and the bank's files are only represented by a
+larger file.
+
+The deskew buffer and the calibration unit have no module part that carries
+their bulk. The deskew buffer keeps its energies in 64 instances of
+``sae_regfile`` at 8 words of 16 bits, which the default-size layout does not
+represent, and its slot registers and read schedule are its own logic. The
+calibration unit spends nearly all of its cells on the triplicated pedestal
+and gain registers of the 64 channels and on the eight lane pipelines, and
+only its slow-control port is a module. Covering either unit needs a split of
+its RTL into modules (one lane of each, for example) or a whole layout on a
+machine with more memory.
 
 A unit of 60,000 cells needs about 18 GB in this flow, and the units of
 2,000 to 8,000 cells above took 8 to 35 minutes each, most of it in the
 detailed router, so a unit of 50,000 cells or more would hold most of the
-shared machine for several hours. Most of these units are also register
-arrays or wide datapaths without a smaller module that shows their wiring.
+shared machine for several hours.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a
@@ -484,9 +614,9 @@ that runs combinationally through several units is therefore only timed in
 ``make synth``, without wires. The longest such path in the synthesized
 netlist runs from the encoder output stage through requantization and the
 weight store's capture logic to the read registers of the weight banks
-(48 cells deep). A layout of a representative part (one lane, one column)
-also leaves out the wiring of the whole unit, such as the operand fan-out to
-the 32 columns.
+(48 cells deep). A layout of a part also leaves out the wiring of its unit,
+such as the operand fan-out to the 32 encoder columns or the lists passed
+between the merge nodes of the bypass.
 
 The port delays of a layout run assume that the neighbour's flops see the
 same insertion delay as the reference flop. The real skew between two units
