@@ -282,6 +282,21 @@ from before the clock gates.
      - 1.0
      - pass
      - ``9a7a262``
+   * - ``encoder_seq``
+     - 1,032
+     - 205
+     - 58.3 %
+     - +264.1
+     - 0.0
+     - +517.7
+     - +54.9
+     - +37.3
+     - 0
+     - 0
+     - 10 min
+     - 1.3
+     - pass
+     - ``7d7dc27``
    * - ``link_lane``
      - 1,739
      - 305
@@ -522,11 +537,10 @@ Units with settings but no layout
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
 ``link_rx`` have settings files but no layout yet. ``axil_decoder`` has not
-been laid out again on the clock-gating RTL. The parts ``encoder_seq``,
-``encoder_hidden``, ``zero_sup``, ``sort8``, ``encoder_out`` and
-``top_merge`` are not laid out yet either. A run of 15,000 to 35,000 cells
-is expected to take well over an hour and must not start while less than
-12 GB of memory is available.
+been laid out again on the clock-gating RTL. The parts ``encoder_hidden``,
+``zero_sup``, ``sort8``, ``encoder_out`` and ``top_merge`` are not laid out
+yet either. A run of 15,000 to 35,000 cells is expected to take well over an
+hour and must not start while less than 12 GB of memory is available.
 
 Units past 40,000 cells
 -----------------------
