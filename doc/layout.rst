@@ -176,7 +176,7 @@ input and output budgets leave of the period.
    * - ``axil_decoder``
      - ``sae_axil_decoder``
      - whole unit, with its two queues
-     - 6,325
+     - 5,377
    * - ``clock_ctrl``
      - ``sae_clock_ctrl``
      - whole unit
@@ -387,6 +387,21 @@ from before the clock gates.
      - 2.0
      - pass
      - ``4a5bb73``
+   * - ``axil_decoder``
+     - 5,377
+     - 1,083
+     - 53.6 %
+     - +340.8
+     - 0.0
+     - +562.0
+     - +38.0
+     - +37.2
+     - 0
+     - 0
+     - 81 min
+     - 2.6
+     - pass
+     - ``632dbf9``
    * - ``encoder_column``
      - 5,877
      - 675
@@ -532,14 +547,18 @@ The detailed router took most of every run, for example 28 of the 35 minutes
 of the first ``quant`` run, and used little more than one thread on the
 loaded machine.
 
+The ``regfile`` part took far longer than its 3,507 cells suggest. Global
+routing found no overflow, but the first pass of the detailed router left
+about 1,000 violations among the 1,152 flops and their read multiplexer, and
+clearing them took 52 of the 57 minutes.
+
 Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
-``link_rx`` have settings files but no layout yet. ``axil_decoder`` has not
-been laid out again on the clock-gating RTL. The parts ``encoder_hidden``,
-``zero_sup``, ``sort8``, ``encoder_out`` and ``top_merge`` are not laid out
-yet either. A run of 15,000 to 35,000 cells is expected to take well over an
+``link_rx`` have settings files but no layout yet. The parts
+``encoder_hidden``, ``zero_sup``, ``sort8``, ``encoder_out`` and
+``top_merge`` are not laid out yet either. A run of 15,000 to 35,000 cells is expected to take well over an
 hour and must not start while less than 12 GB of memory is available.
 
 Units past 40,000 cells
