@@ -148,7 +148,7 @@ input and output budgets leave of the period.
    * - ``encoder_hidden``
      - ``sae_encoder_hidden``
      - encoder
-     - 3,000
+     - 2,957
    * - ``regfile``
      - ``sae_regfile``
      - weight bank, at 16 words instead of 10 or 6
@@ -327,6 +327,21 @@ from before the clock gates.
      - 1.5
      - pass
      - ``e9ab87a``
+   * - ``encoder_hidden``
+     - 2,957
+     - 466
+     - 48.9 %
+     - +448.0
+     - 0.0
+     - +602.9
+     - +43.9
+     - +42.7
+     - 0
+     - 0
+     - 20 min
+     - 1.8
+     - pass
+     - ``7d7dc27``
    * - ``regfile``
      - 3,507
      - 706
@@ -556,9 +571,8 @@ Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
-``link_rx`` have settings files but no layout yet. The parts
-``encoder_hidden``, ``zero_sup``, ``sort8``, ``encoder_out`` and
-``top_merge`` are not laid out yet either. A run of 15,000 to 35,000 cells is expected to take well over an
+``link_rx`` have settings files but no layout yet. The parts ``zero_sup``,
+``sort8``, ``encoder_out`` and ``top_merge`` are not laid out yet either. A run of 15,000 to 35,000 cells is expected to take well over an
 hour and must not start while less than 12 GB of memory is available.
 
 Units past 40,000 cells
