@@ -27,8 +27,9 @@ unit of 40,000 cells needs about 12 GB.
 
 A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
-the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``). Everything else, from
-the synthesis frontend to the corners, comes from the shared configuration.
+the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
+``PLACE_PINS_ARGS`` where a unit has many ports). Everything else, from the
+synthesis frontend to the corners, comes from the shared configuration.
 The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.
@@ -561,6 +562,13 @@ RTL it passed again, with 7,246 cells and a peak of 3.1 GB.
 The detailed router took most of every run, for example 28 of the 35 minutes
 of the first ``quant`` run, and used little more than one thread on the
 loaded machine.
+
+The first attempt at ``weight_maintenance`` stopped at pin placement. Its
+6,031 ports need more than the 2,652 pin slots around the die of a 45 %
+floorplan with the pins two tracks apart. At 20 % utilization and with a pin
+allowed on every track there are 7,940 slots, and the floorplan and pin
+placement of the first attempt's netlist pass with these settings. The unit
+has not been laid out with them yet.
 
 The ``regfile`` part took far longer than its 3,507 cells suggest. Global
 routing found no overflow, but the first pass of the detailed router left
