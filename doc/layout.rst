@@ -169,7 +169,7 @@ input and output budgets leave of the period.
    * - ``zero_sup``
      - ``sae_zero_sup``
      - bypass
-     - 5,400
+     - 5,441
    * - ``encoder_column``
      - ``sae_encoder_column``
      - encoder array, one of 32 columns
@@ -418,6 +418,21 @@ from before the clock gates.
      - 2.6
      - pass
      - ``632dbf9``
+   * - ``zero_sup``
+     - 5,441
+     - 817
+     - 48.9 %
+     - +1378.8
+     - 0.0
+     - +1684.7
+     - +31.5
+     - +39.3
+     - 0
+     - 0
+     - 27 min
+     - 3.4
+     - pass
+     - ``7d7dc27``
    * - ``encoder_column``
      - 5,877
      - 675
@@ -570,7 +585,9 @@ allowed on every track there are 7,940 slots, and the floorplan and pin
 placement of the first attempt's netlist pass with these settings. The unit
 has not been laid out with them yet.
 
-The ``regfile`` part took far longer than its 3,507 cells suggest. Global
+The ``zero_sup`` run was paused for two minutes in detailed routing, which
+its run time includes. The ``regfile`` part took far longer than its 3,507
+cells suggest. Global
 routing found no overflow, but the first pass of the detailed router left
 about 1,000 violations among the 1,152 flops and their read multiplexer, and
 clearing them took 52 of the 57 minutes.
@@ -579,9 +596,10 @@ Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
-``link_rx`` have settings files but no layout yet. The parts ``zero_sup``,
-``sort8``, ``encoder_out`` and ``top_merge`` are not laid out yet either. A run of 15,000 to 35,000 cells is expected to take well over an
-hour and must not start while less than 12 GB of memory is available.
+``link_rx`` have settings files but no layout yet, and neither have the parts
+``sort8``, ``encoder_out`` and ``top_merge``. A run of 15,000 to 35,000
+cells is expected to take well over an hour and must not start while less
+than 12 GB of memory is available.
 
 Units past 40,000 cells
 -----------------------
@@ -651,7 +669,7 @@ its RTL into modules (one lane of each, for example) or a whole layout on a
 machine with more memory.
 
 A unit of 60,000 cells needs about 18 GB in this flow, and the units of
-2,000 to 8,000 cells above took 8 to 35 minutes each, most of it in the
+1,000 to 8,000 cells above took 8 to 81 minutes each, most of it in the
 detailed router, so a unit of 50,000 cells or more would hold most of the
 shared machine for several hours.
 
