@@ -585,12 +585,13 @@ allowed on every track there are 7,940 slots, and the floorplan and pin
 placement of the first attempt's netlist pass with these settings. The unit
 has not been laid out with them yet.
 
-The ``zero_sup`` run was paused for two minutes in detailed routing, which
-its run time includes. The ``regfile`` part took far longer than its 3,507
-cells suggest. Global
+The ``regfile`` part took far longer than its 3,507 cells suggest. Global
 routing found no overflow, but the first pass of the detailed router left
 about 1,000 violations among the 1,152 flops and their read multiplexer, and
-clearing them took 52 of the 57 minutes.
+clearing them took 52 of the 57 minutes. The ``zero_sup`` run was paused
+for two minutes in detailed routing, to free its two cores for the pin
+placement check of ``weight_maintenance``, and its run time includes the
+pause.
 
 Units with settings but no layout
 ---------------------------------
