@@ -654,10 +654,10 @@ the results table gives those that have been laid out.
      - channel constants and lane pipelines (47,800)
 
 The encoder and the bypass are covered except for a few thousand cells of
-their own logic. The weight store is covered through its three children of
-its own and through parts of the banks and the array port, but most of the
-array port is its own logic, and the bank's files are only represented by a
-larger file.
+their own logic. The weight store is covered through its counters, its
+slow-control child and its maintenance pipeline, and through parts of the
+banks and the array port. Most of the array port is its own logic, though,
+and the files of a bank are represented only by a larger file.
 
 The deskew buffer and the calibration unit have no module part that carries
 their bulk. The deskew buffer keeps its energies in 64 instances of
@@ -670,7 +670,7 @@ its RTL into modules (one lane of each, for example) or a whole layout on a
 machine with more memory.
 
 A unit of 60,000 cells needs about 18 GB in this flow, and the units of
-1,000 to 8,000 cells above took 8 to 81 minutes each, most of it in the
+300 to 8,000 cells above took 3 to 81 minutes each, most of it in the
 detailed router, so a unit of 50,000 cells or more would hold most of the
 shared machine for several hours.
 
