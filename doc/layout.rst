@@ -185,7 +185,7 @@ input and output budgets leave of the period.
    * - ``trigger``
      - ``sae_trigger``
      - whole unit
-     - 7,842
+     - 7,398
    * - ``sort8``
      - ``sae_sort8``
      - bypass
@@ -232,8 +232,9 @@ The clock-gating changes to ``sae_tmr_reg`` and the other units came in with
 ``4a5bb73``, ``6fd05bf`` and ``d36b6b9`` are on that RTL. ``485e188`` then
 built the triplicated registers written in every cycle without a clock gate.
 The runs at ``c3678f9`` and later, which include every part, are on the RTL
-with that change. The runs at ``22c6af7`` and ``450121e`` are on the RTL
-from before the clock gates.
+with that change. The ``trigger`` run at ``ced70a5`` also has
+``sae_gated_reg`` for the registers that load on a single enable. The runs
+at ``22c6af7`` and ``450121e`` are on the RTL from before the clock gates.
 
 .. list-table::
    :header-rows: 1
@@ -478,6 +479,21 @@ from before the clock gates.
      - 3.1
      - pass
      - ``c3678f9``
+   * - ``trigger``
+     - 7,398
+     - 1,146
+     - 48.9 %
+     - +176.0
+     - 0.0
+     - +494.4
+     - +46.1
+     - +38.2
+     - 0
+     - 0
+     - 74 min
+     - 3.4
+     - pass
+     - ``ced70a5``
    * - ``quant``
      - 4,104
      - 699
@@ -572,7 +588,8 @@ at ``trigger`` was stopped in detailed routing by the kernel's out-of-memory
 killer while the shared machine was full. On the second attempt it needed no
 hold buffer either (the first had inserted 345), and the detailed router
 peaked at 6.0 GB, far more than its 7,842 cells suggest. On the clock-gating
-RTL it passed again, with 7,246 cells and a peak of 3.1 GB.
+RTL it passed again, with 7,246 cells and a peak of 3.1 GB, and at
+``ced70a5`` with 7,398 cells and a peak of 3.4 GB.
 
 The detailed router took most of every run, for example 28 of the 35 minutes
 of the first ``quant`` run, and used little more than one thread on the
