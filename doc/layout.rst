@@ -217,7 +217,7 @@ input and output budgets leave of the period.
    * - ``link_rx``
      - ``sae_link_rx``
      - whole unit
-     - 34,000
+     - 26,186
 
 Results
 -------
@@ -494,6 +494,21 @@ at ``22c6af7`` and ``450121e`` are on the RTL from before the clock gates.
      - 3.4
      - pass
      - ``ced70a5``
+   * - ``link_rx``
+     - 26,186
+     - 4,921
+     - 51.2 %
+     - +213.2
+     - 0.0
+     - +477.8
+     - +26.8
+     - +27.5
+     - 0
+     - 0
+     - 172 min
+     - 10.1
+     - pass
+     - ``632dbf9``
    * - ``quant``
      - 4,104
      - 699
@@ -613,11 +628,12 @@ pause.
 Units with settings but no layout
 ---------------------------------
 
-``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
-``link_rx`` have settings files but no layout yet, and neither have the parts
-``sort8``, ``encoder_out`` and ``top_merge``. A run of 15,000 to 35,000
-cells is expected to take well over an hour and must not start while less
-than 12 GB of memory is available.
+``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
+settings files but no layout yet, and neither have the parts ``sort8``,
+``encoder_out`` and ``top_merge``. A run of 15,000 to 35,000 cells takes
+hours and must not start while less than 12 GB of memory is available. For
+example, ``link_rx`` (26,186 cells) took 172 minutes on four threads and
+peaked at 10.1 GB.
 
 Units past 40,000 cells
 -----------------------
