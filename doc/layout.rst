@@ -206,6 +206,10 @@ input and output budgets leave of the period.
      - ``sae_weight_csr``
      - weight store
      - 24,000
+   * - ``link_rx``
+     - ``sae_link_rx``
+     - whole unit
+     - 26,186
    * - ``formatter``
      - ``sae_formatter``
      - whole unit
@@ -214,10 +218,6 @@ input and output budgets leave of the period.
      - ``sae_requant``
      - whole unit
      - 33,000
-   * - ``link_rx``
-     - ``sae_link_rx``
-     - whole unit
-     - 26,186
 
 Results
 -------
