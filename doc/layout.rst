@@ -640,34 +640,35 @@ Units past 40,000 cells
 
 These units cannot be laid out whole with this flow, so they are covered by
 the layouts of their parts. What is left is the unit's own logic outside its
-module parts, which only ``make synth`` times. The sizes below come from an
-earlier hierarchical synthesis of ``sae_top`` in the same flow, on the RTL
-before the clock gates, and are rounded. Every part has a settings file, and
-the results table gives those that have been laid out.
+module parts, which only ``make synth`` times, and the parts that have
+settings but no layout yet. The sizes below come from an earlier
+hierarchical synthesis of ``sae_top`` in the same flow, on the RTL before the
+clock gates, and are rounded.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Parts
-     - Left out
+     - Parts laid out
+     - Not laid out
    * - ``sae_encoder``
      - 176,000
      - ``sae_encoder_column`` (one of 32), ``sae_encoder_seq``,
-       ``sae_encoder_hidden``, ``sae_encoder_out``
-     - the array's operand registers and flags and the encoder's own logic
-       (1,000)
+       ``sae_encoder_hidden``
+     - ``sae_encoder_out`` (9,500), the array's operand registers and flags
+       and the encoder's own logic (1,000)
    * - ``sae_bypass``
      - 58,000
-     - ``sae_sort8``, ``sae_top_merge`` (one of three), ``sae_zero_sup``
-     - input registers, result booking and payload selection (4,500)
+     - ``sae_zero_sup``
+     - ``sae_sort8`` (7,100), ``sae_top_merge`` (three of 13,800), input
+       registers, result booking and payload selection (4,500)
    * - ``sae_weight_store``
      - 283,000
-     - ``sae_weight_counters``, ``sae_weight_csr``,
-       ``sae_weight_maintenance``, and the parts of the banks and the array
-       port below
-     - its own logic (900)
+     - ``sae_weight_counters``, and the parts of the banks and the array port
+       below
+     - ``sae_weight_csr`` (24,000), ``sae_weight_maintenance`` (17,000), its
+       own logic (900)
    * - ``sae_weight_bank`` (two in the store)
      - 91,000 each
      - ``sae_regfile`` at 16 words, in place of the 32 files of 10 words
@@ -686,11 +687,13 @@ the results table gives those that have been laid out.
      - ``sae_csr_slave``
      - channel constants and lane pipelines (47,800)
 
-The encoder and the bypass are covered except for a few thousand cells of
-their own logic. The weight store is covered through its counters, its
-slow-control child and its maintenance pipeline, and through parts of the
-banks and the array port. Most of the array port is its own logic, though,
-and the files of a bank are represented only by a larger file.
+Once ``sae_encoder_out`` and ``sae_top_merge`` are laid out, the encoder and
+the bypass will be covered except for a few thousand cells of their own
+logic. Both have settings files, and they were not run for lack of time. The
+weight store is covered through its counters, and its slow-control child and
+maintenance pipeline wait for their layouts. Most of the array port is its
+own logic, though, and the files of a bank are represented only by a larger
+file.
 
 The deskew buffer and the calibration unit have no module part that carries
 their bulk. The deskew buffer keeps its energies in 64 instances of
