@@ -610,6 +610,10 @@ The detailed router took most of every run, for example 28 of the 35 minutes
 of the first ``quant`` run, and used little more than one thread on the
 loaded machine.
 
+The first attempt at ``formatter`` (at ``ced70a5``) was stopped in detailed
+routing by the kernel's out-of-memory killer at 8.4 GB, while the shared
+machine was full.
+
 The first attempt at ``weight_maintenance`` stopped at pin placement. Its
 6,031 ports need more than the 2,652 pin slots around the die of a 45 %
 floorplan with the pins two tracks apart. At 20 % utilization and with a pin
