@@ -182,14 +182,14 @@ input and output budgets leave of the period.
      - ``sae_clock_ctrl``
      - whole unit
      - 6,937
+   * - ``sort8``
+     - ``sae_sort8``
+     - bypass
+     - 6,977
    * - ``trigger``
      - ``sae_trigger``
      - whole unit
      - 7,398
-   * - ``sort8``
-     - ``sae_sort8``
-     - bypass
-     - 7,100
    * - ``encoder_out``
      - ``sae_encoder_out``
      - encoder
@@ -464,6 +464,21 @@ at ``22c6af7`` and ``450121e`` are on the RTL from before the clock gates.
      - 3.6
      - pass
      - ``6fd05bf``
+   * - ``sort8``
+     - 6,977
+     - 1,036
+     - 46.7 %
+     - +1083.4
+     - 0.0
+     - +1525.3
+     - +41.7
+     - +40.7
+     - 0
+     - 0
+     - 30 min
+     - 2.8
+     - pass
+     - ``7d7dc27``
    * - ``trigger``
      - 7,246
      - 1,129
@@ -633,7 +648,7 @@ Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
-settings files but no layout yet, and neither have the parts ``sort8``,
+settings files but no layout yet, and neither have the parts
 ``encoder_out`` and ``top_merge``. A run of 15,000 to 35,000 cells takes
 hours and must not start while less than 12 GB of memory is available. For
 example, ``link_rx`` (26,186 cells) took 172 minutes on four threads and
@@ -664,9 +679,9 @@ clock gates, and are rounded.
        and the encoder's own logic (1,000)
    * - ``sae_bypass``
      - 58,000
-     - ``sae_zero_sup``
-     - ``sae_sort8`` (7,100), ``sae_top_merge`` (three of 13,800), input
-       registers, result booking and payload selection (4,500)
+     - ``sae_zero_sup``, ``sae_sort8``
+     - ``sae_top_merge`` (three of 13,800), input registers, result booking
+       and payload selection (4,500)
    * - ``sae_weight_store``
      - 283,000
      - ``sae_weight_counters``, and the parts of the banks and the array port
