@@ -27,8 +27,9 @@ unit of 40,000 cells needs about 12 GB.
 
 A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
-the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``). Everything else, from
-the synthesis frontend to the corners, comes from the shared configuration.
+the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
+``PLACE_PINS_ARGS`` where a unit has many ports). Everything else, from the
+synthesis frontend to the corners, comes from the shared configuration.
 The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.
@@ -98,10 +99,25 @@ Units
 -----
 
 The cut follows the module hierarchy. A unit must stay under about 40,000
-cells, so the large units are either laid out through one representative
-part (one column of the encoder array, one lane of the link receiver) or not
-at all. Cell counts are those of the latest layout run, or rounded from
-synthesis for the units not laid out yet.
+cells, so a larger unit is laid out through its parts, the modules it
+contains. Where a part is repeated we lay out one copy, for example one of
+the 32 encoder columns or one of the three merge nodes of the bypass. Cell
+counts are those of the latest layout run, or rounded from synthesis for the
+units not laid out yet.
+
+Each part is laid out at its own default parameters, and these are the
+parameters of its instances in ``sae_top`` with one exception.
+``sae_regfile`` defaults to 16 words of 72 bits, while a weight bank holds
+files of 10 words (weight slices) and 6 words (bias slices) of 72 bits. The
+``regfile`` layout is therefore larger than any file of a bank, and its read
+multiplexer has one more level. The deskew buffer uses the same module at
+8 words of 16 bits, and the formatter's buffers are laid out with the
+formatter.
+
+``sae_secded_dec`` is purely combinational. Its layout has no clock tree,
+and the SDC clock becomes a virtual clock, so only the paths from the
+codeword inputs to the outputs are timed. They get the 1,500 ps that the
+input and output budgets leave of the period.
 
 .. list-table::
    :header-rows: 1
@@ -110,6 +126,18 @@ synthesis for the units not laid out yet.
      - Top
      - Part of
      - Cells
+   * - ``csr_slave``
+     - ``sae_csr_slave``
+     - calibration, its slow-control port
+     - 271
+   * - ``secded_dec``
+     - ``sae_secded_dec``
+     - weight array port, one of 40 decoders
+     - 523
+   * - ``encoder_seq``
+     - ``sae_encoder_seq``
+     - encoder
+     - 1,032
    * - ``link_lane``
      - ``sae_link_lane``
      - link receiver, one of eight lanes
@@ -118,6 +146,14 @@ synthesis for the units not laid out yet.
      - ``sae_weight_counters``
      - weight store
      - 1,761
+   * - ``encoder_hidden``
+     - ``sae_encoder_hidden``
+     - encoder
+     - 2,957
+   * - ``regfile``
+     - ``sae_regfile``
+     - weight bank, at 16 words instead of 10 or 6
+     - 3,507
    * - ``timing``
      - ``sae_timing``
      - whole unit
@@ -130,6 +166,10 @@ synthesis for the units not laid out yet.
      - ``sae_link_align``
      - link receiver
      - 3,868
+   * - ``zero_sup``
+     - ``sae_zero_sup``
+     - bypass
+     - 5,441
    * - ``encoder_column``
      - ``sae_encoder_column``
      - encoder array, one of 32 columns
@@ -137,15 +177,27 @@ synthesis for the units not laid out yet.
    * - ``axil_decoder``
      - ``sae_axil_decoder``
      - whole unit, with its two queues
-     - 6,325
+     - 5,377
    * - ``clock_ctrl``
      - ``sae_clock_ctrl``
      - whole unit
      - 6,937
+   * - ``sort8``
+     - ``sae_sort8``
+     - bypass
+     - 6,977
    * - ``trigger``
      - ``sae_trigger``
      - whole unit
-     - 7,842
+     - 7,398
+   * - ``encoder_out``
+     - ``sae_encoder_out``
+     - encoder
+     - 9,500
+   * - ``top_merge``
+     - ``sae_top_merge``
+     - bypass, one of three merge nodes
+     - 13,800
    * - ``weight_maintenance``
      - ``sae_weight_maintenance``
      - weight store
@@ -154,6 +206,10 @@ synthesis for the units not laid out yet.
      - ``sae_weight_csr``
      - weight store
      - 24,000
+   * - ``link_rx``
+     - ``sae_link_rx``
+     - whole unit
+     - 26,186
    * - ``formatter``
      - ``sae_formatter``
      - whole unit
@@ -162,10 +218,6 @@ synthesis for the units not laid out yet.
      - ``sae_requant``
      - whole unit
      - 33,000
-   * - ``link_rx``
-     - ``sae_link_rx``
-     - whole unit
-     - 34,000
 
 Results
 -------
@@ -176,9 +228,13 @@ area in square micrometres and peak memory in GB. Cells are the synthesized
 count, and utilization is the cell area over the core area after placement
 and timing repair. The commit is that of the RTL and the settings in the run.
 The clock-gating changes to ``sae_tmr_reg`` and the other units came in with
-``e9ab87a``, and the later commits in the table carry the same RTL and
-settings, changing only this document. The runs at ``22c6af7`` and
-``450121e`` are on the RTL from before those changes.
+``e9ab87a``, and the runs at ``037ae00``, ``8dbc0b0``, ``f76a3d2``,
+``4a5bb73``, ``6fd05bf`` and ``d36b6b9`` are on that RTL. ``485e188`` then
+built the triplicated registers written in every cycle without a clock gate.
+The runs at ``c3678f9`` and later, which include every part, are on the RTL
+with that change. The ``trigger`` run at ``ced70a5`` also has
+``sae_gated_reg`` for the registers that load on a single enable. The runs
+at ``22c6af7`` and ``450121e`` are on the RTL from before the clock gates.
 
 .. list-table::
    :header-rows: 1
@@ -198,6 +254,51 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - Peak memory
      - Result
      - Commit
+   * - ``csr_slave``
+     - 271
+     - 39
+     - 52.3 %
+     - +1245.8
+     - 0.0
+     - +1388.0
+     - +28.1
+     - +37.8
+     - 0
+     - 0
+     - 3 min
+     - 1.0
+     - pass
+     - ``9a7a262``
+   * - ``secded_dec``
+     - 523
+     - 76
+     - 53.3 %
+     - +737.4
+     - 0.0
+     - +1149.2
+     - +138.9
+     - +93.5
+     - 0
+     - 0
+     - 3 min
+     - 1.0
+     - pass
+     - ``9a7a262``
+   * - ``encoder_seq``
+     - 1,032
+     - 205
+     - 58.3 %
+     - +264.1
+     - 0.0
+     - +517.7
+     - +54.9
+     - +37.3
+     - 0
+     - 0
+     - 10 min
+     - 1.3
+     - pass
+     - ``7d7dc27``
    * - ``link_lane``
      - 1,739
      - 305
@@ -228,6 +329,36 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 1.5
      - pass
      - ``e9ab87a``
+   * - ``encoder_hidden``
+     - 2,957
+     - 466
+     - 48.9 %
+     - +448.0
+     - 0.0
+     - +602.9
+     - +43.9
+     - +42.7
+     - 0
+     - 0
+     - 20 min
+     - 1.8
+     - pass
+     - ``7d7dc27``
+   * - ``regfile``
+     - 3,507
+     - 706
+     - 48.6 %
+     - +630.6
+     - 0.0
+     - +683.5
+     - +64.3
+     - +54.6
+     - 0
+     - 0
+     - 57 min
+     - 3.2
+     - pass
+     - ``7d7dc27``
    * - ``quant``
      - 3,853
      - 695
@@ -273,6 +404,36 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 2.0
      - pass
      - ``4a5bb73``
+   * - ``axil_decoder``
+     - 5,377
+     - 1,083
+     - 53.6 %
+     - +340.8
+     - 0.0
+     - +562.0
+     - +38.0
+     - +37.2
+     - 0
+     - 0
+     - 81 min
+     - 2.6
+     - pass
+     - ``632dbf9``
+   * - ``zero_sup``
+     - 5,441
+     - 817
+     - 48.9 %
+     - +1378.8
+     - 0.0
+     - +1684.7
+     - +31.5
+     - +39.3
+     - 0
+     - 0
+     - 27 min
+     - 3.4
+     - pass
+     - ``7d7dc27``
    * - ``encoder_column``
      - 5,877
      - 675
@@ -303,6 +464,21 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 3.6
      - pass
      - ``6fd05bf``
+   * - ``sort8``
+     - 6,977
+     - 1,036
+     - 46.7 %
+     - +1083.4
+     - 0.0
+     - +1525.3
+     - +41.7
+     - +40.7
+     - 0
+     - 0
+     - 30 min
+     - 2.8
+     - pass
+     - ``7d7dc27``
    * - ``trigger``
      - 7,246
      - 1,129
@@ -318,6 +494,36 @@ settings, changing only this document. The runs at ``22c6af7`` and
      - 3.1
      - pass
      - ``c3678f9``
+   * - ``trigger``
+     - 7,398
+     - 1,146
+     - 48.9 %
+     - +176.0
+     - 0.0
+     - +494.4
+     - +46.1
+     - +38.2
+     - 0
+     - 0
+     - 74 min
+     - 3.4
+     - pass
+     - ``ced70a5``
+   * - ``link_rx``
+     - 26,186
+     - 4,921
+     - 51.2 %
+     - +213.2
+     - 0.0
+     - +477.8
+     - +26.8
+     - +27.5
+     - 0
+     - 0
+     - 172 min
+     - 10.1
+     - pass
+     - ``632dbf9``
    * - ``quant``
      - 4,104
      - 699
@@ -412,63 +618,116 @@ at ``trigger`` was stopped in detailed routing by the kernel's out-of-memory
 killer while the shared machine was full. On the second attempt it needed no
 hold buffer either (the first had inserted 345), and the detailed router
 peaked at 6.0 GB, far more than its 7,842 cells suggest. On the clock-gating
-RTL it passed again, with 7,246 cells and a peak of 3.1 GB.
+RTL it passed again, with 7,246 cells and a peak of 3.1 GB, and at
+``ced70a5`` with 7,398 cells and a peak of 3.4 GB.
 
 The detailed router took most of every run, for example 28 of the 35 minutes
 of the first ``quant`` run, and used little more than one thread on the
 loaded machine.
 
+The first attempt at ``formatter`` (at ``ced70a5``) was stopped in detailed
+routing by the kernel's out-of-memory killer at 8.4 GB, while the shared
+machine was full.
+
+The first attempt at ``weight_maintenance`` stopped at pin placement. Its
+6,031 ports need more than the 2,652 pin slots around the die of a 45 %
+floorplan with the pins two tracks apart. At 20 % utilization and with a pin
+allowed on every track there are 7,940 slots, and the floorplan and pin
+placement of the first attempt's netlist pass with these settings. The unit
+has not been laid out with them yet.
+
+The ``regfile`` part took far longer than its 3,507 cells suggest. Global
+routing found no overflow, but the first pass of the detailed router left
+about 1,000 violations among the 1,152 flops and their read multiplexer, and
+clearing them took 52 of the 57 minutes. The ``zero_sup`` run was paused
+for two minutes in detailed routing, to free its two cores for the pin
+placement check of ``weight_maintenance``, and its run time includes the
+pause.
+
 Units with settings but no layout
 ---------------------------------
 
-``weight_maintenance``, ``weight_csr``, ``formatter``, ``requant`` and
-``link_rx`` have settings files but no layout yet, because
-layouts run one at a time and there was no time for them. ``axil_decoder``
-has not been laid out again on the clock-gating RTL. A run of 15,000 to
-35,000 cells is expected to take well over an hour and must not start while
-less than 12 GB of memory is available.
+``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
+settings files but no layout yet, and neither have the parts
+``encoder_out`` and ``top_merge``. A run of 15,000 to 35,000 cells takes
+hours and must not start while less than 12 GB of memory is available. For
+example, ``link_rx`` (26,186 cells) took 172 minutes on four threads and
+peaked at 10.1 GB.
 
-Units not laid out
-------------------
+Units past 40,000 cells
+-----------------------
 
-These units are past the 40,000-cell limit and cannot be laid out whole with
-this flow. The unit sizes are those of ``make synth``. The sizes of the parts
-come from an earlier hierarchical synthesis of ``sae_top`` in the same flow
-and are rounded.
+These units cannot be laid out whole with this flow, so they are covered by
+the layouts of their parts. What is left is the unit's own logic outside its
+module parts, which only ``make synth`` times, and the parts that have
+settings but no layout yet. The sizes below come from an earlier
+hierarchical synthesis of ``sae_top`` in the same flow, on the RTL before the
+clock gates, and are rounded.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Parts that fit
-   * - ``sae_weight_store``
-     - 283,000
-     - ``sae_weight_csr`` (24,000), ``sae_weight_maintenance`` (17,000), ``sae_weight_counters`` (laid out)
-   * - ``sae_weight_bank`` (two in the store)
-     - 91,000 each
-     - none, a bank is 40 register files of 72-bit words
-   * - ``sae_weight_array_port``
-     - 55,000
-     - none as modules, most of it is the SECDED decoders
-   * - ``sae_encoder`` (array)
+     - Parts laid out
+     - Not laid out
+   * - ``sae_encoder``
      - 176,000
-     - ``sae_encoder_column`` (laid out), ``sae_encoder_out`` (9,500), ``sae_encoder_hidden`` (2,900)
+     - ``sae_encoder_column`` (one of 32), ``sae_encoder_seq``,
+       ``sae_encoder_hidden``
+     - ``sae_encoder_out`` (9,500), the array's operand registers and flags
+       and the encoder's own logic (1,000)
    * - ``sae_bypass``
      - 58,000
-     - ``sae_sort8`` (7,100), ``sae_top_merge`` (13,800 each), ``sae_zero_sup`` (5,300)
+     - ``sae_zero_sup``, ``sae_sort8``
+     - ``sae_top_merge`` (three of 13,800), input registers, result booking
+       and payload selection (4,500)
+   * - ``sae_weight_store``
+     - 283,000
+     - ``sae_weight_counters``, and the parts of the banks and the array port
+       below
+     - ``sae_weight_csr`` (24,000), ``sae_weight_maintenance`` (17,000), its
+       own logic (900)
+   * - ``sae_weight_bank`` (two in the store)
+     - 91,000 each
+     - ``sae_regfile`` at 16 words, in place of the 32 files of 10 words
+       (2,200 each) and 8 files of 6 words (1,400 each)
+     - the choice among the three writers (11,000)
+   * - ``sae_weight_array_port``
+     - 55,000
+     - ``sae_secded_dec`` (one of 40, 500 each)
+     - read tags, data registers and the write-back path (35,000)
    * - ``sae_deskew``
      - 50,000
      - none
+     - all of it
    * - ``sae_calib``
      - 48,000
-     - none
+     - ``sae_csr_slave``
+     - channel constants and lane pipelines (47,800)
+
+Once ``sae_encoder_out`` and ``sae_top_merge`` are laid out, the encoder and
+the bypass will be covered except for a few thousand cells of their own
+logic. Both have settings files, and they were not run for lack of time. The
+weight store is covered through its counters, and its slow-control child and
+maintenance pipeline wait for their layouts. Most of the array port is its
+own logic, though, and the files of a bank are represented only by a larger
+file.
+
+The deskew buffer and the calibration unit have no module part that carries
+their bulk. The deskew buffer keeps its energies in 64 instances of
+``sae_regfile`` at 8 words of 16 bits, which the default-size layout does not
+represent, and its slot registers and read schedule are its own logic. The
+calibration unit spends nearly all of its cells on the triplicated pedestal
+and gain registers of the 64 channels and on the eight lane pipelines, and
+only its slow-control port is a module. Covering either unit needs a split of
+its RTL into modules (one lane of each, for example) or a whole layout on a
+machine with more memory.
 
 A unit of 60,000 cells needs about 18 GB in this flow, and the units of
-2,000 to 8,000 cells above took 8 to 35 minutes each, most of it in the
+300 to 8,000 cells above took 3 to 81 minutes each, most of it in the
 detailed router, so a unit of 50,000 cells or more would hold most of the
-shared machine for several hours. Most of these units are also register
-arrays or wide datapaths without a smaller module that shows their wiring.
+shared machine for several hours.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a
@@ -484,9 +743,9 @@ that runs combinationally through several units is therefore only timed in
 ``make synth``, without wires. The longest such path in the synthesized
 netlist runs from the encoder output stage through requantization and the
 weight store's capture logic to the read registers of the weight banks
-(48 cells deep). A layout of a representative part (one lane, one column)
-also leaves out the wiring of the whole unit, such as the operand fan-out to
-the 32 columns.
+(48 cells deep). A layout of a part also leaves out the wiring of its unit,
+such as the operand fan-out to the 32 encoder columns or the lists passed
+between the merge nodes of the bypass.
 
 The port delays of a layout run assume that the neighbour's flops see the
 same insertion delay as the reference flop. The real skew between two units
