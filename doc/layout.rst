@@ -235,6 +235,12 @@ The runs at ``c3678f9`` and later, which include every part, are on the RTL
 with that change. The ``trigger`` run at ``ced70a5`` also has
 ``sae_gated_reg`` for the registers that load on a single enable. The runs
 at ``22c6af7`` and ``450121e`` are on the RTL from before the clock gates.
+Two RTL changes came after ``ced70a5``: the STATUS bits at a bank swap
+(``sae_timing``, and the bank-swap logic of the weight store) and one shared
+zero-flag register in ``sae_encoder_seq`` and ``sae_encoder_array``. The
+``timing`` and ``encoder_seq`` layouts in the table are therefore on the RTL
+before these changes. Every other laid-out unit has the same RTL as the
+current state.
 
 .. list-table::
    :header-rows: 1
@@ -649,7 +655,9 @@ Units with settings but no layout
 
 ``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
 settings files but no layout yet, and neither have the parts
-``encoder_out`` and ``top_merge``. A run of 15,000 to 35,000 cells takes
+``encoder_out`` and ``top_merge``. ``requant`` was queued after ``link_rx``
+and stopped at its start, because it could not finish within the time of
+this round. A run of 15,000 to 35,000 cells takes
 hours and must not start while less than 12 GB of memory is available. For
 example, ``link_rx`` (26,186 cells) took 172 minutes on four threads and
 peaked at 10.1 GB.
