@@ -130,28 +130,28 @@ against the C reference model) unless another target is named.
 | Latency from the last input word to the last frame word | 76 cycles on every full frame over 100,519 crossings in `top.upset_full`, with modes, output lanes and lane enables changing and 26 bank swaps under traffic (RTL with the clock gates, b7dccd1) | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
-| Top-level runs | 57 of 57 pass, among them `top.mode_phase` (64/16 and 32/8), which lands mode, output-lane, clock-enable and lane-enable writes at each of the ten cycles of a crossing | all | `make test` |
-| Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds) | all | `make test` |
+| Top-level runs | 63 of 63 pass (ef638d6), among them `top.mode_phase` (64/16 and 32/8), which lands mode, output-lane, clock-enable and lane-enable writes at each of the ten cycles of a crossing, `top.swap_cutoff`, which sends the bank-swap command around the swap cutoff and reads the three STATUS registers there, and the upset runs of every flop class | all | `make test` |
+| Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 140 flips, 20 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 14 frames excused within 150 cycles of their flip, no other difference among 4,506 frames over 4,165 crossings | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
 | Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 24 flips before their write, 48 corrections counted as expected, no uncorrectable count (`top.upset_writeback`); maintenance codewords: 191 flips, 32 corrections, every read and both banks match the model (`top.upset_maint`); register-slave hold registers: 132 flips, every later read correct (`top.upset_hold`); top-12 tree: 40 flips, 3 frames excused in 1,546 (`top.upset_bypass_tree`) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
-| Coverage of `rtl/` | 99.6% of lines (825/828) and 95.5% of branches (790/827), 2 exclusions | 90% of lines and of branches | `make coverage` |
+| Coverage of `rtl/` | 99.6% of lines (799/802) and 96.9% of branches (784/809), 2 exclusions (ef638d6) | 90% of lines and of branches | `make coverage` |
 | Cover points | 39 of 39 hit | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
-| Mutants | 28 of 30 caught by their own catching test, 2 waived as equivalent | 30, at most 2 waived | `make mutants` |
-| Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this release's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | 697,448 cells, 104,233 um2, 123,191 flops, 5,961 latches; 49 minutes (437307e, the RTL of this release) | none | `make synth` |
+| Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (ef638d6) | 30, at most 2 waived | `make mutants` |
+| Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this round's changes, which do not touch the model's network) | 10,000 | `make onnx` |
+| Synthesis, default build | 697,448 cells, 104,233 um2, 123,191 flops, 5,961 latches; 49 minutes (437307e) | none | `make synth` |
 | Worst setup slack at WC (SS), ideal clock, no wires | +164.0 ps to flops, 0 ps to latches (met by borrowing), +154.3 ps at the clock-gating checks (437307e) | no negative slack | `make synth` |
 | Worst hold slack at BC (FF), before hold repair | +32.3 ps (437307e) | no negative slack after layout | `make synth` |
 | Redundant copies kept by synthesis | 375 triplicated registers with 20,709 copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,987 clock gates with 5,961 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (437307e) | every copy | `make synth` |
-| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,985, 0.0 at a borrowing gate latch with +170.3 ps at its gating check, +38.1), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6) and `trigger` (7,246, +217.9, +32.4). On the RTL before the gates: `axil_decoder` (6,325, +1062.3, +21.3). Every net routed, 0 DRC, no negative slack at WC or BC | every unit routed, 0 DRC, no negative slack | `make pnr` |
+| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,985, 0.0 at a borrowing gate latch with +170.3 ps at its gating check, +38.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7). Every net routed, 0 DRC, no negative slack at WC or BC. `timing` and `encoder_seq` are on the RTL before the last STATUS and zero-flag changes | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
-| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Release state
 
@@ -231,17 +231,21 @@ Each line is one issue and its reason.
   and `a_top_ready` report the flip itself and Verilator 5.052 applies
   `$assertoff` to the whole model whatever its scope. One link word flip also
   made `a_write` of a lane's stage register fire, for a reason not yet found.
-- `make pnr` has laid out only units of up to about 8,000 cells.
-  `axil_decoder` passed on the RTL before the clock gates and was not laid
-  out again. `link_rx`, `requant`, `formatter`,
-  `weight_csr` and `weight_maintenance` fit the flow but were not run for
-  lack of time, and the units past 40,000 cells (weight store and banks,
-  array port, encoder array, bypass, deskew, calibration) are not laid out
-  (`doc/layout.rst` lists them with their parts). The layouts on the gated
-  RTL predate the change that builds the registers written in every cycle
-  without a gate. Port delays in layout are measured from the clock pin of
-  one of the unit's own ungated flops, so the launching neighbour is taken to
-  sit on the same clock tree.
+- `make pnr` misses three units that fit the flow. `formatter` was stopped
+  in detailed routing by the out-of-memory killer at 8.4 GB on its first
+  attempt, while five layouts shared the machine. `weight_maintenance`
+  stopped at pin placement on its first attempt (6,031 ports around a 45 %
+  floorplan), and its new settings (20 % utilization, a pin on every track)
+  pass floorplan and pin placement but were not laid out. `requant` was not
+  run for lack of time. `weight_csr` and a new `timing` run had not finished
+  when this state landed. The parts `encoder_out` and `top_merge` were not
+  run. The units past 40,000 cells are covered only by their laid-out parts:
+  the glue of the weight store, banks and array port (the array port is
+  about 35,000 cells of its own logic), `sae_deskew` (50,000 cells, no part
+  is a module) and `sae_calib` are not laid out (`doc/layout.rst` lists
+  them). Port delays in layout are measured from the clock pin of one of the
+  unit's own ungated flops, so the launching neighbour is taken to sit on
+  the same clock tree.
 - Unit modules take their build as one configuration struct, so the layout
   flow cannot lay out a unit at a reduced channel or latent count.
 - The upset runs use their own Verilator build with VPI and run only in the
