@@ -238,8 +238,8 @@ at ``22c6af7`` and ``450121e`` are on the RTL from before the clock gates.
 Two RTL changes came after ``ced70a5``: the STATUS bits at a bank swap
 (``sae_timing``, and the bank-swap logic of the weight store) and one shared
 zero-flag register in ``sae_encoder_seq`` and ``sae_encoder_array``. The
-``timing`` and ``encoder_seq`` layouts in the table are therefore on the RTL
-before these changes. Every other laid-out unit has the same RTL as the
+``timing`` run at ``4a22d43`` has both, and the ``encoder_seq`` layout is
+on the RTL before them. Every other laid-out unit has the same RTL as the
 current state.
 
 .. list-table::
@@ -410,6 +410,21 @@ current state.
      - 2.0
      - pass
      - ``4a5bb73``
+   * - ``timing``
+     - 3,983
+     - 637
+     - 49.8 %
+     - 0.0 (2)
+     - 0.0
+     - +55.7 (2)
+     - +47.0
+     - +39.1
+     - 0
+     - 0
+     - 31 min
+     - 1.9
+     - pass
+     - ``4a22d43``
    * - ``axil_decoder``
      - 5,377
      - 1,083
@@ -614,7 +629,9 @@ buffers.
 (2) The worst setup slack of ``timing`` is at the enable latches of the
 ``u_events`` clock gate, which borrow time from the gating check. The input
 ``align_req`` reaches the enable through about 28 cells, and at WC the latch
-borrows 845 ps, which leaves +170.3 ps at the gating check of the AND.
+borrows 845 ps, which leaves +170.3 ps at the gating check of the AND. The
+corner report of the run at ``4a22d43`` gives only the worst slack, so its
+gating-check margin was not read.
 
 ``quant`` failed on its first attempt, in clock tree synthesis, because hold
 repair reached the flow's buffer limit (see `Port delays in layout`_). With
