@@ -143,10 +143,10 @@ against the C reference model) unless another target is named.
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
 | Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (ef638d6) | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this round's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | 697,448 cells, 104,233 um2, 123,191 flops, 5,961 latches; 49 minutes (437307e) | none | `make synth` |
-| Worst setup slack at WC (SS), ideal clock, no wires | +164.0 ps to flops, 0 ps to latches (met by borrowing), +154.3 ps at the clock-gating checks (437307e) | no negative slack | `make synth` |
-| Worst hold slack at BC (FF), before hold repair | +32.3 ps (437307e) | no negative slack after layout | `make synth` |
-| Redundant copies kept by synthesis | 375 triplicated registers with 20,709 copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,987 clock gates with 5,961 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (437307e) | every copy | `make synth` |
+| Synthesis, default build | 686,472 cells, 103,158 um2, 123,191 flops, 5,961 latches; 99 minutes on a machine shared with four layouts and CI (4bf744d, the RTL of this state) | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | +232.2 ps to flops, 0 ps to latches (met by borrowing), +200.3 ps at the clock-gating checks, +1,648.2 ps to outputs (4bf744d) | no negative slack | `make synth` |
+| Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (4bf744d) | no negative slack after layout | `make synth` |
+| Redundant copies kept by synthesis | 375 triplicated registers with 20,709 copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,987 clock gates with 5,961 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (4bf744d) | every copy | `make synth` |
 | Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
@@ -190,17 +190,16 @@ Each line is one issue and its reason.
   because a write-back only returns the corrected copy of the word just read.
   The netlist is therefore checked from X over reset alone and compared from
   a seeded random start.
-- The smallest setup margins of `make synth` on 437307e are +154.3 ps at a
-  clock-gating check and +164.0 ps to a flop, with an ideal clock and no
-  wires. The path reports of that run were not kept. On b7dccd1 the worst
-  gating check was that of the array port's read tag, whose latch borrows on
-  a 46-cell path from the encoder's layer-two serializer through the
-  requantization unit, and the worst flop path ran over 49 cells into the
-  weight banks' read registers. Margins this small are likely to fail once
-  wires and the clock tree are added, and a unit-by-unit layout does not
-  time paths between units.
-- The synthesized design is about 697,000 cells, three times the planned
-  200,000 to 250,000. The weight store is 285,000 and the encoder 167,000.
+- The smallest setup margin of `make synth` is +200.3 ps with an ideal clock
+  and no wires, at the gating check of the array port's read tag, whose latch
+  borrows on a 44-cell path from the encoder's layer-two serializer
+  (`u_l2_serial`) through the requantization unit. The worst flop path has
+  +232.2 ps over 48 cells from the same start into the weight banks' read
+  registers. Margins this small are likely to fail once wires and the clock
+  tree are added, and a unit-by-unit layout does not time paths between
+  units.
+- The synthesized design is about 686,000 cells, three times the planned
+  200,000 to 250,000. The weight store is 272,000 and the encoder 165,000.
   Units past 40,000 cells (weight bank, array port, encoder array, bypass,
   deskew) are not laid out whole, and paths that cross units are timed only
   by `make synth`.
