@@ -131,19 +131,10 @@ Results
 ~~~~~~~
 
 These figures come from ``make synth`` at the default build on commit
-b7dccd1, which contains the clock gates of the triplicated registers, the
-register-file reads and the datapath groups. That run fails one of its
-netlist checks, because 29 clock gates came out of synthesis without their
-latches (see Limitations). Every other check passed. Timing uses ideal
-clocks and no wire load, so it says nothing yet about clock skew or routing.
-
-Those 29 gates belonged to registers written in every cycle, which are now
-built without a gate. ``make synth`` on 437307e, which has that change,
-passed every netlist check: 697,448 cells, 104,232.7 um2, 123,191 flops,
-5,961 latches in 1,987 gates, all 20,709 register copies, WC setup slack
-+164.0 ps to flops and +154.3 ps at the gating checks, BC hold +32.3 ps,
-in 49 minutes. Its per-unit figures and path reports were not kept, so the
-tables below are still those of b7dccd1.
+4bf744d, which has the clock gates, the registers written in every cycle
+built without a gate, ``sae_gated_reg`` and the STATUS change at a bank
+swap. Every netlist check passed. Timing uses ideal clocks and no wire load,
+so it says nothing yet about clock skew or routing.
 
 .. list-table::
    :header-rows: 1
@@ -151,40 +142,45 @@ tables below are still those of b7dccd1.
    * - Result
      - Figure
    * - Cells
-     - 701,509
+     - 686,472
    * - Area
-     - 104,266 um2
+     - 103,158 um2
    * - Flops, latches
      - 123,191 flops, 5,961 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +156.6 ps to flops, 0 ps to latches (met by borrowing), +124.2 ps at
-       the gating checks, +1,732.6 ps to outputs
-   * - Worst hold slack at BC
-     - +32.3 ps
+     - +232.2 ps to flops, 0 ps to latches (met by borrowing), +200.3 ps at
+       the gating checks, +1,648.2 ps to outputs
+   * - Worst hold slack
+     - +32.3 ps at BC, +35.3 ps at WC
+   * - Worst setup slack at BC
+     - +187.8 ps
    * - Unconstrained data pins or outputs
      - none
    * - Redundant copies found
      - all 20,709 register copies (375 ``sae_tmr_reg``, 6,903 bits), 3 x 2
        synchronizer flops, 52,992 weight-store flops
    * - Clock-gate latches found
-     - 3 latches in 1,987 of the 2,016 ``sae_clock_gate`` instances, none in
-       the other 29 (5,961 latches against 6,048), so the check fails
+     - 3 latches in each of the 1,987 ``sae_clock_gate`` instances
    * - Run time
-     - 78 minutes (4,699 s) on two cores of a machine shared with other
-       jobs, 75 of them in Yosys and mostly in ABC
+     - 99 minutes (5,933 s) on a machine shared with four layouts and a CI
+       run, most of it in ABC
 
-The worst flop path starts at the layer-two serializer of the encoder
-(``u_encoder/u_out.u_l2_serial``), runs through a chain of 14 buffers, passes
-the requantization unit's bias read and ends at the read registers of the
-weight banks, 49 cells deep. The same start point also reaches the enable
-latches of the clock gate of the array port's read tag
-(``u_weight_store/u_array_port.u_read_tag``) in 46 cells. That latch borrows
-1,034.6 ps, and the gating check behind it is left with +124.2 ps, which is
-now the smallest setup margin in the design. Both paths cross three units, so only
-``make synth`` times them, and they are the first to watch once wires and the
-clock tree are added.
+The worst paths start at the layer-two serializer of the encoder
+(``u_encoder/u_out.u_l2_serial``). One reaches the enable latches of the
+clock gate of the array port's read tag
+(``u_weight_store/u_array_port.u_read_tag``) in 44 cells, through the
+requantization unit's bias read. That latch borrows 957.5 ps, and the gating
+check behind it is left with +200.3 ps, the smallest setup margin in the
+design. The other ends at the read registers of the weight banks, 48 cells
+deep, with +232.2 ps. Both paths cross three units, so only ``make synth``
+times them, and they are the first to watch once wires and the clock tree
+are added.
 
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, b7dccd1)
+The earlier run on b7dccd1 failed the latch check, because 29 clock gates of
+registers written in every cycle came out of synthesis without their
+latches. Those registers are now built without a gate.
+
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, 4bf744d)
    :header-rows: 1
 
    * - Unit
@@ -198,13 +194,13 @@ clock tree are added.
      - 6
      - 0
    * - ``u_axil_decoder``
-     - 5,256
-     - 906
+     - 5,190
+     - 899
      - 1,290
      - 42
    * - ``u_bypass``
-     - 50,029
-     - 6,949
+     - 49,833
+     - 6,953
      - 8,162
      - 18
    * - ``u_calib``
@@ -223,45 +219,50 @@ clock tree are added.
      - 12,719
      - 1,995
    * - ``u_encoder``
-     - 167,218
-     - 20,076
+     - 164,628
+     - 19,764
      - 6,295
      - 168
    * - ``u_formatter``
-     - 27,072
-     - 5,135
+     - 27,883
+     - 5,201
      - 9,037
      - 132
    * - ``u_link_rx``
-     - 24,627
-     - 4,197
+     - 24,539
+     - 4,196
      - 5,592
      - 132
    * - ``u_quant``
-     - 3,971
-     - 610
+     - 3,865
+     - 598
      - 734
      - 39
    * - ``u_requant``
-     - 33,476
-     - 4,030
+     - 33,341
+     - 4,003
      - 1,912
      - 42
    * - ``u_timing``
-     - 3,387
-     - 515
+     - 3,429
+     - 526
      - 620
      - 24
    * - ``u_trigger``
-     - 7,069
-     - 1,005
+     - 7,013
+     - 995
      - 1,047
      - 45
    * - ``u_weight_store``
-     - 284,563
-     - 45,693
+     - 271,910
+     - 44,872
      - 67,521
      - 2,784
+   * - total
+     - 686,472
+     - 103,158
+     - 123,191
+     - 5,961
 
 Limitations
 ~~~~~~~~~~~
@@ -271,17 +272,15 @@ clock is ideal, and hold is repaired in layout once the skew is known.
 
 Logic that drives an unused output of a kept module has no register or port
 after it. OpenSTA lists its last pin as an unconstrained path, and the report
-counts these dead-end pins instead of failing on them (93 in the run above).
+counts these dead-end pins instead of failing on them (80 in the run above).
 
 Twenty-nine triplicated registers load in every cycle, because their ``we``
 is tied high: the position, stage and lock state of each of the eight link
 lanes, the link receiver's word crossing, two registers of the alignment
 (``u_measure``, ``u_request``), and the ``u_now`` registers of the bypass unit
-and the formatter. The enable of their clock gate is then constant, and
-synthesis removed the gate's three latches. Their flops are all kept, but
-``scripts/synth_report.py`` counts the missing latches as lost copies, so
-``make synth`` fails until either the RTL or the check treats these
-registers differently. These gates could never shut, so they save no power.
+and the formatter. A clock gate on a constant enable could never shut, and
+synthesis removed its latches, so these registers are built without a gate
+(``GATED = 0`` of ``sae_tmr_reg``).
 
 The plan estimated 200,000 to 250,000 cells. Synthesis gives about three
 times that, mostly in the weight store and the encoder array, so layout takes
