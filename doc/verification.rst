@@ -1065,7 +1065,7 @@ Icarus compiles with a copy of its configuration that leaves out the
 blocks pairwise and did not finish in ten minutes on this netlist. Neither
 target runs in ``make ci``.
 
-The run times below are from the synthesis of this release's RTL (701,509
+The run times below are from the netlist of b7dccd1 (701,509
 cells, 123,191 flops, 5,961 latches) on a shared 8-core machine with a load
 average of 9 to 19. The three branches of ``make power`` ran at once
 (``GATE_PARALLEL=3``).
