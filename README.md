@@ -101,7 +101,9 @@ against the C reference model) unless another target is named.
   active-bank reads by capture, staged repair of uncorrectable words, ordered
   responses. Top-level runs cover active-bank reads just before a swap and
   before a change to bypass, a scrub correction meeting a write on one word,
-  and exactly one zero half-row in layer two.
+  and exactly one zero half-row in layer two. The global, timing and weight
+  store STATUS registers show swap-pending cleared and the new bank from the
+  cycle after the swap cutoff (`top.swap_cutoff`).
 - Trigger with the score, two thresholds, a data-independent prescaler and
   rate counters.
 - Zero-suppression and top-12 bypass formats.
@@ -116,7 +118,8 @@ against the C reference model) unless another target is named.
   and clock gates with three voted enable latches, with single-bit upsets
   injected into every class of protected state at the top level.
 - Clock gating by activity and mode: every triplicated register of three
-  bits or more is clocked only on a write or a mismatch, register-file words
+  bits or more that is not written in every cycle is clocked only on a write
+  or a mismatch, register-file words
   only when written and their read registers only when read, and the array
   port, maintenance pipeline, encoder flags, bypass groups, formatter and
   trigger stages only while they hold work.
