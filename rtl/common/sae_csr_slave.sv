@@ -1,7 +1,7 @@
 // Slow-control child port of a simple register file. It turns the child's
 // request and response channels into one-cycle register accesses and holds
 // one response per direction, so answers leave in acceptance order. The
-// response valid flags are triplicated.
+// response flags and payloads are triplicated.
 module sae_csr_slave #(
   parameter type rd_req_t = sae_pkg::sae_rd_req_t,
   parameter type rd_rsp_t = sae_pkg::sae_rd_rsp_t,
@@ -46,8 +46,12 @@ module sae_csr_slave #(
   logic    wr_pending_next;
   logic    rd_upset;
   logic    wr_upset;
+  logic    rd_hold_upset;
+  logic    wr_hold_upset;
   rd_rsp_t rd_hold;
   wr_rsp_t wr_hold;
+  rd_rsp_t rd_capture;
+  wr_rsp_t wr_capture;
 
   // Accept
   assign rd_req_ready = rst_n && (!rd_pending || rd_rsp_ready);
@@ -97,26 +101,45 @@ module sae_csr_slave #(
   );
 
   // Response payloads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_hold <= '0;
-      wr_hold <= '0;
-    end else begin
-      if (reg_rd_en) begin
-        rd_hold.data <= reg_rd_data;
-        rd_hold.resp <= reg_rd_resp;
-      end
-      if (reg_wr_en) begin
-        wr_hold.resp <= reg_wr_resp;
-      end
-    end
+  always_comb begin
+    rd_capture      = '0;
+    rd_capture.data = reg_rd_data;
+    rd_capture.resp = reg_rd_resp;
+    wr_capture      = '0;
+    wr_capture.resp = reg_wr_resp;
   end
+
+  // A response can wait here for many cycles behind a stalled master, so the
+  // payloads are triplicated like the flags and not only the valid bits.
+  sae_tmr_reg #(
+    .T     (rd_rsp_t),
+    .RESET ('0)
+  ) u_rd_hold (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (reg_rd_en),
+    .d         (rd_capture),
+    .q         (rd_hold),
+    .upset     (rd_hold_upset)
+  );
+
+  sae_tmr_reg #(
+    .T     (wr_rsp_t),
+    .RESET ('0)
+  ) u_wr_hold (
+    .clk       (clk),
+    .rst_tmr_n (rst_tmr_n),
+    .we        (reg_wr_en),
+    .d         (wr_capture),
+    .q         (wr_hold),
+    .upset     (wr_hold_upset)
+  );
 
   assign rd_rsp_valid = rd_pending;
   assign rd_rsp       = rd_hold;
   assign wr_rsp_valid = wr_pending;
   assign wr_rsp       = wr_hold;
-  assign upset        = rd_upset || wr_upset;
+  assign upset        = rd_upset || wr_upset || rd_hold_upset || wr_hold_upset;
 
 `ifndef SYNTHESIS
   a_rd_stable: assert property (@(posedge clk) disable iff (!rst_n)
