@@ -157,8 +157,9 @@ module sae_clock_ctrl
   logic        cfg_en;
   logic        cfg_clk;
 
-  // Configuration clock
-  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]);
+  // Configuration clock, also running during reset so that no check on it
+  // spans a reset
+  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]) || !rst_n;
 
   sae_clock_gate u_gate_cfg (
     .clk  (clk),

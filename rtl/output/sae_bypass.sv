@@ -371,7 +371,8 @@ module sae_bypass
     for (int s = 0; s < SLOTS; s++) in_flight |= flight_q[s].pending;
   end
 
-  assign unit_en = clk_en || in_flight || upset;
+  // Open during reset too, so that no check on the unit clock spans a reset
+  assign unit_en = clk_en || in_flight || upset || !rst_n;
 
   sae_clock_gate u_gate_unit (
       .clk (clk),
