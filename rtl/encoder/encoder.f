@@ -1,5 +1,5 @@
 rtl/encoder/sae_encoder_pkg.sv
-rtl/encoder/sae_encoder_flags.sv
+rtl/encoder/sae_encoder_period.sv
 rtl/encoder/sae_encoder_seq.sv
 rtl/encoder/sae_encoder_hidden.sv
 rtl/encoder/sae_encoder_tree.sv

@@ -2,7 +2,8 @@
 // its act beats and layer two of the crossing two periods back in cycles 8 and
 // 9 of the period, the array multiplies and accumulates, and the final sums
 // leave as acc beats. Hidden values return from requantization into a double
-// buffer in time for layer two.
+// buffer in time for layer two. Everything but the period counter runs on one
+// unit clock that opens with the encoder clock enable or while work is left.
 module sae_encoder
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -22,6 +23,42 @@ module sae_encoder
     output logic                                      upset
 );
 
+  // Unit clock
+  logic unit_en;
+  logic unit_clk;
+  logic seq_busy;
+  logic array_busy;
+  logic out_busy;
+  logic seq_upset;
+  logic array_upset;
+  logic out_upset;
+
+  assign unit_en = clk_en || seq_busy || array_busy || out_busy
+                || seq_upset || array_upset || out_upset;
+
+  sae_clock_gate u_unit_gate (
+      .clk (clk),
+      .en  (unit_en),
+      .gclk(unit_clk)
+  );
+
+  // Period tracking
+  logic [CYCLE_W-1:0] cycle_now;
+  sae_pending_t       xing_due;
+  logic               period_upset;
+
+  sae_encoder_period #(
+      .CFG(CFG)
+  ) u_period (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_tmr_n(rst_tmr_n),
+      .act_beat (act_beat),
+      .cycle_now(cycle_now),
+      .xing_due (xing_due),
+      .upset    (period_upset)
+  );
+
   // Hidden buffer
   logic                       hidden_buffer;
   logic                       hidden_cycle;
@@ -32,7 +69,7 @@ module sae_encoder
   logic                       hidden_ded;
 
   sae_encoder_hidden u_hidden (
-      .clk            (clk),
+      .clk            (unit_clk),
       .rst_n          (rst_n),
       .clk_en         (clk_en),
       .hidden_beat    (hidden_beat),
@@ -49,16 +86,17 @@ module sae_encoder
   sae_mac_tag_t  issue_tag;
   sae_operands_t issue_operands;
   logic          issue_ded;
-  logic          seq_upset;
 
   sae_encoder_seq #(
       .CFG(CFG)
   ) u_seq (
-      .clk                (clk),
+      .clk                (unit_clk),
       .rst_n              (rst_n),
       .rst_tmr_n          (rst_tmr_n),
       .clk_en             (clk_en),
       .act_beat           (act_beat),
+      .cycle_now          (cycle_now),
+      .xing_due           (xing_due),
       .hidden_buffer      (hidden_buffer),
       .hidden_cycle       (hidden_cycle),
       .hidden_low         (hidden_low),
@@ -70,6 +108,7 @@ module sae_encoder
       .issue_tag          (issue_tag),
       .issue_operands     (issue_operands),
       .issue_ded          (issue_ded),
+      .busy               (seq_busy),
       .upset              (seq_upset)
   );
 
@@ -79,12 +118,11 @@ module sae_encoder
   seq_t                               final_seq;
   logic [COLS-1:0][CFG.acc_width-1:0] total;
   logic                               total_ded;
-  logic                               array_upset;
 
   sae_encoder_array #(
       .CFG(CFG)
   ) u_array (
-      .clk           (clk),
+      .clk           (unit_clk),
       .rst_n         (rst_n),
       .rst_tmr_n     (rst_tmr_n),
       .clk_en        (clk_en),
@@ -98,16 +136,15 @@ module sae_encoder
       .final_seq     (final_seq),
       .total         (total),
       .total_ded     (total_ded),
+      .busy          (array_busy),
       .upset         (array_upset)
   );
 
   // Acc beats
-  logic out_upset;
-
   sae_encoder_out #(
       .CFG(CFG)
   ) u_out (
-      .clk         (clk),
+      .clk         (unit_clk),
       .rst_n       (rst_n),
       .rst_tmr_n   (rst_tmr_n),
       .clk_en      (clk_en),
@@ -117,10 +154,11 @@ module sae_encoder
       .total       (total),
       .total_ded   (total_ded),
       .acc_beat    (acc_beat),
+      .busy        (out_busy),
       .upset       (out_upset)
   );
 
-  assign upset = seq_upset || array_upset || out_upset;
+  assign upset = period_upset || seq_upset || array_upset || out_upset;
 
 `ifndef SYNTHESIS
   initial begin
@@ -133,6 +171,32 @@ module sae_encoder
   assert property (@(posedge clk) disable iff (!rst_n)
     hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2 && wt_rd.layer2
     |-> hidden_beat.seq[0] != hidden_buffer);
+
+  // Weight flags only come with a read
+  a_ded_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_ded |-> u_array.mul_tag.valid);
+
+  // Gate tree
+  a_tree_array :
+  assert property (@(posedge clk) disable iff (!rst_n) u_array.tree_en |-> unit_en);
+
+  for (genvar j = 0; j < COLS; j++) begin : g_column_check
+    a_tree_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_array.g_col[j].u_column.data_en |-> u_array.tree_en);
+
+    a_closed_tree_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clk_en && !u_array.g_col[j].u_column.data_en
+      |-> !u_array.g_col[j].u_column.sum_active && !u_array.g_col[j].u_column.tree_busy
+          && u_array.g_col[j].active == '0);
+
+    // A nonzero product reaches the accumulator stage two enabled cycles later
+    a_product_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(clk_en && |u_array.g_col[j].active, 2) && $past(clk_en)
+      |-> u_array.g_col[j].u_column.sum_active && u_array.sum_tag.valid);
+  end
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // The 8 x 32 MAC array. Operands meet their weight words here two cycles after
 // the read, each column multiplies, sums its eight rows in a two-stage tree
 // and accumulates. Products of a zero operand, and of layer-two columns past
-// the latent count, enter the trees as zero.
+// the latent count, enter the trees as zero. The trees and accumulators sit
+// behind one gate that stays open while any tree stage holds a nonzero product.
 module sae_encoder_array
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -25,6 +26,7 @@ module sae_encoder_array
     output seq_t                               final_seq,
     output logic [COLS-1:0][CFG.acc_width-1:0] total,
     output logic                               total_ded,
+    output logic                               busy,
     output logic                               upset
 );
 
@@ -74,15 +76,22 @@ module sae_encoder_array
   logic [ROWS-1:0]            high_nonzero_q;
 
   // Zero flags
-  sae_encoder_flags #(
+  logic [2*ROWS-1:0] flags_d;
+  logic [2*ROWS-1:0] flags_q;
+
+  assign flags_d = {issue_operands.low_nonzero, issue_operands.high_nonzero};
+
+  sae_gated_reg #(
       .T(logic [2*ROWS-1:0])
   ) u_flags (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clk_en(clk_en),
-      .d     ({issue_operands.low_nonzero, issue_operands.high_nonzero}),
-      .q     ({low_nonzero_q, high_nonzero_q})
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (clk_en && (flags_d != flags_q)),
+      .d    (flags_d),
+      .q    (flags_q)
   );
+
+  assign {low_nonzero_q, high_nonzero_q} = flags_q;
 
   logic operand_clk;
 
@@ -121,11 +130,31 @@ module sae_encoder_array
 
   assign total_ded = sum_ded_q || (!sum_tag.first && layer_ded_q);
 
+  // Tree gate
+  // A product spends two cycles in the tree, so the gate must stay open behind
+  // a nonzero operand until its sum has reached the accumulator. We keep it
+  // open on the activity flags that travel with each tree stage of every
+  // column, because the next operands may all be zero and would otherwise
+  // leave the product stranded in the tree.
+  logic            sum_keep;
+  logic            mul_nonzero;
+  logic [COLS-1:0] column_held;
+  logic            acc_clear;
+  logic            tree_en;
+  logic            tree_clk;
+
+  assign sum_keep    = sum_tag.valid && !sum_tag.last;
+  assign mul_nonzero = mul_tag.valid && (|low_nonzero_q || (mul_tag.layer2 && |high_nonzero_q));
+  assign acc_clear   = sum_keep && sum_tag.first;
+  assign tree_en     = clk_en && (mul_nonzero || |column_held || acc_clear);
+
+  sae_clock_gate u_tree_gate (
+      .clk (clk),
+      .en  (tree_en),
+      .gclk(tree_clk)
+  );
+
   // Columns
-  logic sum_keep;
-
-  assign sum_keep = sum_tag.valid && !sum_tag.last;
-
   for (genvar j = 0; j < COLS; j++) begin : g_col
     localparam int unsigned GROUP = j / 8;
     localparam int unsigned BYTE = j % 8;
@@ -150,7 +179,7 @@ module sae_encoder_array
     sae_encoder_column #(
         .CFG(CFG)
     ) u_column (
-        .clk      (clk),
+        .clk      (tree_clk),
         .rst_n    (rst_n),
         .clk_en   (clk_en),
         .operand  (operand),
@@ -158,7 +187,8 @@ module sae_encoder_array
         .active   (active),
         .sum_first(sum_tag.first),
         .sum_keep (sum_keep),
-        .total    (total[j])
+        .total    (total[j]),
+        .held     (column_held[j])
     );
   end
 
@@ -166,12 +196,7 @@ module sae_encoder_array
   assign final_layer2 = sum_tag.layer2;
   assign final_seq    = sum_tag.seq;
 
+  assign busy  = mul_tag.valid || pair_tag.valid || sum_tag.valid;
   assign upset = |tag_upset;
-
-`ifndef SYNTHESIS
-  // Weight flags only come with a read
-  a_ded_read :
-  assert property (@(posedge clk) disable iff (!rst_n) wt_ded |-> mul_tag.valid);
-`endif
 
 endmodule

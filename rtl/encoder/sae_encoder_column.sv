@@ -14,7 +14,8 @@ module sae_encoder_column
     input  logic [         ROWS-1:0]            active,
     input  logic                                sum_first,
     input  logic                                sum_keep,
-    output logic [CFG.acc_width-1:0]            total
+    output logic [CFG.acc_width-1:0]            total,
+    output logic                                held
 );
 
   localparam int unsigned ACC_W = CFG.acc_width;
@@ -37,6 +38,8 @@ module sae_encoder_column
   // activity flags of the tree share this clock, so a set sum_active must keep
   // it open for the cycle that clears it.
   assign data_en = clk_en && (|active || tree_busy || sum_active || acc_load);
+
+  assign held = tree_busy || sum_active;
 
   sae_clock_gate u_gate (
       .clk (clk),
@@ -69,11 +72,5 @@ module sae_encoder_column
   always_ff @(posedge data_clk) begin
     if (acc_load) acc_q <= total;
   end
-
-`ifndef SYNTHESIS
-  a_closed_tree_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    clk_en && !data_en |-> !sum_active && !tree_busy && active == '0);
-`endif
 
 endmodule

@@ -20,6 +20,7 @@ module sae_encoder_out
     input logic                               total_ded,
 
     output sae_acc_beat_t acc_beat,
+    output logic          busy,
     output logic          upset
 );
 
@@ -178,6 +179,7 @@ module sae_encoder_out
     end
   end
 
+  assign busy  = l1_q.count != '0 || l2_q.count != '0;
   assign upset = |serial_upset;
 
 `ifndef SYNTHESIS

@@ -14,6 +14,10 @@ package sae_encoder_pkg;
 
   // Issue to result: operand, multiply, pair sum, column sum, accumulate
   localparam int unsigned MAC_DEPTH = 5;
+
+  // Cycle of the period, held at all ones once past the last one used
+  localparam int unsigned CYCLE_W = 4;
+  localparam logic [CYCLE_W-1:0] CYCLE_IDLE = '1;
   /* verilator lint_on UNUSEDPARAM */
 
   // Operation travelling down the array, one per issue cycle

@@ -1,8 +1,7 @@
-// Schedule sequencer of the encoder array. It counts cycles from the first act
-// beat of each period, issues layer one on the act beats of encoder crossings
-// and layer two of the crossing two periods back in cycles 8 and 9. Each
-// nonzero operand reads its weight words, and the operands are registered here
-// on their way to the array.
+// Schedule sequencer of the encoder array. It issues layer one on the act
+// beats of encoder crossings and layer two of the crossing two periods back in
+// cycles 8 and 9 of the period. Each nonzero operand reads its weight words,
+// and the operands are registered here on their way to the array.
 module sae_encoder_seq
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -14,7 +13,9 @@ module sae_encoder_seq
     input logic [2:0] rst_tmr_n,
     input logic       clk_en,
 
-    input sae_act_beat_t act_beat,
+    input sae_act_beat_t      act_beat,
+    input logic [CYCLE_W-1:0] cycle_now,
+    input sae_pending_t       xing_due,
 
     output logic                       hidden_buffer,
     output logic                       hidden_cycle,
@@ -29,81 +30,15 @@ module sae_encoder_seq
     output sae_mac_tag_t  issue_tag,
     output sae_operands_t issue_operands,
     output logic          issue_ded,
+    output logic          busy,
     output logic          upset
 );
 
   localparam int unsigned N_BEATS = n_in_lanes(CFG);
 
-  localparam int unsigned CYCLE_W = 4;
-  localparam logic [CYCLE_W-1:0] CYCLE_IDLE = '1;
   localparam logic [CYCLE_W-1:0] L2_CYCLE0 = CYCLE_W'(L2_FIRST_WORD);
   localparam logic [CYCLE_W-1:0] L2_CYCLE1 = CYCLE_W'(L2_FIRST_WORD + 1);
   localparam logic [2:0] LAST_INDEX = 3'(N_BEATS - 1);
-
-  // Period counter
-  logic               period_start;
-  logic [CYCLE_W-1:0] cycle_q;
-  logic [CYCLE_W-1:0] cycle_now;
-  logic [CYCLE_W-1:0] cycle_d;
-  logic               cycle_upset;
-
-  assign period_start = act_beat.valid && act_beat.first;
-  assign cycle_now    = period_start ? '0 : cycle_q;
-  assign cycle_d      = (cycle_now == CYCLE_IDLE) ? CYCLE_IDLE : cycle_now + 1'b1;
-
-  sae_tmr_reg #(
-      .T    (logic [CYCLE_W-1:0]),
-      .RESET(CYCLE_IDLE)
-  ) u_cycle (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (cycle_d != cycle_q),
-      .d        (cycle_d),
-      .q        (cycle_q),
-      .upset    (cycle_upset)
-  );
-
-  // Crossings of this period and the two before it
-  sae_pending_t xing_now_q;
-  sae_pending_t xing_prev_q;
-  sae_pending_t xing_due_q;
-  sae_pending_t xing_now_d;
-  logic [2:0] pending_upset;
-
-  assign xing_now_d = '{valid: act_beat.encode, seq: act_beat.seq};
-
-  sae_tmr_reg #(
-      .T(sae_pending_t)
-  ) u_xing_now (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (period_start),
-      .d        (xing_now_d),
-      .q        (xing_now_q),
-      .upset    (pending_upset[0])
-  );
-
-  sae_tmr_reg #(
-      .T(sae_pending_t)
-  ) u_xing_prev (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (period_start),
-      .d        (xing_now_q),
-      .q        (xing_prev_q),
-      .upset    (pending_upset[1])
-  );
-
-  sae_tmr_reg #(
-      .T(sae_pending_t)
-  ) u_xing_due (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (period_start),
-      .d        (xing_prev_q),
-      .q        (xing_due_q),
-      .upset    (pending_upset[2])
-  );
 
   // Issue decision
   logic         l1_go;
@@ -111,7 +46,7 @@ module sae_encoder_seq
   sae_mac_tag_t tag_d;
 
   assign l1_go = act_beat.valid && act_beat.encode;
-  assign l2_go = xing_due_q.valid && (cycle_now == L2_CYCLE0 || cycle_now == L2_CYCLE1);
+  assign l2_go = xing_due.valid && (cycle_now == L2_CYCLE0 || cycle_now == L2_CYCLE1);
 
   always_comb begin
     tag_d = '0;
@@ -125,11 +60,11 @@ module sae_encoder_seq
       tag_d.layer2 = 1'b1;
       tag_d.first  = cycle_now == L2_CYCLE0;
       tag_d.last   = cycle_now == L2_CYCLE1;
-      tag_d.seq    = xing_due_q.seq;
+      tag_d.seq    = xing_due.seq;
     end
   end
 
-  assign hidden_buffer = xing_due_q.seq[0];
+  assign hidden_buffer = xing_due.seq[0];
   assign hidden_cycle  = cycle_now[0];
 
   // Operands and their zero detection
@@ -194,15 +129,22 @@ module sae_encoder_seq
   logic [ROWS-1:0]            high_nonzero_q;
 
   // Zero flags
-  sae_encoder_flags #(
+  logic [2*ROWS:0] flags_d;
+  logic [2*ROWS:0] flags_q;
+
+  assign flags_d = {operands_d.low_nonzero, operands_d.high_nonzero, l2_go && hidden_ded};
+
+  sae_gated_reg #(
       .T(logic [2*ROWS:0])
   ) u_flags (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clk_en(clk_en),
-      .d     ({operands_d.low_nonzero, operands_d.high_nonzero, l2_go && hidden_ded}),
-      .q     ({low_nonzero_q, high_nonzero_q, issue_ded})
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (clk_en && (flags_d != flags_q)),
+      .d    (flags_d),
+      .q    (flags_q)
   );
+
+  assign {low_nonzero_q, high_nonzero_q, issue_ded} = flags_q;
 
   // A zero operand keeps its register
   logic operand_clk;
@@ -227,18 +169,11 @@ module sae_encoder_seq
           high_nonzero: high_nonzero_q
       };
 
-  assign upset = cycle_upset || |pending_upset || tag_upset;
+  // Issue and operand stage in flight
+  assign busy  = tag_d.valid || issue_tag.valid;
+  assign upset = tag_upset;
 
 `ifndef SYNTHESIS
-  // Act beats come on consecutive cycles from the first one
-  a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    act_beat.valid && !act_beat.first |-> act_beat.index == 3'(cycle_q));
-
-  a_beat_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    act_beat.valid |-> int'(act_beat.index) < N_BEATS);
-
   // Layer one never reaches the layer-two cycles
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !(l1_go && l2_go));

@@ -53,6 +53,38 @@ module sae_requant
   // Tags down the pipeline
   rq_tag_t [STAGES:0] tag;
   logic [STAGES-1:0] tag_upset;
+  logic [STAGES:0] tag_valid;
+
+  for (genvar s = 0; s <= STAGES; s++) begin : g_valid
+    assign tag_valid[s] = tag[s].valid;
+  end
+
+  // Unit and pipeline clocks
+  // The encoder clock enable stays high for the whole of encoder mode, so the
+  // root alone would clock every lane gate in every cycle. We add a second gate
+  // under it that opens only while a beat, a live value or a weight flag is
+  // in the pipeline.
+  logic             unit_en;
+  logic             unit_clk;
+  logic             pipe_en;
+  logic             pipe_clk;
+  logic [LANES-1:0] lane_live;
+  logic             ded_change;
+
+  assign pipe_en = |tag_valid || |tag_upset || |lane_live || ded_change;
+  assign unit_en = clk_en || pipe_en;
+
+  sae_clock_gate u_unit_gate (
+      .clk (clk),
+      .en  (unit_en),
+      .gclk(unit_clk)
+  );
+
+  sae_clock_gate u_pipe_gate (
+      .clk (unit_clk),
+      .en  (pipe_en),
+      .gclk(pipe_clk)
+  );
 
   assign tag[0] = '{
           valid: acc_beat.valid,
@@ -67,7 +99,7 @@ module sae_requant
     sae_tmr_reg #(
         .T(rq_tag_t)
     ) u_tag (
-        .clk      (clk),
+        .clk      (pipe_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (tag[s].valid || tag[s+1].valid),
         .d        (tag[s]),
@@ -95,20 +127,28 @@ module sae_requant
   end
 
   // Weight flags
+  // The flags load only when one of them changes, so that a crossing without
+  // weight errors leaves them unclocked.
+  logic [STAGES:1] ded_d;
   logic [STAGES:1] ded_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ded_q <= '0;
-    end else if (clk_en) begin
-      ded_q[1] <= acc_beat.valid && acc_beat.ded;
-      ded_q[2] <= ded_q[1];
-      ded_q[3] <= ded_q[2] || (tag[2].valid && bias_ded);
-      ded_q[4] <= ded_q[3];
-      ded_q[5] <= ded_q[4];
-      ded_q[6] <= ded_q[5];
-    end
+  always_comb begin
+    ded_d    = ded_q << 1;
+    ded_d[1] = acc_beat.valid && acc_beat.ded;
+    ded_d[3] = ded_q[2] || (tag[2].valid && bias_ded);
   end
+
+  assign ded_change = ded_d != ded_q;
+
+  sae_gated_reg #(
+      .T(logic [STAGES:1])
+  ) u_ded (
+      .clk  (pipe_clk),
+      .rst_n(rst_n),
+      .en   (clk_en && ded_change),
+      .d    (ded_d),
+      .q    (ded_q)
+  );
 
   // Lanes
   logic [LANES-1:0][ACT_W-1:0] lane_value;
@@ -131,8 +171,10 @@ module sae_requant
     assign lane_en = clk_en && (used[0][l] || used[1][l] || live || live_q[3] || live_q[4]
                              || live_q[5] || used[5][l]);
 
+    assign lane_live[l] = |live_q;
+
     sae_clock_gate u_gate (
-        .clk (clk),
+        .clk (pipe_clk),
         .en  (lane_en),
         .gclk(lane_clk)
     );
@@ -256,11 +298,20 @@ module sae_requant
   a_bias_ded :
   assert property (@(posedge clk) disable iff (!rst_n) bias_ded |-> tag[2].valid);
 
+  a_tree_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_en |-> unit_en);
+
+  a_tree_ded :
+  assert property (@(posedge clk) disable iff (!rst_n) u_ded.en |-> pipe_en);
+
   // A closed lane gate must find nothing to clear in the live flags
   for (genvar l = 0; l < LANES; l++) begin : g_live_check
     a_closed_lane_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       clk_en && !g_lane[l].lane_en |-> g_lane[l].live_q == '0 && !g_lane[l].live);
+
+    a_tree_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].lane_en |-> pipe_en);
   end
 `endif
 

@@ -1,0 +1,103 @@
+// Period counter and the crossings of the last three periods. This stays on
+// the free clock because act beats arrive in every mode, and the crossings
+// must have shifted out by the time the encoder clock comes back.
+module sae_encoder_period
+  import sae_pkg::*;
+  import sae_encoder_pkg::*;
+#(
+    parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
+
+    input sae_act_beat_t act_beat,
+
+    output logic [CYCLE_W-1:0] cycle_now,
+    output sae_pending_t       xing_due,
+    output logic               upset
+);
+
+  localparam int unsigned N_BEATS = n_in_lanes(CFG);
+
+  // Period counter
+  logic               period_start;
+  logic [CYCLE_W-1:0] cycle_q;
+  logic [CYCLE_W-1:0] cycle_d;
+  logic               cycle_upset;
+
+  assign period_start = act_beat.valid && act_beat.first;
+  assign cycle_now    = period_start ? '0 : cycle_q;
+  assign cycle_d      = (cycle_now == CYCLE_IDLE) ? CYCLE_IDLE : cycle_now + 1'b1;
+
+  sae_tmr_reg #(
+      .T    (logic [CYCLE_W-1:0]),
+      .RESET(CYCLE_IDLE)
+  ) u_cycle (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (cycle_d != cycle_q),
+      .d        (cycle_d),
+      .q        (cycle_q),
+      .upset    (cycle_upset)
+  );
+
+  // Crossings of this period and the two before it
+  sae_pending_t xing_now_q;
+  sae_pending_t xing_prev_q;
+  sae_pending_t xing_now_d;
+  logic [2:0] pending_upset;
+
+  assign xing_now_d = '{valid: act_beat.encode, seq: act_beat.seq};
+
+  sae_tmr_reg #(
+      .T(sae_pending_t)
+  ) u_xing_now (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (period_start),
+      .d        (xing_now_d),
+      .q        (xing_now_q),
+      .upset    (pending_upset[0])
+  );
+
+  sae_tmr_reg #(
+      .T(sae_pending_t)
+  ) u_xing_prev (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (period_start),
+      .d        (xing_now_q),
+      .q        (xing_prev_q),
+      .upset    (pending_upset[1])
+  );
+
+  sae_tmr_reg #(
+      .T(sae_pending_t)
+  ) u_xing_due (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (period_start),
+      .d        (xing_prev_q),
+      .q        (xing_due),
+      .upset    (pending_upset[2])
+  );
+
+  assign upset = cycle_upset || |pending_upset;
+
+  logic unused_act;
+
+  assign unused_act = ^act_beat.act;
+
+`ifndef SYNTHESIS
+  // Act beats come on consecutive cycles from the first one
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_beat.valid && !act_beat.first |-> act_beat.index == 3'(cycle_q));
+
+  a_beat_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_beat.valid |-> int'(act_beat.index) < N_BEATS);
+`endif
+
+endmodule
