@@ -3,7 +3,9 @@
 // first stage picks the constants of the word's channel and subtracts the
 // pedestal, the second multiplies by the gain, rounds and saturates. Commit
 // beats and the beat fields travel alongside in triplicated registers, so the
-// lane stream leaves in the order it came in.
+// lane stream leaves in the order it came in. The unit runs on its own gated
+// clock, and the pedestal, gain and offset copies sit behind a second gate that
+// opens only for a register write or a copy mismatch.
 module sae_calib
   import sae_pkg::*;
 #(
@@ -61,6 +63,14 @@ module sae_calib
     bx_t              bx;
   } beat_ctrl_t;
 
+  // Clock tree
+  logic unit_en;
+  logic unit_clk;
+  logic cfg_en;
+  logic cfg_clk;
+  logic port_busy;
+  logic in_flight;
+
   // ---------------------------------------------------------------------------
   // Register file port
   // ---------------------------------------------------------------------------
@@ -82,7 +92,7 @@ module sae_calib
       .wr_req_t(wr_req_t),
       .wr_rsp_t(wr_rsp_t)
   ) u_csr_slave (
-      .clk         (clk),
+      .clk         (unit_clk),
       .rst_n       (rst_n),
       .rst_tmr_n   (rst_tmr_n),
       .rd_req_valid(rd_req_valid),
@@ -126,8 +136,9 @@ module sae_calib
   logic      rd_gain_hit;
   logic      rd_qoff_hit;
 
+  // The read mux only moves while a read is accepted
   assign wr_offset   = reg_wr_addr & OFFSET_MASK;
-  assign rd_offset   = reg_rd_addr & OFFSET_MASK;
+  assign rd_offset   = reg_rd_en ? (reg_rd_addr & OFFSET_MASK) : '0;
   assign wr_channel  = channel_t'(wr_offset[7:2]);
   assign rd_channel  = channel_t'(rd_offset[7:2]);
   assign wr_in_range = int'(wr_channel) < CHANNELS;
@@ -142,7 +153,7 @@ module sae_calib
 
   // Reads decode combinationally, and the widest register is 16 bits
   logic unused_csr;
-  assign unused_csr  = ^{reg_rd_en, reg_wr_data[CSR_DATA_W-1:PED_W], reg_wr_strb[3:2]};
+  assign unused_csr  = ^{reg_wr_data[CSR_DATA_W-1:PED_W], reg_wr_strb[3:2]};
 
   assign reg_wr_resp = (wr_ped_hit || wr_gain_hit || wr_qoff_hit) ? RESP_OKAY : RESP_DECERR;
   assign reg_rd_resp = (rd_ped_hit || rd_gain_hit || rd_qoff_hit) ? RESP_OKAY : RESP_DECERR;
@@ -156,6 +167,15 @@ module sae_calib
   logic  [CHANNELS-1:0] ped_upset;
   logic  [CHANNELS-1:0] gain_upset;
   logic                 qoff_upset;
+
+  // Configuration clock
+  assign cfg_en = reg_wr_en || (|ped_upset) || (|gain_upset) || qoff_upset;
+
+  sae_clock_gate u_cfg_gate (
+      .clk (unit_clk),
+      .en  (cfg_en),
+      .gclk(cfg_clk)
+  );
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
     logic  ped_we;
@@ -176,7 +196,7 @@ module sae_calib
         .T    (ped_t),
         .RESET('0)
     ) u_ped (
-        .clk      (clk),
+        .clk      (cfg_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (ped_we),
         .d        (ped_d),
@@ -188,7 +208,7 @@ module sae_calib
         .T    (gain_t),
         .RESET(GAIN_UNITY)
     ) u_gain (
-        .clk      (clk),
+        .clk      (cfg_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (gain_we),
         .d        (gain_d),
@@ -207,7 +227,7 @@ module sae_calib
       .T    (logic [QOFF_W-1:0]),
       .RESET('0)
   ) u_q_offset (
-      .clk      (clk),
+      .clk      (cfg_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (qoff_we),
       .d        (qoff_d),
@@ -229,6 +249,7 @@ module sae_calib
 
   logic [N_LANES-1:0] stage1_upset;
   logic [N_LANES-1:0] stage2_upset;
+  logic [N_LANES-1:0] lane_busy;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     beat_ctrl_t              in_ctrl;
@@ -247,25 +268,37 @@ module sae_calib
     logic                    stage1_clk;
     logic                    stage2_clk;
 
+    // A commit beat keeps the zero flag of the last word, so the energy bus
+    // towards the deskew register files holds still through it
     assign in_ctrl.energy_valid = beat_in[lane].energy_valid && clk_en;
-    assign in_ctrl.zero = difference[ENERGY_W] || (difference[ENERGY_W-1:0] == '0);
+    assign in_ctrl.zero = in_ctrl.energy_valid ?
+        difference[ENERGY_W] || (difference[ENERGY_W-1:0] == '0) : stage1_ctrl.zero;
     assign in_ctrl.word = beat_in[lane].word;
     assign in_ctrl.slot = beat_in[lane].slot;
     assign in_ctrl.commit = beat_in[lane].commit && clk_en;
     assign in_ctrl.bx = beat_in[lane].bx;
 
-    // Control copies load only while a beat is moving
-    assign stage1_ctrl_d = (in_ctrl.energy_valid || in_ctrl.commit) ? in_ctrl : '0;
+    // Control copies load only while a beat is moving. Between beats the
+    // fields hold, to keep the slot and word decode of the deskew still.
+    always_comb begin
+      stage1_ctrl_d = in_ctrl;
+      if (!in_ctrl.energy_valid && !in_ctrl.commit) begin
+        stage1_ctrl_d              = stage1_ctrl;
+        stage1_ctrl_d.energy_valid = 1'b0;
+        stage1_ctrl_d.commit       = 1'b0;
+      end
+    end
     assign stage1_we     = in_ctrl.energy_valid || in_ctrl.commit ||
                            stage1_ctrl.energy_valid || stage1_ctrl.commit;
     assign stage2_we     = stage1_ctrl.energy_valid || stage1_ctrl.commit ||
                            stage2_ctrl.energy_valid || stage2_ctrl.commit;
+    assign lane_busy[lane] = stage2_we;
 
     sae_tmr_reg #(
         .T    (beat_ctrl_t),
         .RESET('0)
     ) u_stage1_ctrl (
-        .clk      (clk),
+        .clk      (unit_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (stage1_we),
         .d        (stage1_ctrl_d),
@@ -277,7 +310,7 @@ module sae_calib
         .T    (beat_ctrl_t),
         .RESET('0)
     ) u_stage2_ctrl (
-        .clk      (clk),
+        .clk      (unit_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (stage2_we),
         .d        (stage1_ctrl),
@@ -293,7 +326,7 @@ module sae_calib
     // Words at or below the pedestal only set the zero flag and leave the
     // datapath registers unclocked
     sae_clock_gate u_stage1_gate (
-        .clk (clk),
+        .clk (unit_clk),
         .en  (in_ctrl.energy_valid && !in_ctrl.zero),
         .gclk(stage1_clk)
     );
@@ -307,7 +340,7 @@ module sae_calib
     assign product = stage1_energy * stage1_gain + PROD_W'(ROUND_HALF);
 
     sae_clock_gate u_stage2_gate (
-        .clk (clk),
+        .clk (unit_clk),
         .en  (stage1_ctrl.energy_valid && !stage1_ctrl.zero),
         .gclk(stage2_clk)
     );
@@ -331,6 +364,22 @@ module sae_calib
   assign upset = csr_upset || qoff_upset || (|ped_upset) || (|gain_upset) ||
                  (|stage1_upset) || (|stage2_upset);
 
+  // ---------------------------------------------------------------------------
+  // Unit clock
+  // ---------------------------------------------------------------------------
+
+  // Beats only enter with clk_en, so after it drops the gate stays open just
+  // until the two pipeline stages have drained
+  assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
+  assign in_flight = |lane_busy;
+  assign unit_en   = clk_en || in_flight || port_busy || upset;
+
+  sae_clock_gate u_unit_gate (
+      .clk (clk),
+      .en  (unit_en),
+      .gclk(unit_clk)
+  );
+
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_check
     a_word_range :
@@ -347,6 +396,11 @@ module sae_calib
         beat_in[lane].slot, 2
     ));
   end
+
+  a_tree_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
+  a_tree_port :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rd_en || reg_wr_en |-> unit_en);
 `endif
 
 endmodule

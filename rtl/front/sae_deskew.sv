@@ -7,7 +7,8 @@
 // Slots of short periods are dropped unread at the same offset. When a move
 // leaves ten or twenty cycles without a full period, we send a single empty
 // beat in mode 3 in its place, so that the encoder still runs layer two of the
-// crossings it holds.
+// crossings it holds. The schedule keeps the unit clock running while crossings
+// pass even with clk_en low, since lanes then report errors and send zeros.
 module sae_deskew
   import sae_pkg::*;
 #(
@@ -53,6 +54,13 @@ module sae_deskew
   typedef logic [DESKEW_SLOTS-1:0] slot_mask_t;
   typedef logic [$clog2(MAX_LANES)-1:0] lane_t;
   typedef logic [CLEAR_DELAY-1:0] clear_delay_t;
+
+  // Where a lane's finished frame sum is found
+  typedef enum logic [1:0] {
+    DONE_ZERO,
+    DONE_RUN,
+    DONE_HELD
+  } done_src_e;
 
   typedef struct packed {
     logic  valid;
@@ -104,6 +112,11 @@ module sae_deskew
     seq_t      seq;
   } beat_ctrl_t;
 
+  // Clock tree
+  logic unit_en;
+  logic unit_clk;
+  logic in_flight;
+
   // ---------------------------------------------------------------------------
   // Read schedule
   // ---------------------------------------------------------------------------
@@ -136,7 +149,7 @@ module sae_deskew
       .T    (gap_t),
       .RESET(GAP_RESET)
   ) u_gap (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (gap_d != gap),
       .d        (gap_d),
@@ -185,7 +198,7 @@ module sae_deskew
       .T    (clear_delay_t),
       .RESET('0)
   ) u_clear_line (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (resync || (|clear_line)),
       .d        (clear_line_d),
@@ -205,7 +218,7 @@ module sae_deskew
       .T    (drop_line_t),
       .RESET('0)
   ) u_drop_line (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (drop_line_d != drop_line),
       .d        (drop_line_d),
@@ -221,7 +234,7 @@ module sae_deskew
       .T    (capture_t),
       .RESET('0)
   ) u_capture (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (capture_we),
       .d        (capture_d),
@@ -268,22 +281,55 @@ module sae_deskew
     assign write_en = beat.energy_valid && clk_en;
     assign commit_en = beat.commit && clk_en;
 
-    // Partial sum, kept until the commit of its frame
-    assign sum_next = (beat.word == '0) ? psum_t'(beat.energy) : sum_run + psum_t'(beat.energy);
+    // Partial sum, kept until the commit of its frame. Zero words clock no sum
+    // register. A zero first word only sets run_zero, and at the last word we
+    // note where the finished sum sits. It is copied into sum_done only when a
+    // new frame is about to overwrite sum_run before the commit.
+    logic      run_zero;
+    done_src_e done_src;
+    logic      word_zero;
+    logic      first_word;
+    logic      last_word;
+    psum_t     sum_base;
+    psum_t     sum_final;
 
-    // A zero word leaves the running sum alone, unless it starts or ends the frame
-    assign sum_en = write_en && (beat.energy != '0 || beat.word == '0 ||
-                                 beat.word == 3'(LANE_CHANNELS - 1));
+    assign word_zero  = beat.energy == '0;
+    assign first_word = beat.word == '0;
+    assign last_word  = beat.word == 3'(LANE_CHANNELS - 1);
+    assign sum_base   = (first_word || run_zero) ? '0 : sum_run;
+    assign sum_next   = sum_base + psum_t'(beat.energy);
+    assign sum_en     = write_en && !word_zero;
 
     sae_clock_gate u_sum_gate (
-        .clk (clk),
+        .clk (unit_clk),
         .en  (sum_en),
         .gclk(sum_clk)
     );
 
     always_ff @(posedge sum_clk) begin
       sum_run <= sum_next;
-      if (beat.word == 3'(LANE_CHANNELS - 1)) sum_done <= sum_next;
+      if (done_src == DONE_RUN && !last_word) sum_done <= sum_run;
+    end
+
+    always_ff @(posedge unit_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_zero <= 1'b1;
+        done_src <= DONE_ZERO;
+      end else if (write_en) begin
+        if (!word_zero) run_zero <= 1'b0;
+        else if (first_word) run_zero <= 1'b1;
+
+        if (last_word) done_src <= (word_zero && (first_word || run_zero)) ? DONE_ZERO : DONE_RUN;
+        else if (!word_zero && done_src == DONE_RUN) done_src <= DONE_HELD;
+      end
+    end
+
+    always_comb begin
+      case (done_src)
+        DONE_RUN:  sum_final = sum_run;
+        DONE_HELD: sum_final = sum_done;
+        default:   sum_final = '0;
+      endcase
     end
 
     // Energies, one register file per word position
@@ -296,7 +342,7 @@ module sae_deskew
           .WORDS(DESKEW_SLOTS),
           .WIDTH(ENERGY_W)
       ) u_energy (
-          .clk    (clk),
+          .clk    (unit_clk),
           .wr_en  (wr_en),
           .wr_addr(beat.slot),
           .wr_data(beat.energy),
@@ -319,7 +365,7 @@ module sae_deskew
       assign slot_commit = commit_en && (beat.slot == slot_t'(slot));
 
       sae_clock_gate u_slot_gate (
-          .clk (clk),
+          .clk (unit_clk),
           .en  (slot_write || slot_commit),
           .gclk(slot_clk)
       );
@@ -328,7 +374,7 @@ module sae_deskew
         if (slot_write) zero_q[beat.word] <= (beat.energy == '0);
         if (slot_commit) begin
           bx_q   <= beat.bx;
-          psum_q <= sum_done;
+          psum_q <= sum_final;
         end
       end
 
@@ -353,7 +399,7 @@ module sae_deskew
         .T    (slot_mask_t),
         .RESET('0)
     ) u_slot_valid (
-        .clk      (clk),
+        .clk      (unit_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (commit_en || check_full || drop.valid || clear),
         .d        (slot_valid_d),
@@ -368,7 +414,7 @@ module sae_deskew
     // With the unit clock off an enabled lane reports an error and sends zeros
     assign lane_ok[lane] = cfg_lane_en[lane] && clk_en && !capture.empty && (stored_ok || bypass_ok);
     assign lane_err[lane] = cfg_lane_en[lane] && !lane_ok[lane];
-    assign lane_psum[lane] = !lane_ok[lane] ? '0 : bypass_ok ? sum_done : slot_psum[capture.slot];
+    assign lane_psum[lane] = !lane_ok[lane] ? '0 : bypass_ok ? sum_final : slot_psum[capture.slot];
 
     // Stream reads skip zero words and lanes without data
     assign zero_now[lane] = slot_zero[stream.slot];
@@ -405,7 +451,7 @@ module sae_deskew
       .T    (start_ctrl_t),
       .RESET('0)
   ) u_start_ctrl (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (check_full || start_ctrl.valid),
       .d        (start_ctrl_d),
@@ -414,7 +460,7 @@ module sae_deskew
   );
 
   sae_clock_gate u_psum_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (check_full),
       .gclk(psum_clk)
   );
@@ -436,14 +482,22 @@ module sae_deskew
   logic    stream_we;
   logic    stream_upset;
 
+  // A finished stream keeps its slot and lane mask, so the read address and
+  // the zero flag select of every register file hold still until the next check
   always_comb begin
     stream_d = stream;
     if (stream.active) begin
       stream_d.step = stream.step + 1'b1;
-      if (stream.step == STEP_W'(STREAM_DELAY + N_LANES - 1)) stream_d = '0;
+      if (stream.step == STEP_W'(STREAM_DELAY + N_LANES - 1)) begin
+        stream_d.active = 1'b0;
+        stream_d.step   = '0;
+      end
 
       // Only the first beat, since the quantizer reports a crossing at its last beat
-      if (stream.empty && stream.step == STEP_W'(STREAM_DELAY)) stream_d = '0;
+      if (stream.empty && stream.step == STEP_W'(STREAM_DELAY)) begin
+        stream_d.active = 1'b0;
+        stream_d.step   = '0;
+      end
     end
     if (check) begin
       stream_d.active               = 1'b1;
@@ -463,7 +517,7 @@ module sae_deskew
       .T    (stream_t),
       .RESET('0)
   ) u_stream (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (stream_we),
       .d        (stream_d),
@@ -478,8 +532,10 @@ module sae_deskew
   logic                           keep_clk;
   logic       [LANE_CHANNELS-1:0] keep;
 
+  // The lane select holds after the last beat, and keep with it
   always_comb begin
-    beat_ctrl_d = '0;
+    beat_ctrl_d       = beat_ctrl;
+    beat_ctrl_d.valid = 1'b0;
     if (stream_read) begin
       beat_ctrl_d.valid = 1'b1;
       beat_ctrl_d.mode  = stream.mode;
@@ -493,7 +549,7 @@ module sae_deskew
       .T    (beat_ctrl_t),
       .RESET('0)
   ) u_beat_ctrl (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (stream_read || beat_ctrl.valid),
       .d        (beat_ctrl_d),
@@ -502,7 +558,7 @@ module sae_deskew
   );
 
   sae_clock_gate u_keep_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (stream_read),
       .gclk(keep_clk)
   );
@@ -525,6 +581,22 @@ module sae_deskew
 
   assign upset = capture_upset || start_upset || stream_upset || beat_upset || clear_upset ||
                  drop_upset || gap_upset || (|valid_upset);
+
+  // ---------------------------------------------------------------------------
+  // Unit clock
+  // ---------------------------------------------------------------------------
+
+  // Slot writes, commits and reads all need clk_en. The rest is schedule work.
+  assign in_flight = (gap_d != gap) || capture_we || resync || (|clear_line) ||
+                     (drop_line_d != drop_line) || drop.valid || start_ctrl.valid ||
+                     stream.active || beat_ctrl.valid;
+  assign unit_en   = clk_en || in_flight || upset;
+
+  sae_clock_gate u_unit_gate (
+      .clk (clk),
+      .en  (unit_en),
+      .gclk(unit_clk)
+  );
 
 `ifndef SYNTHESIS
   // Each register file is read once per crossing, by the lane stream, and so
@@ -561,6 +633,11 @@ module sae_deskew
   a_drop_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     drop.valid && check_full |-> drop.slot != capture.slot);
+
+  // Every load of the unit lands on an open unit clock
+  a_tree_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_full || clear || stream_we || stream_read || (|lane_rd_en) |-> unit_en);
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // deskew unit holds the lane energies back by the same three cycles.
 // Each energy beat is then shifted with round half to even and clipped at 127
 // in two more stages. Crossings of a bypass mode keep their act beats, with
-// zero activations, and also send their energies to the bypass unit.
+// zero activations, and also send their energies to the bypass unit. The unit
+// has its own gated clock, open only while a crossing is inside.
 module sae_quant
   import sae_pkg::*;
 #(
@@ -56,6 +57,11 @@ module sae_quant
     sae_tag_t tag;
   } info_ctrl_t;
 
+  // Clock tree
+  logic unit_en;
+  logic unit_clk;
+  logic in_flight;
+
   // ---------------------------------------------------------------------------
   // Module sum and exponent
   // ---------------------------------------------------------------------------
@@ -71,7 +77,7 @@ module sae_quant
       .T    (logic [1:0]),
       .RESET('0)
   ) u_sum_valid (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (xing_start.valid || (|sum_valid)),
       .d        ({sum_valid[0], xing_start.valid}),
@@ -83,7 +89,7 @@ module sae_quant
       .T    (sae_tag_t),
       .RESET('0)
   ) u_start_tag (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (xing_start.valid),
       .d        (xing_start.tag),
@@ -95,7 +101,7 @@ module sae_quant
       .T    (sae_tag_t),
       .RESET('0)
   ) u_crossing_tag (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (sum_valid[1]),
       .d        (start_tag),
@@ -114,19 +120,19 @@ module sae_quant
   logic                  exp_clk;
 
   sae_clock_gate u_half_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (xing_start.valid),
       .gclk(half_clk)
   );
 
   sae_clock_gate u_sum_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (sum_valid[0]),
       .gclk(sum_clk)
   );
 
   sae_clock_gate u_exp_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (sum_valid[1]),
       .gclk(exp_clk)
   );
@@ -194,7 +200,7 @@ module sae_quant
       .T    (act_ctrl_t),
       .RESET('0)
   ) u_shift_ctrl (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (energy_beat.valid || shift_ctrl.valid),
       .d        (shift_ctrl_d),
@@ -221,15 +227,46 @@ module sae_quant
   end
 
   sae_clock_gate u_shift_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (energy_beat.valid && shift_ctrl_d.encode),
       .gclk(shift_clk)
   );
 
+  // Zero words travel as flags from here on and leave their word registers
+  // unclocked. The word gates hang below the beat gates, so their latches
+  // only see the clock of a beat.
+  logic [LANE_CHANNELS-1:0] beat_zero;
+  logic [LANE_CHANNELS-1:0] shift_zero;
+
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_beat_zero
+    assign beat_zero[word] = energy_beat.energy[word] == '0;
+  end
+
   always_ff @(posedge shift_clk) begin
-    shift_low   <= low_d;
-    shift_big   <= big_d;
-    shift_round <= round_d;
+    shift_zero <= beat_zero;
+  end
+
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_shift_word
+    logic                word_clk;
+    logic [ACT_BITS-1:0] low_q;
+    logic                big_q;
+    logic                round_q;
+
+    sae_clock_gate u_word_gate (
+        .clk (shift_clk),
+        .en  (energy_beat.valid && shift_ctrl_d.encode && !beat_zero[word]),
+        .gclk(word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      low_q   <= low_d[word];
+      big_q   <= big_d[word];
+      round_q <= round_d[word];
+    end
+
+    assign shift_low[word]   = low_q;
+    assign shift_big[word]   = big_q;
+    assign shift_round[word] = round_q;
   end
 
   // Round and clip
@@ -242,7 +279,8 @@ module sae_quant
       logic [ACT_BITS:0] rounded;
 
       rounded       = {1'b0, shift_low[word]} + (ACT_BITS + 1)'(shift_round[word]);
-      clipped[word] = shift_ctrl.encode && (shift_big[word] || rounded[ACT_BITS]);
+      clipped[word] = shift_ctrl.encode && !shift_zero[word] &&
+                      (shift_big[word] || rounded[ACT_BITS]);
       act_d[word]   = '0;
       if (shift_ctrl.encode) begin
         act_d[word] = clipped[word] ? ACT_W'(ACT_MAX) : ACT_W'(rounded[ACT_BITS-1:0]);
@@ -254,7 +292,7 @@ module sae_quant
       .T    (act_ctrl_t),
       .RESET('0)
   ) u_out_ctrl (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (shift_ctrl.valid || out_ctrl.valid),
       .d        (shift_ctrl),
@@ -263,13 +301,32 @@ module sae_quant
   );
 
   sae_clock_gate u_out_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (shift_ctrl.valid),
       .gclk(out_clk)
   );
 
+  logic [LANE_CHANNELS-1:0] act_zero;
+
   always_ff @(posedge out_clk) begin
-    act_q <= act_d;
+    act_zero <= shift_ctrl.encode ? shift_zero : '1;
+  end
+
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_act_word
+    logic             word_clk;
+    logic [ACT_W-1:0] act_word_q;
+
+    sae_clock_gate u_word_gate (
+        .clk (out_clk),
+        .en  (shift_ctrl.valid && shift_ctrl.encode && !shift_zero[word]),
+        .gclk(word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      act_word_q <= act_d[word];
+    end
+
+    assign act_q[word] = act_word_q;
   end
 
   logic unused_out_last;
@@ -280,7 +337,9 @@ module sae_quant
   assign act_beat.first  = out_ctrl.first;
   assign act_beat.index  = out_ctrl.index;
   assign act_beat.seq    = out_ctrl.seq;
-  assign act_beat.act    = act_q;
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_act_out
+    assign act_beat.act[word] = act_zero[word] ? '0 : act_q[word];
+  end
 
   // ---------------------------------------------------------------------------
   // Crossing result
@@ -313,7 +372,7 @@ module sae_quant
       .T    (info_ctrl_t),
       .RESET('0)
   ) u_info_ctrl (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (info_ctrl_d.valid || info_ctrl.valid),
       .d        (info_ctrl_d),
@@ -322,7 +381,7 @@ module sae_quant
   );
 
   sae_clock_gate u_info_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (info_ctrl_d.valid),
       .gclk(info_clk)
   );
@@ -367,7 +426,7 @@ module sae_quant
       .T    (byp_ctrl_t),
       .RESET('0)
   ) u_byp_ctrl (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (byp_load || byp_ctrl.valid),
       .d        (byp_ctrl_d),
@@ -376,13 +435,32 @@ module sae_quant
   );
 
   sae_clock_gate u_byp_gate (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (byp_load),
       .gclk(byp_clk)
   );
 
+  logic [LANE_CHANNELS-1:0] byp_zero;
+
   always_ff @(posedge byp_clk) begin
-    byp_energy <= energy_beat.energy;
+    byp_zero <= beat_zero;
+  end
+
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_byp_word
+    logic    word_clk;
+    energy_t energy_q;
+
+    sae_clock_gate u_word_gate (
+        .clk (byp_clk),
+        .en  (byp_load && !beat_zero[word]),
+        .gclk(word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      energy_q <= energy_beat.energy[word];
+    end
+
+    assign byp_energy[word] = energy_q;
   end
 
   assign byp_beat.valid = byp_ctrl.valid;
@@ -390,10 +468,26 @@ module sae_quant
   assign byp_beat.first = byp_ctrl.first;
   assign byp_beat.index = byp_ctrl.index;
   assign byp_beat.seq = byp_ctrl.seq;
-  assign byp_beat.energy = byp_energy;
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_byp_out
+    assign byp_beat.energy[word] = byp_zero[word] ? '0 : byp_energy[word];
+  end
 
   assign upset = sum_valid_upset || start_tag_upset || crossing_tag_upset || shift_upset ||
                  out_upset || info_upset || byp_upset;
+
+  // ---------------------------------------------------------------------------
+  // Unit clock
+  // ---------------------------------------------------------------------------
+
+  assign in_flight = xing_start.valid || (|sum_valid) || energy_beat.valid || shift_ctrl.valid ||
+                     out_ctrl.valid || info_ctrl.valid || byp_ctrl.valid;
+  assign unit_en   = in_flight || upset;
+
+  sae_clock_gate u_unit_gate (
+      .clk (clk),
+      .en  (unit_en),
+      .gclk(unit_clk)
+  );
 
 `ifndef SYNTHESIS
   a_exponent_range :
@@ -402,6 +496,10 @@ module sae_quant
   a_beats_after_exponent :
   assert property (@(posedge clk) disable iff (!rst_n)
     energy_beat.valid && energy_beat.first |-> !(|sum_valid) && !xing_start.valid);
+  a_tree_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xing_start.valid || (|sum_valid) || energy_beat.valid || shift_ctrl.valid || info_ctrl_d.valid ||
+    byp_load |-> unit_en);
   a_info_once :
   assert property (@(posedge clk) disable iff (!rst_n) xing_info.valid |=> !xing_info.valid);
   a_act_order :
