@@ -15,6 +15,7 @@ STORE_WORDS = 32 * 10 + 8 * 6
 STORE_WIDTH = 72
 
 REPORTS = ["checks.rpt", "setup_wc.rpt", "hold_wc.rpt", "hold_bc.rpt", "setup_bc.rpt"]
+PNR_DIR = Path(__file__).resolve().parent.parent / "syn" / "pnr"
 
 errors = []
 
@@ -401,6 +402,173 @@ def check_reports(directory):
     return summary
 
 
+# Unit port budgets
+
+TIME = r"(-|-?\d+\.\d)"
+UNIT_LINE_RES = {
+    "budget": re.compile(r"^budget (\d+(?:\.\d+)?) (\d+(?:\.\d+)?) period (\d+(?:\.\d+)?)$"),
+    "module": re.compile(r"^module (\S+)$"),
+    "instance": re.compile(r"^instance (\S+) (\S+)$"),
+    "port": re.compile(r"^port (\S+) (\S+) (input|output) (cell|port|clock|drivers=\d+) "
+                       + TIME + " " + TIME + "$"),
+    "path": re.compile(r"^path (\S+) (\S+) (\S+)$"),
+}
+
+
+def unit_modules(directory):
+    modules = []
+    for config in sorted(directory.glob("*.mk")):
+        match = re.search(r"^export DESIGN_NAME\s*=\s*(\S+)", config.read_text(), re.M)
+        if match:
+            modules.append(match.group(1))
+        else:
+            fail(f"{config}: no DESIGN_NAME")
+    if not modules:
+        fail(f"no unit settings in {directory}")
+    return modules
+
+
+def time_or_none(text):
+    return None if text == "-" else float(text)
+
+
+def read_units(directory, modules, elab, top):
+    """Parse units.rpt and return (budgets, instances, ports, paths)."""
+    lines = read_report(directory, "units.rpt")
+    if lines is None:
+        return None
+    budget = None
+    listed = []
+    instances = {}
+    ports = []
+    paths = {}
+    for number, line in enumerate(lines[1:-1], 2):
+        kind = line.split(" ", 1)[0]
+        match = UNIT_LINE_RES[kind].match(line) if kind in UNIT_LINE_RES else None
+        if not match:
+            fail(f"units.rpt:{number}: unparsed line: {line}")
+            continue
+        if kind == "budget":
+            budget = tuple(float(value) for value in match.groups())
+        elif kind == "module":
+            listed.append(match.group(1))
+        elif kind == "instance":
+            instances[match.group(1)] = match.group(2)
+        elif kind == "port":
+            instance, name, direction, source, before, after = match.groups()
+            if instance not in instances:
+                fail(f"units.rpt:{number}: port of unlisted instance {instance}")
+                continue
+            ports.append({"instance": instance, "module": instances[instance], "name": name,
+                          "direction": direction, "source": source,
+                          "before": time_or_none(before), "after": time_or_none(after)})
+        else:
+            pin, start, end = match.groups()
+            paths[pin] = (start, end)
+
+    if budget is None:
+        fail("units.rpt: budget line is missing")
+        return None
+    if sorted(listed) != sorted(modules):
+        fail(f"units.rpt: modules {sorted(listed)} differ from syn/pnr {sorted(modules)}")
+
+    # Every elaborated instance of a laid-out module must be a netlist instance
+    expected = elaborated_instances(elab, top)
+    found = {path.replace("/", "."): module for path, module in instances.items()}
+    for module in modules:
+        if not expected.get(module):
+            fail(f"units: no instance of {module} in the elaboration")
+        for path, _ in expected.get(module, []):
+            if found.get(path) != module:
+                fail(f"units: {module} instance {path} not found in the netlist "
+                     "(flattened by synthesis?)")
+    return budget, instances, ports, paths
+
+
+def over_budget(port, budget_in, budget_out):
+    """Time the far side of a port uses beyond the budget the layout assumes."""
+    if port["direction"] == "input":
+        if port["source"] != "cell" or port["before"] is None:
+            return None
+        used = port["before"] - budget_in
+    else:
+        if port["after"] is None:
+            return None
+        used = port["after"] - budget_out
+    return used if used > 0.05 else None
+
+
+def bus_name(name):
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def report_units(units):
+    (budget_in, budget_out, period), instances, ports, paths = units
+    modules = defaultdict(lambda: {"instances": set(), "ports": 0, "timed": 0, "clock": 0,
+                                   "out_arrival": None, "in_path": None, "over": 0})
+    groups = {}
+    for port in ports:
+        row = modules[port["module"]]
+        row["instances"].add(port["instance"])
+        row["ports"] += 1
+        if port["source"] == "clock":
+            row["clock"] += 1
+            continue
+        if port["before"] is not None or port["after"] is not None:
+            row["timed"] += 1
+        inner = port["before"] if port["direction"] == "output" else port["after"]
+        key = "out_arrival" if port["direction"] == "output" else "in_path"
+        if inner is not None and (row[key] is None or inner > row[key]):
+            row[key] = inner
+        used = over_budget(port, budget_in, budget_out)
+        if used is None:
+            continue
+        row["over"] += 1
+        group = groups.setdefault((port["module"], bus_name(port["name"]), port["direction"]),
+                                  {"bits": 0, "instances": set(), "worst": None})
+        group["bits"] += 1
+        group["instances"].add(port["instance"])
+        if group["worst"] is None or used > group["worst"][0]:
+            group["worst"] = (used, port)
+
+    def show(value):
+        return "-" if value is None else f"{value:.1f}"
+
+    print(f"Unit ports: {len(instances)} instances of {len(modules)} laid-out modules, "
+          f"budget {budget_in:.0f} ps before an input and {budget_out:.0f} ps after an output")
+    print()
+    print("| Module | Instances | Ports | Timed | Latest output arrival (ps) "
+          "| Longest path from an input (ps) | Ports over budget |")
+    print("|---|---:|---:|---:|---:|---:|---:|")
+    for module in sorted(modules):
+        row = modules[module]
+        print(f"| {module} | {len(row['instances'])} | {row['ports']} | {row['timed']} "
+              f"| {show(row['out_arrival'])} | {show(row['in_path'])} | {row['over']} |")
+    print()
+    if not groups:
+        return
+    print("Unit ports whose far side uses more than the budget, by bus, with the worst path "
+          "through the worst bit (times before and after that port):")
+    print()
+    print("| Module | Port | Direction | Bits | Instances | Worst port | Before (ps) | After (ps) "
+          "| Start point | End point |")
+    print("|---|---|---|---:|---:|---|---:|---:|---|---|")
+    ordered = sorted(groups.items(), key=lambda item: -item[1]["worst"][0])
+    for (module, bus, direction), group in ordered:
+        used, port = group["worst"]
+        pin = f"{port['instance']}/{port['name']}"
+        if pin not in paths:
+            fail(f"units.rpt: no path through {pin}")
+        start, end = paths.get(pin, ("-", "-"))
+        print(f"| {module} | {bus} | {direction} | {group['bits']} | {len(group['instances'])} "
+              f"| {pin} | {show(port['before'])} | {show(port['after'])} | {start} | {end} |")
+        side, limit = ("before", budget_in) if direction == "input" else ("after", budget_out)
+        fail(f"unit budget: {module} {direction} {bus} ({group['bits']} bits in "
+             f"{len(group['instances'])} instances) has up to {used + limit:.1f} ps {side} "
+             f"the port, budget {limit:.0f} ps")
+    print()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", required=True, type=Path)
@@ -409,6 +577,7 @@ def main():
     parser.add_argument("--top", default="sae_top")
     parser.add_argument("--liberty", required=True, nargs="+")
     parser.add_argument("--worst", type=int, default=20)
+    parser.add_argument("--pnr", type=Path, default=PNR_DIR, help="unit layout settings")
     args = parser.parse_args()
 
     for path in [args.netlist, args.elab] + args.liberty:
@@ -443,6 +612,11 @@ def main():
         for label, count, expected, faults in check_netlist(leaves, library, elab, args.top):
             print(f"| {label} | {count} | {expected} | {faults} |")
         print()
+
+    if args.top in elab:
+        units = read_units(args.reports, unit_modules(args.pnr), elab, args.top)
+        if units is not None:
+            report_units(units)
 
     summary = check_reports(args.reports)
     if "clock pins" in summary:

@@ -92,6 +92,9 @@ if {$corner eq "WC"} {
   write_report hold_wc.rpt {
     report_checks -path_delay min -format slack_only -digits 1
   }
+
+  # Unit port budgets. This comes last because it holds the gate latches open.
+  source [file join [file dirname [info script]] unit_budget.tcl]
 } else {
   # Hold at the fast corner
   write_report hold_bc.rpt {

@@ -1,0 +1,247 @@
+# Port budgets of the laid-out units, measured in the whole netlist
+
+set budget_in  $::in_max
+set budget_out $::out_max
+set period [get_property [get_clocks clk] period]
+
+# Laid-out modules
+set unit_modules {}
+foreach config [lsort [glob -nocomplain [file join [file dirname [info script]] pnr *.mk]]] {
+  set handle [open $config]
+  if {[regexp -line {^export DESIGN_NAME\s*=\s*(\S+)} [read $handle] -> module]} {
+    lappend unit_modules $module
+  }
+  close $handle
+}
+if {![llength $unit_modules]} {
+  puts "Error: no unit settings in syn/pnr"
+  exit 1
+}
+
+proc time_value {text} {
+  if {[regexp {^-?[0-9]+(\.[0-9]*)?(e[-+]?[0-9]+)?$} $text]} { return $text }
+  return {}
+}
+
+proc latest_arrival {pin} {
+  set latest {}
+  foreach edge {rise fall} {
+    set arrival [time_value [get_property $pin arrival_max_$edge]]
+    if {$arrival ne {} && ($latest eq {} || $arrival > $latest)} { set latest $arrival }
+  }
+  return $latest
+}
+
+proc arc_delay {arc} {
+  set delay 0.0
+  foreach edge {rise fall} {
+    set value [time_value [get_property $arc delay_max_$edge]]
+    if {$value ne {} && $value > $delay} { set delay $value }
+  }
+  return $delay
+}
+
+# Gate latches
+#
+# A gate latch ends a path at the falling edge when the data comes early, and
+# at zero slack when it borrows, which hides the margin at the gating check
+# behind it. We want the path through the open latch to the gating check
+# instead, so each D pin gets a plain limit: the required time at Q less the
+# D-to-Q delay, rounded down to the picosecond, with no borrowing.
+set latch_data [dict create]
+set limits [dict create]
+foreach data_pin [all_registers -level_sensitive -data_pins] {
+  dict set latch_data [get_full_name $data_pin] 1
+  set output_pin [get_pins -of_objects [get_cells -of_objects $data_pin] -filter "direction==output"]
+  set required $period
+  foreach edge {rise fall} {
+    set arrival [time_value [get_property $output_pin arrival_max_$edge]]
+    set slack [time_value [get_property $output_pin slack_max_$edge]]
+    if {$arrival ne {} && $slack ne {} && $arrival + $slack < $required} {
+      set required [expr {$arrival + $slack}]
+    }
+  }
+  set through 0.0
+  foreach arc [get_timing_edges -from $data_pin -to $output_pin] {
+    set through [expr {max($through, [arc_delay $arc])}]
+  }
+  dict lappend limits [expr {int(floor($required - $through))}] $data_pin
+}
+set_max_time_borrow 0 [all_registers -level_sensitive -data_pins]
+dict for {limit pins} $limits {
+  set_max_delay $limit -to $pins
+}
+
+# Without a full search here, the first arrivals read after the new limits
+# came back empty.
+sta::worst_slack -max
+
+# Leaf pins and ports on the net of a pin, across the hierarchy
+proc net_pins {pin} {
+  set pins {}
+  set iterator [$pin connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {![$other is_hierarchical]} { lappend pins $other }
+  }
+  $iterator finish
+  return $pins
+}
+
+# Split of the paths through one unit port. The time before the port is the
+# latest arrival at the net driver. The time after it is the longest path from
+# the loads on the far side, found from their required times. Without wires
+# both ends of a net see the same arrival.
+proc port_times {port inside} {
+  global period
+  set far_side [expr {[get_property $port direction] eq "input"}]
+  set drivers {}
+  set loads {}
+  foreach pin [net_pins $port] {
+    if {[$pin is_driver]} {
+      lappend drivers $pin
+    } elseif {[$pin is_load]
+              && ([string first "$inside/" [get_full_name $pin]] == 0) == $far_side} {
+      lappend loads $pin
+    }
+  }
+
+  if {[llength $drivers] != 1} {
+    return [list "drivers=[llength $drivers]" {} {} {} {}]
+  }
+  set driver [lindex $drivers 0]
+  if {[llength [get_property $driver clocks]]} {
+    return [list clock {} {} $driver {}]
+  }
+  set source [expr {[$driver is_top_level_port] ? "port" : "cell"}]
+
+  set required {}
+  set worst_load {}
+  foreach edge {rise fall} {
+    set arrival [time_value [get_property $driver arrival_max_$edge]]
+    if {$arrival eq {}} { continue }
+    foreach load $loads {
+      set slack [time_value [get_property $load slack_max_$edge]]
+      if {$slack ne {} && ($required eq {} || $arrival + $slack < $required)} {
+        set required [expr {$arrival + $slack}]
+        set worst_load $load
+      }
+    }
+  }
+  set after [expr {$required eq {} ? {} : $period - $required}]
+  return [list $source [latest_arrival $driver] $after $driver $worst_load]
+}
+
+# Worst path through a port, walked back along the latest arrivals to a clock
+# pin or an input port, and forward along the smallest slacks to an endpoint
+proc path_start {pin} {
+  while {![$pin is_top_level_port]} {
+    set best {}
+    set best_time {}
+    foreach arc [get_timing_edges -to $pin] {
+      set from [get_property $arc from_pin]
+      set arrival [latest_arrival $from]
+      if {$arrival eq {}} { continue }
+      set time [expr {$arrival + [arc_delay $arc]}]
+      if {$best_time eq {} || $time > $best_time} {
+        set best $from
+        set best_time $time
+      }
+    }
+    if {$best eq {} || [llength [get_property $best clocks]]} { return $pin }
+    foreach other [net_pins $best] {
+      if {[$other is_driver]} { set pin $other }
+    }
+  }
+  return $pin
+}
+
+proc path_end {pin} {
+  global latch_data
+  while {![dict exists $latch_data [get_full_name $pin]]} {
+    set best {}
+    set best_slack {}
+    foreach arc [get_timing_edges -from $pin] {
+      foreach load [net_pins [get_property $arc to_pin]] {
+        if {![$load is_load]} { continue }
+        set slack [time_value [get_property $load slack_max]]
+        if {$slack ne {} && ($best_slack eq {} || $slack < $best_slack)} {
+          set best $load
+          set best_slack $slack
+        }
+      }
+    }
+    if {$best eq {}} { return $pin }
+    set pin $best
+  }
+  return $pin
+}
+
+proc format_time {value} {
+  if {$value eq {}} { return "-" }
+  return [format %.1f $value]
+}
+
+# Unit instances
+proc find_units {parent} {
+  global unit_modules
+  set found {}
+  set iterator [$parent child_iterator]
+  while {[$iterator has_next]} {
+    set child [$iterator next]
+    if {[$child is_leaf]} { continue }
+    set module [lindex [split [get_property $child ref_name] "\$"] 0]
+    if {$module in $unit_modules} {
+      lappend found [list $child $module]
+    }
+    lappend found {*}[find_units $child]
+  }
+  $iterator finish
+  return $found
+}
+
+write_report units.rpt {
+  puts "budget $budget_in $budget_out period $period"
+  foreach module $unit_modules {
+    puts "module $module"
+  }
+
+  set worst [dict create]
+  foreach entry [find_units [sta::top_instance]] {
+    lassign $entry instance module
+    set inside [get_full_name $instance]
+    puts "instance $inside $module"
+
+    set iterator [$instance pin_iterator]
+    while {[$iterator has_next]} {
+      set port [$iterator next]
+      set direction [get_property $port direction]
+      set name [get_property $port name]
+      lassign [port_times $port $inside] source before after driver load
+      set before [format_time $before]
+      set after [format_time $after]
+      puts "port $inside $name $direction $source $before $after"
+
+      # Worst bit of each bus and side
+      if {$direction eq "input"} {
+        set used [expr {$source ne "cell" || $before eq "-" ? 0 : $before - $budget_in}]
+      } else {
+        set used [expr {$source eq "clock" || $after eq "-" ? 0 : $after - $budget_out}]
+      }
+      if {$used > 0} {
+        set key [list $inside [regsub {\[\d+\]$} $name {}]]
+        if {![dict exists $worst $key] || $used > [lindex [dict get $worst $key] 0]} {
+          dict set worst $key [list $used $port $driver $load]
+        }
+      }
+    }
+    $iterator finish
+  }
+
+  dict for {key value} $worst {
+    lassign $value used port driver load
+    set start [get_full_name [path_start $driver]]
+    set end [expr {$load eq {} ? "-" : [get_full_name [path_end $load]]}]
+    puts "path [get_full_name $port] $start $end"
+  }
+}
