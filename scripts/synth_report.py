@@ -409,7 +409,7 @@ UNIT_LINE_RES = {
     "budget": re.compile(r"^budget (\d+(?:\.\d+)?) (\d+(?:\.\d+)?) period (\d+(?:\.\d+)?)$"),
     "module": re.compile(r"^module (\S+)$"),
     "instance": re.compile(r"^instance (\S+) (\S+)$"),
-    "port": re.compile(r"^port (\S+) (\S+) (input|output) (cell|port|clock|drivers=\d+) "
+    "port": re.compile(r"^port (\S+) (\S+) (input|output) (cell|port|clock|open|drivers=\d+) "
                        + TIME + " " + TIME + "$"),
     "path": re.compile(r"^path (\S+) (\S+) (\S+)$"),
 }

@@ -18,6 +18,12 @@ if {![llength $unit_modules]} {
   exit 1
 }
 
+# get_property parses its options on every call, which took most of the run
+# time over some 50,000 port bits, so the loops read properties directly.
+proc property {object name} {
+  return [sta::get_object_property $object $name]
+}
+
 proc time_value {text} {
   if {[regexp {^-?[0-9]+(\.[0-9]*)?(e[-+]?[0-9]+)?$} $text]} { return $text }
   return {}
@@ -26,7 +32,7 @@ proc time_value {text} {
 proc latest_arrival {pin} {
   set latest {}
   foreach edge {rise fall} {
-    set arrival [time_value [get_property $pin arrival_max_$edge]]
+    set arrival [time_value [property $pin arrival_max_$edge]]
     if {$arrival ne {} && ($latest eq {} || $arrival > $latest)} { set latest $arrival }
   }
   return $latest
@@ -35,7 +41,7 @@ proc latest_arrival {pin} {
 proc arc_delay {arc} {
   set delay 0.0
   foreach edge {rise fall} {
-    set value [time_value [get_property $arc delay_max_$edge]]
+    set value [time_value [property $arc delay_max_$edge]]
     if {$value ne {} && $value > $delay} { set delay $value }
   }
   return $delay
@@ -48,15 +54,16 @@ proc arc_delay {arc} {
 # behind it. We want the path through the open latch to the gating check
 # instead, so each D pin gets a plain limit: the required time at Q less the
 # D-to-Q delay, rounded down to the picosecond, with no borrowing.
+sta::find_requireds
 set latch_data [dict create]
 set limits [dict create]
 foreach data_pin [all_registers -level_sensitive -data_pins] {
-  dict set latch_data [get_full_name $data_pin] 1
+  dict set latch_data [property $data_pin full_name] 1
   set output_pin [get_pins -of_objects [get_cells -of_objects $data_pin] -filter "direction==output"]
   set required $period
   foreach edge {rise fall} {
-    set arrival [time_value [get_property $output_pin arrival_max_$edge]]
-    set slack [time_value [get_property $output_pin slack_max_$edge]]
+    set arrival [time_value [property $output_pin arrival_max_$edge]]
+    set slack [time_value [property $output_pin slack_max_$edge]]
     if {$arrival ne {} && $slack ne {} && $arrival + $slack < $required} {
       set required [expr {$arrival + $slack}]
     }
@@ -72,9 +79,10 @@ dict for {limit pins} $limits {
   set_max_delay $limit -to $pins
 }
 
-# Without a full search here, the first arrivals read after the new limits
-# came back empty.
-sta::worst_slack -max
+# Search arrivals and required times once here. Without it the first arrivals
+# read after the new limits came back empty, and every slack read ran a search
+# of its own.
+sta::find_requireds
 
 # Leaf pins and ports on the net of a pin, across the hierarchy
 proc net_pins {pin} {
@@ -92,36 +100,45 @@ proc net_pins {pin} {
 # latest arrival at the net driver. The time after it is the longest path from
 # the loads on the far side, found from their required times. Without wires
 # both ends of a net see the same arrival.
+#
+# The driver is looked up first, so the clock and reset nets, which reach every
+# flop, are never walked pin by pin.
 proc port_times {port inside} {
   global period
-  set far_side [expr {[get_property $port direction] eq "input"}]
-  set drivers {}
-  set loads {}
-  foreach pin [net_pins $port] {
-    if {[$pin is_driver]} {
-      lappend drivers $pin
-    } elseif {[$pin is_load]
-              && ([string first "$inside/" [get_full_name $pin]] == 0) == $far_side} {
-      lappend loads $pin
-    }
+  set net [$port net]
+  if {$net eq "NULL"} {
+    return [list open {} {} {} {}]
   }
-
+  set drivers [sta::net_driver_pins $net]
   if {[llength $drivers] != 1} {
     return [list "drivers=[llength $drivers]" {} {} {} {}]
   }
   set driver [lindex $drivers 0]
-  if {[llength [get_property $driver clocks]]} {
+  if {[llength [property $driver clocks]]} {
     return [list clock {} {} $driver {}]
   }
   set source [expr {[$driver is_top_level_port] ? "port" : "cell"}]
+  set before [latest_arrival $driver]
+  if {$before eq {}} {
+    return [list $source {} {} $driver {}]
+  }
+
+  set far_side [expr {[property $port direction] eq "input"}]
+  set loads {}
+  foreach pin [net_pins $port] {
+    if {[$pin is_load]
+        && ([string first "$inside/" [property $pin full_name]] == 0) == $far_side} {
+      lappend loads $pin
+    }
+  }
 
   set required {}
   set worst_load {}
   foreach edge {rise fall} {
-    set arrival [time_value [get_property $driver arrival_max_$edge]]
+    set arrival [time_value [property $driver arrival_max_$edge]]
     if {$arrival eq {}} { continue }
     foreach load $loads {
-      set slack [time_value [get_property $load slack_max_$edge]]
+      set slack [time_value [property $load slack_max_$edge]]
       if {$slack ne {} && ($required eq {} || $arrival + $slack < $required)} {
         set required [expr {$arrival + $slack}]
         set worst_load $load
@@ -129,7 +146,7 @@ proc port_times {port inside} {
     }
   }
   set after [expr {$required eq {} ? {} : $period - $required}]
-  return [list $source [latest_arrival $driver] $after $driver $worst_load]
+  return [list $source $before $after $driver $worst_load]
 }
 
 # Worst path through a port, walked back along the latest arrivals to a clock
@@ -139,7 +156,7 @@ proc path_start {pin} {
     set best {}
     set best_time {}
     foreach arc [get_timing_edges -to $pin] {
-      set from [get_property $arc from_pin]
+      set from [property $arc from_pin]
       set arrival [latest_arrival $from]
       if {$arrival eq {}} { continue }
       set time [expr {$arrival + [arc_delay $arc]}]
@@ -148,7 +165,7 @@ proc path_start {pin} {
         set best_time $time
       }
     }
-    if {$best eq {} || [llength [get_property $best clocks]]} { return $pin }
+    if {$best eq {} || [llength [property $best clocks]]} { return $pin }
     foreach other [net_pins $best] {
       if {[$other is_driver]} { set pin $other }
     }
@@ -158,13 +175,13 @@ proc path_start {pin} {
 
 proc path_end {pin} {
   global latch_data
-  while {![dict exists $latch_data [get_full_name $pin]]} {
+  while {![dict exists $latch_data [property $pin full_name]]} {
     set best {}
     set best_slack {}
     foreach arc [get_timing_edges -from $pin] {
-      foreach load [net_pins [get_property $arc to_pin]] {
+      foreach load [net_pins [property $arc to_pin]] {
         if {![$load is_load]} { continue }
-        set slack [time_value [get_property $load slack_max]]
+        set slack [time_value [property $load slack_max]]
         if {$slack ne {} && ($best_slack eq {} || $slack < $best_slack)} {
           set best $load
           set best_slack $slack
@@ -190,7 +207,7 @@ proc find_units {parent} {
   while {[$iterator has_next]} {
     set child [$iterator next]
     if {[$child is_leaf]} { continue }
-    set module [lindex [split [get_property $child ref_name] "\$"] 0]
+    set module [lindex [split [property $child ref_name] "\$"] 0]
     if {$module in $unit_modules} {
       lappend found [list $child $module]
     }
@@ -209,14 +226,14 @@ write_report units.rpt {
   set worst [dict create]
   foreach entry [find_units [sta::top_instance]] {
     lassign $entry instance module
-    set inside [get_full_name $instance]
+    set inside [property $instance full_name]
     puts "instance $inside $module"
 
     set iterator [$instance pin_iterator]
     while {[$iterator has_next]} {
       set port [$iterator next]
-      set direction [get_property $port direction]
-      set name [get_property $port name]
+      set direction [property $port direction]
+      set name [property $port name]
       lassign [port_times $port $inside] source before after driver load
       set before [format_time $before]
       set after [format_time $after]
@@ -226,7 +243,7 @@ write_report units.rpt {
       if {$direction eq "input"} {
         set used [expr {$source ne "cell" || $before eq "-" ? 0 : $before - $budget_in}]
       } else {
-        set used [expr {$source eq "clock" || $after eq "-" ? 0 : $after - $budget_out}]
+        set used [expr {$after eq "-" ? 0 : $after - $budget_out}]
       }
       if {$used > 0} {
         set key [list $inside [regsub {\[\d+\]$} $name {}]]
@@ -240,8 +257,8 @@ write_report units.rpt {
 
   dict for {key value} $worst {
     lassign $value used port driver load
-    set start [get_full_name [path_start $driver]]
-    set end [expr {$load eq {} ? "-" : [get_full_name [path_end $load]]}]
-    puts "path [get_full_name $port] $start $end"
+    set start [property [path_start $driver] full_name]
+    set end [expr {$load eq {} ? "-" : [property [path_end $load] full_name]}]
+    puts "path [property $port full_name] $start $end"
   }
 }
