@@ -32,7 +32,8 @@ OpenSTA then times the netlist in one session per corner:
      - Reports
    * - WC
      - SS, 0.63 V, 100 C
-     - setup (``setup_wc.rpt``), hold, constraint checks (``checks.rpt``)
+     - setup (``setup_wc.rpt``), hold, constraint checks (``checks.rpt``),
+       unit port budgets (``units.rpt``)
    * - BC
      - FF, 0.77 V, 25 C
      - hold (``hold_bc.rpt``), setup
@@ -43,9 +44,11 @@ then time those cells at the fast corner with slow-corner arcs.
 
 Last, ``scripts/synth_report.py`` reads the reports and the netlist. It fails
 on a missing report or section, a report line it cannot parse, an unconstrained
-register data pin or output, negative setup slack at WC, or a redundant copy
-that synthesis merged or removed. It prints cells, area and flops per unit and
-the worst paths into ``build/synth/summary.md``.
+register data pin or output, negative setup slack at WC, a redundant copy
+that synthesis merged or removed, or a laid-out unit whose neighbours take
+more of the period than its layout allows (see `Unit port budgets`_). It
+prints cells, area and flops per unit and the worst paths into
+``build/synth/summary.md``.
 
 Keeping the redundant copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -126,6 +129,87 @@ The SDC has two exceptions:
   slack of -155 ns. The layout flow sets ``SAE_TIME_RESETS=1`` after
   buffering, and the reset paths and recovery and removal checks are then
   timed as well.
+
+Unit port budgets
+~~~~~~~~~~~~~~~~~
+
+Each unit layout (see the layout document) is timed with the port delays of
+``syn/constraints.sdc``. Its inputs arrive 500 ps after the clock edge, and
+its outputs must be ready 500 ps before the next one. A layout signs off its
+unit only under these budgets, so the layouts add up to a timed block only if
+the logic around every unit keeps to them. Only the whole netlist shows
+whether it does, and ``make synth`` therefore splits the paths at every port
+of every laid-out unit and measures both sides.
+
+The laid-out units are the modules named by ``DESIGN_NAME`` in
+``syn/pnr/*.mk``, the parts of the large units included. Every instance of
+them in ``sae_top`` is checked, 255 in the default build. Among them are the
+32 encoder columns, the 148 register files of the weight banks, the deskew
+buffer and the formatter, and the 42 SECDED decoders.
+``syn/unit_budget.tcl`` runs at the end of the WC session and writes two times
+for every port bit into ``units.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Time
+     - Measured as
+     - Limit
+   * - Before the port
+     - the latest arrival at the driver of the port's net
+     - 500 ps at an input
+   * - After the port
+     - the period less the earliest required time at the loads on the far
+       side of the port, which includes their setup time
+     - 500 ps at an output
+
+Both are the worst over all paths through the bit, so the two sides may come
+from different paths. The time before an output and the time after an input
+are spent inside the unit and are left to its own layout. The summary prints
+the largest of each per module, and for every bus over budget it lists the
+worst bit with the path through it. That path is found by walking back from
+the port along the latest arrivals and forward along the smallest slacks.
+
+Note that a port over budget is not a failing path in the block. The path may
+still have slack in ``make synth``, but no layout covers it, because the unit
+on one side was signed off with less logic outside than the block puts there.
+
+A few ports are treated apart:
+
+- An input driven straight from an input of ``sae_top`` is not checked,
+  because the unit layout sees the same input delay and driving cell.
+- ``clk`` and the ports without a timed path (tie-offs, unused outputs) are
+  listed but not checked.
+- A path into a clock-gate enable latch is timed through the open latch to
+  the gating check at the rising edge. OpenSTA would end it at the latch,
+  at the falling edge when the data comes early and at zero slack when the
+  latch borrows. We give each latch D pin a ``set_max_delay`` equal to the
+  required time at its Q less the D-to-Q delay, rounded down to the
+  picosecond, and turn borrowing off. This runs after the other WC reports,
+  which keep the borrowing view.
+- Synthesis flattens modules below 1,000 gate equivalents into their parent.
+  A laid-out module flattened that way has no ports in the netlist, and the
+  check fails for each such instance, since its budgets cannot be measured.
+
+The report fails on a missing or truncated ``units.rpt``, a line it cannot
+parse, a module list that differs from ``syn/pnr``, an instance of the
+elaboration that is not in the netlist, and every port over budget. Like the
+rest of ``make synth``, the times assume an ideal clock and no wires.
+
+The check can be run on an existing netlist without a new synthesis. From the
+repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
+from an earlier ``make synth`` (the Makefile's own steps)::
+
+   . build/synth/libs.sh
+   SAE_CORNER=WC SAE_LIBS="$WC_LIB_FILES" SAE_NETLIST=build/synth/sae_top.v \
+     SAE_TOP=sae_top SAE_SDC=syn/constraints.sdc SAE_REPORTS=build/synth \
+     sta -no_init -exit syn/sta.tcl > build/synth/sta_WC.log 2>&1
+   python3 scripts/synth_report.py --reports build/synth \
+     --netlist build/synth/sae_top.v --elab build/synth/elab.il --top sae_top \
+     --liberty $WC_LIB_FILES
+
+The summary then also fails on the missing BC reports unless the BC session
+is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 
 Results
 ~~~~~~~

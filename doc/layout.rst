@@ -763,14 +763,18 @@ Limits of a unit-by-unit layout
 -------------------------------
 
 Each unit is timed against the port budgets of ``syn/constraints.sdc``
-(500 ps on each side of a port), not against its real neighbours. A path
-that runs combinationally through several units is therefore only timed in
-``make synth``, without wires. The longest such path in the synthesized
-netlist runs from the encoder output stage through requantization and the
-weight store's capture logic to the read registers of the weight banks
-(48 cells deep). A layout of a part also leaves out the wiring of its unit,
-such as the operand fan-out to the 32 encoder columns or the lists passed
-between the merge nodes of the bypass.
+(500 ps on each side of a port), not against its real neighbours. The unit
+layouts only stand for the block where the logic around every unit keeps to
+these budgets. ``make synth`` checks this at every port of every laid-out
+unit and part, and fails where the far side of a port takes more than
+500 ps (see "Unit port budgets" in the implementation document, which also
+gives the ports over budget). A path that runs combinationally through
+several units is otherwise only timed in ``make synth``, without wires. The
+longest such path in the synthesized netlist runs from the encoder output
+stage through requantization and the weight store's capture logic to the
+read registers of the weight banks (48 cells deep). A layout of a part also
+leaves out the wiring of its unit, such as the operand fan-out to the 32
+encoder columns or the lists passed between the merge nodes of the bypass.
 
 The port delays of a layout run assume that the neighbour's flops see the
 same insertion delay as the reference flop. The real skew between two units
