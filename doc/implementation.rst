@@ -16,9 +16,10 @@ Flow
 
 The flow reads the RTL through the slang frontend, from the same file lists as
 simulation, and maps it to the RVT cells of the slow corner. Synthesis is
-hierarchical. Every unit below ``sae_top`` stays a module of its own, and so
-does any other module above 1,000 gate equivalents. Smaller modules, every
-``sae_tmr_reg`` among them, are flattened into their parent. The netlist is
+hierarchical. Every unit below ``sae_top`` stays a module of its own. The
+flow's threshold of 1,000 gate equivalents should keep larger modules as well,
+but in the synthesis of 83199f4 every module below the units was flattened
+into its unit, the laid-out parts included. The netlist is
 copied to ``build/synth/sae_top.v``, where the gate-level and power runs read
 it.
 
@@ -187,9 +188,9 @@ A few ports are treated apart:
   required time at its Q less the D-to-Q delay, rounded down to the
   picosecond, and turn borrowing off. This runs after the other WC reports,
   which keep the borrowing view.
-- Synthesis flattens modules below 1,000 gate equivalents into their parent.
-  A laid-out module flattened that way has no ports in the netlist, and the
-  check fails for each such instance, since its budgets cannot be measured.
+- A laid-out module that synthesis flattened into its parent has no ports in
+  the netlist. The check fails for each such instance, since its budgets
+  cannot be measured.
 
 The report fails on a missing or truncated ``units.rpt``, a line it cannot
 parse, a module list that differs from ``syn/pnr``, an instance of the
@@ -210,6 +211,18 @@ from an earlier ``make synth`` (the Makefile's own steps)::
 
 The summary then also fails on the missing BC reports unless the BC session
 is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
+
+The check has been run on small test netlists only. The synthesis of 83199f4
+for ``make synth`` had not finished in time, so the check has not yet run on
+the netlist of the design, and we cannot list the ports over budget yet. Its
+synthesis does show where the check stands. The design that the flow keeps
+after flattening has 14 modules, ``sae_top`` and its 13 units, so every part
+is flattened into its unit and the netlist holds only 8 of the 255 instances:
+``sae_axil_decoder``, ``sae_clock_ctrl``, ``sae_formatter``, ``sae_link_rx``,
+``sae_quant``, ``sae_requant``, ``sae_timing`` and ``sae_trigger``. The check
+must therefore fail on the other 247 instances, and it can measure the ports
+of the parts only once synthesis keeps every module that ``syn/pnr`` names as
+a module of its own.
 
 Results
 ~~~~~~~
