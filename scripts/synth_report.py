@@ -478,10 +478,10 @@ def read_units(directory, modules, elab, top):
     for module in modules:
         if not expected.get(module):
             fail(f"units: no instance of {module} in the elaboration")
-        for path, _ in expected.get(module, []):
-            if found.get(path) != module:
-                fail(f"units: {module} instance {path} not found in the netlist "
-                     "(flattened by synthesis?)")
+        missing = [path for path, _ in expected.get(module, []) if found.get(path) != module]
+        if missing:
+            fail(f"units: {len(missing)} of {len(expected[module])} instances of {module} are "
+                 f"not in the netlist (flattened by synthesis?), for example {missing[0]}")
     return budget, instances, ports, paths
 
 
