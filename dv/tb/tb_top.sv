@@ -1149,6 +1149,7 @@ module tb_top
   `include "cov_fast.svh"
   `include "mode_phase.svh"
   `include "swap_cutoff.svh"
+  `include "sparse.svh"
 
   initial begin
     string name;
@@ -1188,6 +1189,7 @@ module tb_top
       "cov_fast_commands": test_cov_fast_commands();
       "mode_phase": test_mode_phase();
       "swap_cutoff": test_swap_cutoff();
+      "sparse": test_sparse();
       default: upset_run(name);
     endcase
     finish();
