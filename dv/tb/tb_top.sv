@@ -147,6 +147,7 @@ module tb_top
   int  short_frames;
 
   `include "upset.svh"
+  `include "gate_tree.svh"
 
   // ---------------------------------------------------------------------------
   // Per-cycle drive and sample

@@ -889,93 +889,153 @@
              ded[1] - ded_start[1]);
   endtask
 
-  // Response hold registers of the register slaves, flipped while idle and while
-  // a response waits in them
-  function automatic logic [31:0] upset_hold_address(string name);
+  // Slow-control responses: the slaves' hold registers, the weight store's response
+  // queues and the decoder's order queues, flipped while idle and while a response waits
+  function automatic logic [31:0] upset_hold_address(string name, bit write, int round);
     case (upset_unit(name))
-      0: return 32'h0020;
+      0, 12: return 32'h0020;
       1: return 32'h080C;
       2: return 32'h1000;
       3: return 32'h1500 + 32'(4 * $urandom_range(int'(CHANNELS) - 1, 0));
-      7: return 32'h2004;
+      7: return round % 2 == 0 ? 32'h2004 : upset_bank_word(write);
       9: return 32'h1814;
       default: begin
-        sae_checks::check(0, {"hold register in an unexpected unit: ", name});
+        sae_checks::check(0, {"response register in an unexpected unit: ", name});
         return 32'h0020;
       end
     endcase
   endfunction
 
+  // Reads go to the active bank, writes to the shadow bank
+  function automatic logic [31:0] upset_bank_word(bit write);
+    int active = sae_dpi_info(INFO_ACTIVE_BANK);
+    int slice;
+    int word;
+    do begin
+      slice = $urandom_range(39, 0);
+      word = $urandom_range(9, 0);
+    end while (!word_mapped(slice, word));
+    return bank_addr(write ? active ^ 1 : active, slice, word, $urandom_range(1, 0));
+  endfunction
+
+  function automatic bit upset_response_write(string name);
+    return upset_contains(name, "wr_") || upset_contains(name, "_wq") || upset_contains(name, "g_wr");
+  endfunction
+
+  // Pending flag of an untriplicated slave hold register, -1 where there is none
+  function automatic int upset_hold_pending(string name, bit write);
+    int index;
+    string base;
+    if (!upset_contains(name, "_hold") || name.len() < 9) return -1;
+    base = name.substr(0, name.len() - 9);
+    for (int i = 0; i < sae_upset_total(); i++)
+      if (sae_upset_name(i) == {base, write ? ".u_wr_pending.copy0" : ".u_rd_pending.copy0"}) return i;
+    return -1;
+  endfunction
+
+  function automatic bit upset_value_moved(int index, int start[3]);
+    for (int w = 0; w < 3; w++)
+      if (sae_upset_word(index, w) != start[w]) return 1;
+    return 0;
+  endfunction
+
+  // Compares a finished access with the model and says whether it differs
+  function automatic bit upset_response_differs(sae_axi_op op);
+    if (int'(op.resp) != op.exp_resp) return 1;
+    return !op.write && op.resp == 2'b00 && ((op.rdata ^ op.exp_data) & op.exp_mask) != 0;
+  endfunction
+
   task automatic test_upset_hold();
-    int holds[$];
+    int targets[$];
     int idle_flips;
-    int waiting_flips;
+    int on_load;
+    int elsewhere;
     int changed;
-    int unseen;
+    int untriplicated;
+    int unseen[int];
     if (!upset_load_targets()) return;
-    if (!upset_has_class("hold")) return;
-    holds = upset_index["hold"];
+    if (!upset_has_class("response")) return;
+    targets = upset_index["response"];
+    foreach (targets[t]) if (!upset_contains(sae_upset_name(targets[t]), ".copy")) untriplicated++;
     bring_up(20);
     write_reg(32'h0020, 32'h5A17_C3E9);
 
-    for (int round = 0; round < 6; round++)
-      foreach (holds[h]) begin
-        string name = sae_upset_name(holds[h]);
-        logic [31:0] addr = upset_hold_address(name);
-        bit write = upset_contains(name, "wr_hold");
-        int pending = -1;
+    for (int round = 0; round < 4; round++)
+      foreach (targets[t]) begin
+        int index = targets[t];
+        string name = sae_upset_name(index);
+        bit write = upset_response_write(name);
+        bit copy = upset_contains(name, ".copy");
+        logic [31:0] addr = upset_hold_address(name, write, round);
+        int pending = upset_hold_pending(name, write);
+        int start[3];
+        int bit_index;
         logic [31:0] value;
-        sae_axi_op op;
+        sae_axi_op ops[$];
         bit took;
-        bit flipped;
+        bit loaded;
+
+        // one round for a register copy, four for an untriplicated register
+        if (copy && round > 0) continue;
 
         // idle: the next access loads the register again
+        if (!copy) begin
+          drain_axi();
+          wait_cycles($urandom_range(9, 1));
+          $assertoff;
+          upset_flip_now(index, $urandom_range(sae_upset_width(index) - 1, 0), took);
+          wait_cycles(2);
+          $asserton;
+          sae_checks::check(took, {"flip did not read back in ", name});
+          idle_flips++;
+        end
+        read_reg(addr, value);
+        if (write && addr < 32'h8000) write_reg(addr, value);
+
+        // waiting: READY is held low and a weight-bank access goes first, so that the
+        // response queues behind a slow child in the slave and in the decoder
         drain_axi();
-        wait_cycles($urandom_range(9, 1));
+        ready_percent = 0;
+        for (int w = 0; w < 3; w++) start[w] = sae_upset_word(index, w);
+        ops.push_back(post(write, upset_bank_word(write), $urandom));
+        ops.push_back(post(write, addr, addr >= 32'h8000 ? $urandom : value));
+        ops.push_back(post(write, addr, addr >= 32'h8000 ? $urandom : value));
+        foreach (ops[o]) ops[o].check = 0;
+        loaded = 0;
+        for (int c = 0; c < 80 && !loaded; c++) begin
+          @(negedge clk);
+          #1.1ns;
+          loaded = pending >= 0 ? sae_upset_bit(pending, 0) != 0 : upset_value_moved(index, start);
+        end
+        bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
         $assertoff;
-        upset_flip_now(holds[h], $urandom_range(sae_upset_width(holds[h]) - 1, 0), took);
+        took = sae_upset_flip(index, bit_index) != 0;
         wait_cycles(2);
         $asserton;
         sae_checks::check(took, {"flip did not read back in ", name});
-        idle_flips++;
-        read_reg(addr, value);
-        if (write) write_reg(addr, value);
-
-        // waiting: the flip lands between the slave's capture and the decoder's take
-        if (upset_contains(name, "_hold"))
-          pending = upset_find({name.substr(0, name.len() - 9), write ? ".u_wr_pending.copy0" : ".u_rd_pending.copy0"});
-        op = post(write, addr, value);
-        op.check = 0;
-        flipped = 0;
-        for (int c = 0; c < 60 && !flipped && !op.done; c++) begin
-          @(negedge clk);
-          #1.1ns;
-          if (pending >= 0 ? sae_upset_bit(pending, 0) != 0 : op.accepted >= 0 && cycle > op.accepted + 1) begin
-            $assertoff;
-            took = sae_upset_flip(holds[h], $urandom_range(sae_upset_width(holds[h]) - 1, 0)) != 0;
-            flipped = 1;
-            wait_cycles(2);
-            $asserton;
-            sae_checks::check(took, {"flip did not read back in ", name});
-          end
-        end
-        wait_op(op);
-        if (flipped) waiting_flips++;
-        else unseen++;
-        if (op.resp != 2'(op.exp_resp) || (!write && op.resp == 0 && ((op.rdata ^ op.exp_data) & op.exp_mask) != 0)) begin
-          changed++;
-          $display("[%0t] flip of %s while its response waited: %s %h answered %0d %h, model %0d %h", $time, name,
-                   write ? "write" : "read", addr, op.resp, write ? 32'h0 : op.rdata, op.exp_resp,
-                   write ? 32'h0 : op.exp_data);
+        if (loaded) on_load++;
+        else elsewhere++;
+        if (!loaded && !copy) unseen[index]++;
+        ready_percent = 60;
+        foreach (ops[o]) begin
+          wait_op(ops[o]);
+          if (upset_response_differs(ops[o])) changed++;
+          sae_checks::check(!upset_response_differs(ops[o]), $sformatf(
+                            "flip of %s bit %0d while a response waited: %s %h answered %0d %h, model %0d %h",
+                            name, bit_index, write ? "write" : "read", ops[o].addr, ops[o].resp,
+                            write ? 32'h0 : ops[o].rdata, ops[o].exp_resp, write ? 32'h0 : ops[o].exp_data));
         end
 
-        // the register itself must read back as before
+        // the register itself must read back as the model has it
         read_reg(addr, value);
       end
-    sae_checks::check(unseen == 0, $sformatf("%0d responses left before a flip could land", unseen));
+
+    // an untriplicated register whose load was never seen had no waiting response flipped
+    foreach (unseen[index])
+      sae_checks::check(unseen[index] < 4, {"no flip landed on a loaded response in ", sae_upset_name(index)});
     mixed_traffic(100);
-    $display("upset hold: %0d hold registers, %0d idle flips, %0d flips while a response waited, %0d responses changed by them",
-             holds.size(), idle_flips, waiting_flips, changed);
+    $display("upset hold: %0d response registers (%0d untriplicated), %0d idle flips, %0d flips on a loaded response, %0d while responses waited elsewhere, %0d responses changed",
+             targets.size(), untriplicated, idle_flips, on_load, elsewhere, changed);
   endtask
 
   // Flips into the top-12 sort and merge tree in top-12 mode, each allowed to spoil
@@ -1044,6 +1104,9 @@
       "upset_maint": test_upset_maint();
       "upset_hold": test_upset_hold();
       "upset_bypass_tree": test_upset_bypass_tree();
+      "upset_idle_config": test_upset_idle_config();
+      "upset_scrub_bypass": test_upset_scrub_bypass();
+      "upset_mode_return": test_upset_mode_return();
       default: sae_checks::check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
