@@ -256,6 +256,26 @@ schedule moves and the calibrated energies of every crossing.
        landing at every one of the ten cycles of a crossing, trigger
        thresholds switched under traffic, shadow-bank writes and two swaps
        after full shadow images, then both banks and the counters read back
+   * - ``sparse`` on 64/16 and 32/8
+     - 1,000 encoder crossings in which each channel has a nonzero activation
+       with a probability of 5%, then 200 crossings with one lone nonzero
+       channel among channels 0 to 7 (every fifth crossing empty), bit-exact
+       against the model
+
+The pattern generator's 5% occupancy gives 5% of channels a small nonzero
+energy, and most of those energies fall below their pedestals, so they never
+reach the array. ``sparse`` therefore writes its own pedestals (20 to 80),
+gains and ``QOFFSET`` in a bypass mode and builds every crossing itself. A hit
+channel gets 1,500 to 4,000 counts above its pedestal, and a quiet channel
+gets zero or a value at or below its pedestal, so about half of the quiet
+channels still carry a nonzero energy. The testbench computes each activation
+with the formulas of the specification and fails the run when the share of
+nonzero activations is outside 2.5% to 7.5%. With about three hits in 64
+channels, most layer-one operand cycles are all zero, and about one crossing
+in 27 is empty (one in 5 in the 32/8 build). The lone channel sits in the first layer-one cycle, so its product is
+followed by seven all-zero cycles (three in the 32/8 build). The run prints
+the share of nonzero activations and the longest run of all-zero operand
+cycles, which must span at least two crossings.
 
 The specification leaves open the cycle at which a register write takes
 effect relative to its handshake. A MODE or OUT_LANES write whose handshake
@@ -426,6 +446,20 @@ runs the same script before it compiles.
      - The response payload of a register slave (``rd_hold``, ``wr_hold``,
        and the read data of the weight store's queue)
      - 11 registers
+   * - response
+     - Any flop or register copy inside a ``sae_csr_slave``, the weight
+       store's ``sae_weight_csr`` or the decoder's two ``sae_axil_queue``
+       instances that is already listed as hold or control. These targets are
+       listed a second time under this class, so the campaign's draw is not
+       changed.
+     - 107 targets: the 11 hold registers and 96 copies of 32 registers
+       (the slaves' pending flags, the weight store's queue entries and
+       queue state, and the decoder's slots, queue state and output registers)
+
+The response class is chosen by the module that holds a flop, not by its
+name. A copy of a triplicated hold register added later inside one of these
+modules is therefore picked up without editing the script. The counts above
+are from the RTL of 83199f4, printed by the script on the 64/16 build.
 
 ``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
 when the run starts, and a path that does not resolve fails the run. A flip
@@ -543,11 +577,12 @@ carry nothing but crossing data.
        stored weight may differ and ``DED`` must not move. ``CORR`` may count
        the flip as a corrected word, at most once per flip.
      - ``top.upset_maint``
-   * - hold
+   * - hold, response
      - The register behind the slave does not change, so the next read must
-       return the model's value. The specification does not say what a
-       response that waits in the register at the time of the flip may carry,
-       so the run counts the changed responses instead of failing on them.
+       return the model's value. The specification does not name these
+       registers, and we hold a response that waits in them to the rule for
+       control state, so it must arrive unchanged. The run fails on every
+       changed response.
      - ``top.upset_hold``
 
 ``top.upset_stream`` flips the three classes in turn, about one flip every
@@ -576,11 +611,22 @@ checks each answer against the model. After 200 crossings, enough for a full
 scrub pass of both banks, ``DED`` must be unchanged and ``CORR`` may have
 risen by at most the number of flips. Both banks are then read back.
 
-``top.upset_hold`` flips every hold register six times while idle and six
-times while a response waits in it. The waiting flip lands at the first
-falling edge at which the slave's pending flag is set, or, for the weight
-store's read queue, two cycles after the decoder accepted the read. Each flip
-is followed by a read of the same register that must match the model.
+``top.upset_hold`` takes every target of the response class, four rounds for
+an untriplicated register and one for a register copy. A round on an
+untriplicated register first flips it while no access is outstanding and
+reads the register behind it. Then the testbench holds BREADY and RREADY low
+and posts three accesses of the target's direction: a weight-bank access
+first, because the weight store is the slowest child, and two accesses to
+the target's own register (SCRATCH for the decoder, SCRUB or a bank word for
+the weight store). The responses therefore wait in the slave and in the
+decoder. The flip lands at the first
+falling edge at which the target has loaded, which for a slave's hold
+register is the edge at which its pending flag is set and for any other
+target the first change of its value. A target that has not loaded after 80
+cycles is flipped anyway while the three responses are still waiting, and an
+untriplicated register that never loads in its four rounds fails the run.
+READY is then released, every response is compared with the model, and the
+register is read back.
 
 Every assertion is off for the two edges after a flip in these runs. The
 port, write-back, maintenance and hold registers have hold or stability
@@ -620,6 +666,61 @@ Directed cases
    * - ``top.upset_word_gate``
      - 400 flips of one latch of a weight word's clock gate, half of them
        during a shadow-bank load, then both banks read back
+
+Idle units and the scrubber
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit whose clock enable is off, or whose mode is not selected, still has to
+repair and count an upset in its configuration. Once the clock is gated at
+the root of each unit, with further gates for register files, weight banks
+and the array tree, a vote that only runs on a clock edge could leave a
+flipped copy in place until the unit wakes up. Meanwhile a second upset in
+another copy of the same bit would win the vote. These runs check the cases
+where that could happen. The model is never told about a flip, so each run
+reads the counters without comparing them with the model and checks them
+against its own count of flips instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it checks
+   * - ``top.upset_idle_config``
+     - One bit of ``ZS_THR`` in encoder mode with the bypass clock off, the
+       trigger thresholds and prescaler in top-12 mode with the encoder and
+       trigger clocks off, and the pedestal and gain of two channels,
+       ``QOFFSET``, the lock thresholds and ``SCRATCH`` after 20 empty
+       crossings. Each register gets two flips of the same bit in two
+       different copies, 8 or 12 idle crossings apart. The copies must agree
+       two cycles after each flip and again at the end of the idle stretch,
+       with no slow-control access in between, and only the unit's own upset
+       counter may move, by exactly one per flip. The unit is then woken
+       (clock enable set, mode selected, data on the lanes) and every frame
+       and every read-back of the flipped registers must match the model.
+   * - ``top.upset_scrub_bypass``
+     - 32 flips into distinct mapped words, alternately of bank 0 and bank 1,
+       one every 8 crossings, in zero-suppression and top-12 mode in turns of
+       eight flips, with no encoder crossing. Only the scrubber reads the
+       words. After each flip ``CORR`` of a bank may not exceed its flips and
+       must include every flip older than 250 crossings (one scrub pass of
+       both banks). After the last flip and 250 more crossings each ``CORR``
+       must have risen by exactly its bank's flips and ``DED`` not at all.
+       After 70 encoder crossings the counters must not have moved again, and
+       every flipped word is read back against the model.
+   * - ``top.upset_mode_return``
+     - Four rounds with ``SCRUB`` at 1 and pile-up data on every channel. In
+       a bypass mode every mapped word of the active bank gets one flipped bit
+       in the same cycle, and MODE returns to the encoder as soon as the
+       maintenance pipeline's raw codeword holds one of the flipped words, so
+       that the first encoder crossing reads words that the scrubber is
+       reading at the same time. ``CORR`` of the active bank must rise by
+       exactly the number of flipped words after 70 crossings, ``DED`` must
+       not move, and the frames must match the model throughout. The poller
+       records which flipped words appeared in the raw codeword of the
+       maintenance pipeline and which in a write-back codeword of the array
+       port, and a run in which no word appeared in both fails, because it
+       never reached the case. The words seen by both, and about one in 24 of
+       the others, are read back against the model.
 
 Results
 ~~~~~~~
@@ -740,7 +841,7 @@ for the coverage build at -O0.
      - Every answer and both banks equal to the model, ``CORR0`` rose by
        32, ``DED`` unchanged
      - 229 s
-   * - ``top.upset_hold``
+   * - ``top.upset_hold``, earlier form that only counted changed responses
      - 66 idle and 66 with a response waiting, in 11 hold registers
      - Every later read equal to the model. 60 of the 66 waiting responses
        changed (every one of the 60 in the five ``sae_csr_slave``, none of
@@ -766,6 +867,59 @@ a change in its low bits is often lost in the requantization shift. We ran
 632dbf9, before the gated registers), which excused 54 frames among 3,764
 (calibration 10 of 50 flips, link 42 of 50, port 2 of 50), counted 31 link
 flips as CRC errors and found no other difference in 580 s of CPU time.
+
+The runs below were made on the RTL of 83199f4, seed 1, with the arguments of
+``make test`` on the build of ``--quick`` (no coverage, -O0). The machine was
+shared with seven other sessions, so a run got about half a core and its CPU
+time is likely above that of an idle machine.
+
+.. list-table:: Responses, idle units and scrubbing (``make test``)
+   :header-rows: 1
+
+   * - Run
+     - Flips
+     - Result
+     - CPU
+   * - ``top.upset_hold``
+     - 44 idle flips and 44 with responses waiting in the 11 untriplicated
+       registers, 96 with responses waiting in the register copies. 114 of
+       the 140 waiting flips landed on the cycle the target loaded.
+     - Fails, listed in ``dv/known_issues.txt``. 41 responses changed: 39
+       of the 40 flips into the five ``sae_csr_slave`` hold registers (read
+       data or response code) and 1 of the 4 into the weight store's
+       ``rd_data`` (a SCRUB read answered 0x00800002 instead of 0x00000002).
+       No flip into a register copy changed a response, and every read-back
+       matched the model.
+     - 360 s of wall time (CPU not recorded)
+   * - ``top.upset_idle_config``
+     - 24, two into each of 12 registers
+     - Passes. Every flipped copy was repaired within two cycles and stayed
+       repaired through the idle stretch, each flip moved its own unit's
+       upset counter by exactly one and no other counter, and every frame and
+       read-back after the units woke matched the model.
+     - 178 s
+   * - ``top.upset_scrub_bypass``
+     - 32, 16 per bank, over 599 bypass crossings with ``SCRUB`` at its reset value 2
+     - Passes. ``CORR0`` and ``CORR1`` rose by exactly 16 each, never
+       above the flips so far and never below those older than 250
+       crossings, ``DED`` stayed at 0, nothing more was counted in 70
+       encoder crossings, and every flipped word read back as the model has
+       it.
+     - 199 s
+   * - ``top.upset_mode_return``
+     - 4 rounds of 368 words of bank 1
+     - Passes. In every round the scrubber read 6 to 9 words flipped and the
+       array wrote back 353 to 364, and 2 words were read flipped by both
+       (8 in all).
+       ``CORR1`` rose by exactly 368 per round, ``DED`` stayed at 0, and no
+       frame differed.
+     - 191 s
+
+The two bit-exact runs at low occupancy passed on the same RTL. ``sparse``
+(64/16) saw 3,267 nonzero activations among 76,800 (4.3%), 83 empty
+crossings and at most 22 all-zero operand cycles in a row, and ``sparse_32_8``
+saw 1,705 among 38,400 (4.4%) and at most 23 in a row. Each took about 60 s
+of wall time.
 
 Network check
 -------------

@@ -222,9 +222,11 @@ Each line is one issue and its reason.
   whose list of datapath flops names neither the calibration pipeline nor
   the link lanes and which says nothing about the response hold registers of
   the register slaves. A flip in such a hold register while a response waits
-  there changes that response (60 of 60 such flips into the `sae_csr_slave`
-  instances in `top.upset_hold`), so one upset can corrupt one slow-control
-  read or write response. Port data flips seldom reach a frame (2 of 50 in a
+  there changes that response, so one upset can corrupt one slow-control
+  read or write response. `top.upset_hold` now requires every waiting
+  response to arrive unchanged and fails on 83199f4 (39 of 40 flips into the
+  `sae_csr_slave` hold registers and 1 of 4 into the weight store's read
+  data changed a response), so it is listed in `dv/known_issues.txt`. Port data flips seldom reach a frame (2 of 50 in a
   150-flip stream run), so that class is weakly covered, and
   `top.upset_stream_full` has not been run. The upset runs switch every
   assertion off for the two edges after a flip, and for the 150-cycle window
