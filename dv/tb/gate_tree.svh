@@ -50,7 +50,7 @@
   endtask
 
   task automatic test_upset_idle_config();
-    string calib[$];
+    string registers[$];
     int channels[2];
     logic [31:0] value;
     if (!upset_load_targets()) return;
@@ -86,14 +86,14 @@
     wait_crossings(20);
     foreach (channels[c]) begin
       channels[c] = $urandom_range(int'(CHANNELS) - 1, 0);
-      calib.push_back($sformatf("u_dut.u_calib.g_channel[%0d].u_ped", channels[c]));
-      calib.push_back($sformatf("u_dut.u_calib.g_channel[%0d].u_gain", channels[c]));
+      registers.push_back($sformatf("u_dut.u_calib.g_channel[%0d].u_ped", channels[c]));
+      registers.push_back($sformatf("u_dut.u_calib.g_channel[%0d].u_gain", channels[c]));
     end
-    calib.push_back("u_dut.u_calib.u_q_offset");
-    calib.push_back("u_dut.u_link_rx.u_regs.u_lock_good");
-    calib.push_back("u_dut.u_link_rx.u_regs.u_lock_bad");
-    calib.push_back("u_dut.u_clock_ctrl.u_scratch");
-    foreach (calib[r]) upset_idle_pair(calib[r], 12);
+    registers.push_back("u_dut.u_calib.u_q_offset");
+    registers.push_back("u_dut.u_link_rx.u_regs.u_lock_good");
+    registers.push_back("u_dut.u_link_rx.u_regs.u_lock_bad");
+    registers.push_back("u_dut.u_clock_ctrl.u_scratch");
+    foreach (registers[r]) upset_idle_pair(registers[r], 12);
     lanes.pattern.kind = 4;
     lanes.pattern.occupancy = 100;
     wait_crossings(25);
