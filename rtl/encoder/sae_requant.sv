@@ -71,7 +71,10 @@ module sae_requant
   logic [LANES-1:0] lane_live;
   logic             ded_change;
 
-  assign pipe_en = |tag_valid || |tag_upset || |lane_live || ded_change;
+  // The pipeline clock also runs in reset. The assertions of its registers
+  // are disabled only at the edges they see, so an attempt started just
+  // before a reset would otherwise be judged at the first edge after it.
+  assign pipe_en = |tag_valid || |tag_upset || |lane_live || ded_change || !rst_n;
   assign unit_en = clk_en || pipe_en;
 
   sae_clock_gate u_unit_gate (
