@@ -46,6 +46,7 @@ module sae_weight_array_port
     output logic [BANKS-1:0][INC_W-1:0] corr_inc,
     output logic [BANKS-1:0][INC_W-1:0] ded_inc,
 
+    output logic busy,
     output logic upset
 );
 
@@ -66,6 +67,12 @@ module sae_weight_array_port
 
   refresh_t                 refresh;
   refresh_t                 refresh_next;
+  logic                     refresh_we;
+  logic                     read_tag_we;
+  logic                     result_tag_we;
+  logic                     written_tag_we;
+  logic                     corr_we;
+  logic                     ded_we;
   logic     [N_CLASSES-1:0] class_first;
   seq_t     [N_CLASSES-1:0] class_seq;
   logic     [N_CLASSES-1:0] refresh_now;
@@ -132,7 +139,7 @@ module sae_weight_array_port
   ) u_refresh (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (refresh_next != refresh),
+      .we       (refresh_we),
       .d        (refresh_next),
       .q        (refresh),
       .upset    (refresh_upset)
@@ -197,7 +204,7 @@ module sae_weight_array_port
   ) u_read_tag (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (read_tag_next != read_tag),
+      .we       (read_tag_we),
       .d        (read_tag_next),
       .q        (read_tag),
       .upset    (read_tag_upset)
@@ -338,7 +345,7 @@ module sae_weight_array_port
   ) u_written_tag (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (written_tag_next != written_tag),
+      .we       (written_tag_we),
       .d        (written_tag_next),
       .q        (written_tag),
       .upset    (written_tag_upset)
@@ -361,7 +368,7 @@ module sae_weight_array_port
   ) u_result_tag (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (result_tag_next != result_tag),
+      .we       (result_tag_we),
       .d        (result_tag_next),
       .q        (result_tag),
       .upset    (result_tag_upset)
@@ -414,7 +421,7 @@ module sae_weight_array_port
   ) u_corr_inc (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (corr_next != corr_inc),
+      .we       (corr_we),
       .d        (corr_next),
       .q        (corr_inc),
       .upset    (corr_upset)
@@ -426,11 +433,22 @@ module sae_weight_array_port
   ) u_ded_inc (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (ded_next != ded_inc),
+      .we       (ded_we),
       .d        (ded_next),
       .q        (ded_inc),
       .upset    (ded_upset)
   );
+
+  // Work in flight
+  assign refresh_we     = refresh_next != refresh;
+  assign read_tag_we    = read_tag_next != read_tag;
+  assign result_tag_we  = result_tag_next != result_tag;
+  assign written_tag_we = written_tag_next != written_tag;
+  assign corr_we        = corr_next != corr_inc;
+  assign ded_we         = ded_next != ded_inc;
+
+  assign busy = refresh_we || read_tag_we || result_tag_we || written_tag_we || corr_we || ded_we ||
+                (read_tag.used != '0) || (wb_load != '0);
 
   assign upset = refresh_upset || read_tag_upset || result_tag_upset || written_tag_upset ||
                  corr_upset || ded_upset;

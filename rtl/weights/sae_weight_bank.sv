@@ -2,13 +2,15 @@
 // Each slice is a register file with one read and one write port. Writers
 // are ranked init, array write-back, maintenance. The swap state keeps the
 // array and the maintenance pipeline on different banks, so the last two
-// never meet on one slice (checked below).
+// never meet on one slice (checked below). The word gates of every slice hang
+// below one write gate of the bank, which is open only in cycles that write it.
 module sae_weight_bank
   import sae_pkg::*;
   import sae_weight_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input logic write_en,
 
     // Init engine
     input logic  init_en,
@@ -37,6 +39,14 @@ module sae_weight_bank
 
   logic [SLICES-1:0] maint_rd_hit;
   logic [SLICES-1:0] maint_wr_hit;
+  logic [SLICES-1:0] slice_wr_en;
+  logic              write_clk;
+
+  sae_clock_gate u_gate_write (
+      .clk (clk),
+      .en  (write_en),
+      .gclk(write_clk)
+  );
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     localparam int unsigned WORDS = slice_words(s);
@@ -65,29 +75,35 @@ module sae_weight_bank
     assign rd_en   = array_rd_en[s] || maint_rd_hit[s];
     assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
 
-    // Write port
+    // Write port. Address and data stay at zero outside the slice's write
+    // cycles, so the word flops do not see the traffic of other slices.
     always_comb begin
       wr_en   = 1'b0;
-      wr_addr = ADDR_W'(maint_wr_word);
-      wr_data = maint_wr_data;
+      wr_addr = '0;
+      wr_data = '0;
       if (init_en) begin
         wr_en   = int'(init_word) < WORDS;
-        wr_addr = ADDR_W'(init_word);
-        wr_data = '0;
+        wr_addr = wr_en ? ADDR_W'(init_word) : '0;
       end else if (array_wb_en[s]) begin
         wr_en   = 1'b1;
         wr_addr = wb_word;
         wr_data = array_wb_data[s];
       end else if (maint_wr_hit[s]) begin
-        wr_en = 1'b1;
+        wr_en   = 1'b1;
+        wr_addr = ADDR_W'(maint_wr_word);
+        wr_data = maint_wr_data;
       end
     end
 
+    assign slice_wr_en[s] = wr_en;
+
     sae_regfile #(
-        .WORDS(WORDS),
-        .WIDTH(CODE_W)
+        .WORDS      (WORDS),
+        .WIDTH      (CODE_W),
+        .WRITE_CLOCK(1'b1)
     ) u_regfile (
         .clk    (clk),
+        .wr_clk (write_clk),
         .wr_en  (wr_en),
         .wr_addr(wr_addr),
         .wr_data(wr_data),
@@ -105,6 +121,8 @@ module sae_weight_bank
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     init_en |-> array_rd_en == '0 && array_wb_en == '0 && !maint_rd_en && !maint_wr_en);
+  a_tree_word :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_wr_en != '0 |-> write_en);
 `endif
 
 endmodule

@@ -14,12 +14,14 @@ module sae_weight_counters
     input  logic [BANKS-1:0]              clear_ded,
     output logic [BANKS-1:0][COUNT_W-1:0] corr,
     output logic [BANKS-1:0][COUNT_W-1:0] ded,
+    output logic                          busy,
     output logic                          upset
 );
 
   typedef logic [COUNT_W-1:0] count_t;
 
   logic [2*BANKS-1:0] count_upset;
+  logic [2*BANKS-1:0] count_we;
 
   function automatic count_t saturating_add(count_t count, logic [INC_W-1:0] inc, logic extra);
     logic [COUNT_W:0] sum;
@@ -35,13 +37,16 @@ module sae_weight_counters
     assign corr_next = clear_corr[b] ? '0 : saturating_add(corr[b], array_corr[b], maint_corr[b]);
     assign ded_next  = clear_ded[b] ? '0 : saturating_add(ded[b], array_ded[b], maint_ded[b]);
 
+    assign count_we[2*b]   = clear_corr[b] || array_corr[b] != '0 || maint_corr[b];
+    assign count_we[2*b+1] = clear_ded[b] || array_ded[b] != '0 || maint_ded[b];
+
     sae_tmr_reg #(
         .T    (count_t),
         .RESET(count_t'(0))
     ) u_corr (
         .clk      (clk),
         .rst_tmr_n(rst_tmr_n),
-        .we       (clear_corr[b] || array_corr[b] != '0 || maint_corr[b]),
+        .we       (count_we[2*b]),
         .d        (corr_next),
         .q        (corr[b]),
         .upset    (count_upset[2*b])
@@ -53,13 +58,14 @@ module sae_weight_counters
     ) u_ded (
         .clk      (clk),
         .rst_tmr_n(rst_tmr_n),
-        .we       (clear_ded[b] || array_ded[b] != '0 || maint_ded[b]),
+        .we       (count_we[2*b+1]),
         .d        (ded_next),
         .q        (ded[b]),
         .upset    (count_upset[2*b+1])
     );
   end
 
+  assign busy  = |count_we;
   assign upset = |count_upset;
 
 `ifndef SYNTHESIS

@@ -3,7 +3,7 @@
 // accesses go through the maintenance pipeline. A read of a bank that the
 // array is reading waits for the array's next corrected read of that word,
 // forcing it if needed, and falls back to the maintenance pipeline once the
-// array stops reading that bank.
+// array stops reading that bank. Responses wait in triplicated entries.
 module sae_weight_csr
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -74,12 +74,12 @@ module sae_weight_csr
     input  logic           [1:0] write_done_entry,
     input  sae_resp_e            write_done_resp,
 
+    output logic busy,
     output logic upset
 );
 
   localparam int unsigned DEPTH = CFG.queue_depth;
   localparam int unsigned ENTRY_W = 2;
-  localparam int unsigned COUNT_Q = 3;
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
@@ -91,17 +91,16 @@ module sae_weight_csr
   } entry_state_e;
 
   typedef struct packed {
-    logic         valid;
     entry_state_e state;
     sae_resp_e    resp;
     logic         bank;
     slice_t       slice;
     word_t        word;
     logic         half;
+    half_t        data;
   } read_entry_t;
 
   typedef struct packed {
-    logic         valid;
     entry_state_e state;
     sae_resp_e    resp;
     logic         bank;
@@ -112,22 +111,6 @@ module sae_weight_csr
     logic [3:0]   strb;
   } write_entry_t;
 
-  typedef struct packed {
-    entry_t             head;
-    entry_t             tail;
-    logic [COUNT_Q-1:0] count;
-  } queue_t;
-
-  function automatic entry_t advance(entry_t index);
-    return (int'(index) == DEPTH - 1) ? '0 : index + 1'b1;
-  endfunction
-
-  function automatic entry_t offset(entry_t index, int unsigned step);
-    int unsigned position;
-    position = int'(index) + step;
-    if (position >= DEPTH) position -= DEPTH;
-    return entry_t'(position);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -237,25 +220,28 @@ module sae_weight_csr
   // Read queue
   // ---------------------------------------------------------------------------
 
-  queue_t                  rq;
-  queue_t                  rq_next;
-  logic                    rq_upset;
   read_entry_t [DEPTH-1:0] rd_entry;
-  read_entry_t [DEPTH-1:0] rd_entry_next;
-  logic        [DEPTH-1:0] rd_entry_upset;
-  half_t       [DEPTH-1:0] rd_data;
+  read_entry_t [DEPTH-1:0] rd_entry_update;
+  read_entry_t             rd_accept_entry;
+  logic        [DEPTH-1:0] rd_valid;
+  logic        [DEPTH-1:0] rd_candidate;
   logic        [DEPTH-1:0] capture_hit;
+  entry_t                  rd_head;
+  entry_t                  rd_oldest;
+  logic                    rd_room;
+  logic                    rd_empty;
   logic                    rd_pop;
+  logic                    rq_upset;
 
-  assign rd_req_ready = rst_n && (int'(rq.count) < DEPTH);
+  assign rd_req_ready = rst_n && rd_room;
   assign rd_accept    = rd_req_valid && rd_req_ready;
-  assign rd_rsp_valid = rd_entry[rq.head].valid && (rd_entry[rq.head].state == ENTRY_DONE);
+  assign rd_rsp_valid = rd_valid[rd_head] && (rd_entry[rd_head].state == ENTRY_DONE);
   assign rd_pop       = rd_rsp_valid && rd_rsp_ready;
 
   always_comb begin
     rd_rsp      = '0;
-    rd_rsp.data = rd_data[rq.head];
-    rd_rsp.resp = rd_entry[rq.head].resp;
+    rd_rsp.data = rd_entry[rd_head].data;
+    rd_rsp.resp = rd_entry[rd_head].resp;
   end
 
   // Captures: the array reads this entry's bank and word in this cycle
@@ -273,7 +259,7 @@ module sae_weight_csr
         hit = wt_word == rd_entry[i].word && wt_bank == rd_entry[i].bank &&
               wt_layer2 == (int'(rd_entry[i].word) >= L2_FIRST_WORD);
       end
-      capture_hit[i] = rd_entry[i].valid && (rd_entry[i].state == ENTRY_WAIT) && init_done &&
+      capture_hit[i] = rd_valid[i] && (rd_entry[i].state == ENTRY_WAIT) && init_done &&
                        array_on && !read_maint_ok[rd_entry[i].bank] && hit;
       if (capture_hit[i]) begin
         if (is_bias) capture_bias[int'(rd_entry[i].slice)-WT_SLICES] = 1'b1;
@@ -284,135 +270,111 @@ module sae_weight_csr
 
   // Oldest waiting read that the maintenance pipeline may serve
   always_comb begin
-    maint_read_valid = 1'b0;
-    maint_read_req   = '0;
-    for (int k = DEPTH - 1; k >= 0; k--) begin
-      entry_t index;
-      index = offset(rq.head, k);
-      if (rd_entry[index].valid && rd_entry[index].state == ENTRY_WAIT && init_done &&
-          read_maint_ok[rd_entry[index].bank]) begin
-        maint_read_valid          = 1'b1;
-        maint_read_req.op         = OP_READ;
-        maint_read_req.entry      = index;
-        maint_read_req.addr.bank  = rd_entry[index].bank;
-        maint_read_req.addr.slice = rd_entry[index].slice;
-        maint_read_req.addr.word  = rd_entry[index].word;
-        maint_read_req.half       = rd_entry[index].half;
-      end
+    for (int i = 0; i < DEPTH; i++) begin
+      rd_candidate[i] = rd_entry[i].state == ENTRY_WAIT && init_done &&
+                        read_maint_ok[rd_entry[i].bank];
     end
   end
 
   always_comb begin
-    rq_next       = rq;
-    rd_entry_next = rd_entry;
+    maint_read_req            = '0;
+    maint_read_req.op         = OP_READ;
+    maint_read_req.entry      = rd_oldest;
+    maint_read_req.addr.bank  = rd_entry[rd_oldest].bank;
+    maint_read_req.addr.slice = rd_entry[rd_oldest].slice;
+    maint_read_req.addr.word  = rd_entry[rd_oldest].word;
+    maint_read_req.half       = rd_entry[rd_oldest].half;
+    if (!maint_read_valid) maint_read_req = '0;
+  end
 
+  always_comb begin
+    rd_entry_update = rd_entry;
     for (int i = 0; i < DEPTH; i++) begin
       case (rd_entry[i].state)
         ENTRY_WAIT: begin
           if (maint_read_grant && maint_read_req.entry == entry_t'(i)) begin
-            rd_entry_next[i].state = ENTRY_MAINT;
+            rd_entry_update[i].state = ENTRY_MAINT;
           end else if (capture_hit[i]) begin
-            rd_entry_next[i].state = ENTRY_CAPTURE;
+            rd_entry_update[i].state = ENTRY_CAPTURE;
           end
         end
         ENTRY_CAPTURE: begin
-          rd_entry_next[i].state = ENTRY_DONE;
-          rd_entry_next[i].resp  = slice_ded[rd_entry[i].slice] ? RESP_SLVERR : RESP_OKAY;
+          rd_entry_update[i].state = ENTRY_DONE;
+          rd_entry_update[i].resp  = slice_ded[rd_entry[i].slice] ? RESP_SLVERR : RESP_OKAY;
+          rd_entry_update[i].data  =
+              slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
         end
         ENTRY_MAINT: begin
           if (read_done && read_done_entry == entry_t'(i)) begin
-            rd_entry_next[i].state = ENTRY_DONE;
-            rd_entry_next[i].resp  = read_done_resp;
+            rd_entry_update[i].state = ENTRY_DONE;
+            rd_entry_update[i].resp  = read_done_resp;
+            rd_entry_update[i].data  = read_done_data;
           end
         end
         default: ;
       endcase
     end
+  end
 
-    if (rd_pop) begin
-      rd_entry_next[rq.head].valid = 1'b0;
-      rq_next.head                 = advance(rq.head);
-    end
-
-    if (rd_accept) begin
-      rd_entry_next[rq.tail] = '{
-          valid: 1'b1,
+  assign rd_accept_entry = '{
           state: (rd_decoded.target == TARGET_BANK) ? ENTRY_WAIT : ENTRY_DONE,
           resp: (rd_decoded.target == TARGET_DECERR) ? RESP_DECERR : RESP_OKAY,
           bank: rd_decoded.addr.bank,
           slice: rd_decoded.addr.slice,
           word: rd_decoded.addr.word,
-          half: rd_decoded.half
+          half: rd_decoded.half,
+          data: reg_data
       };
-      rq_next.tail = advance(rq.tail);
-    end
 
-    rq_next.count = rq.count + COUNT_Q'(rd_accept) - COUNT_Q'(rd_pop);
-  end
-
-  sae_tmr_reg #(
-      .T    (queue_t),
-      .RESET(queue_t'(0))
-  ) u_rq (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (rd_accept || rd_pop),
-      .d        (rq_next),
-      .q        (rq),
-      .upset    (rq_upset)
+  sae_weight_csr_queue #(
+      .DEPTH  (DEPTH),
+      .entry_t(read_entry_t)
+  ) u_read_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_tmr_n   (rst_tmr_n),
+      .accept      (rd_accept),
+      .accept_entry(rd_accept_entry),
+      .pop         (rd_pop),
+      .entry_update(rd_entry_update),
+      .candidate   (rd_candidate),
+      .entry       (rd_entry),
+      .valid       (rd_valid),
+      .head        (rd_head),
+      .room        (rd_room),
+      .empty       (rd_empty),
+      .oldest_valid(maint_read_valid),
+      .oldest      (rd_oldest),
+      .upset       (rq_upset)
   );
-
-  for (genvar i = 0; i < DEPTH; i++) begin : g_rd_entry
-    sae_tmr_reg #(
-        .T    (read_entry_t),
-        .RESET(read_entry_t'(0))
-    ) u_entry (
-        .clk      (clk),
-        .rst_tmr_n(rst_tmr_n),
-        .we       (rd_entry_next[i] != rd_entry[i]),
-        .d        (rd_entry_next[i]),
-        .q        (rd_entry[i]),
-        .upset    (rd_entry_upset[i])
-    );
-
-    // Read data is a response payload
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_data[i] <= '0;
-      end else if (rd_accept && rq.tail == entry_t'(i)) begin
-        rd_data[i] <= reg_data;
-      end else if (rd_entry[i].state == ENTRY_CAPTURE) begin
-        rd_data[i] <= slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
-      end else if (read_done && read_done_entry == entry_t'(i)) begin
-        rd_data[i] <= read_done_data;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Write queue
   // ---------------------------------------------------------------------------
 
-  queue_t                   wq;
-  queue_t                   wq_next;
-  logic                     wq_upset;
   write_entry_t [DEPTH-1:0] wr_entry;
-  write_entry_t [DEPTH-1:0] wr_entry_next;
-  logic         [DEPTH-1:0] wr_entry_upset;
+  write_entry_t [DEPTH-1:0] wr_entry_update;
+  write_entry_t             wr_accept_entry;
+  logic         [DEPTH-1:0] wr_valid;
+  logic         [DEPTH-1:0] wr_candidate;
+  entry_t                   wr_head;
+  entry_t                   wr_oldest;
+  logic                     wr_room;
+  logic                     wr_empty;
   logic                     wr_pop;
   logic                     wr_waiting;
-  entry_t                   wr_oldest;
+  logic                     wq_upset;
   sae_resp_e                wr_accept_resp;
   entry_state_e             wr_accept_state;
 
-  assign wr_req_ready = rst_n && (int'(wq.count) < DEPTH);
+  assign wr_req_ready = rst_n && wr_room;
   assign wr_accept    = wr_req_valid && wr_req_ready;
-  assign wr_rsp_valid = wr_entry[wq.head].valid && (wr_entry[wq.head].state == ENTRY_DONE);
+  assign wr_rsp_valid = wr_valid[wr_head] && (wr_entry[wr_head].state == ENTRY_DONE);
   assign wr_pop       = wr_rsp_valid && wr_rsp_ready;
 
   always_comb begin
     wr_rsp      = '0;
-    wr_rsp.resp = wr_entry[wq.head].resp;
+    wr_rsp.resp = wr_entry[wr_head].resp;
   end
 
   // Roles are checked when the write is accepted
@@ -432,15 +394,8 @@ module sae_weight_csr
 
   // Writes issue in acceptance order
   always_comb begin
-    wr_waiting = 1'b0;
-    wr_oldest  = wq.head;
-    for (int k = DEPTH - 1; k >= 0; k--) begin
-      entry_t index;
-      index = offset(wq.head, k);
-      if (wr_entry[index].valid && wr_entry[index].state == ENTRY_WAIT) begin
-        wr_waiting = 1'b1;
-        wr_oldest  = index;
-      end
+    for (int i = 0; i < DEPTH; i++) begin
+      wr_candidate[i] = wr_entry[i].state == ENTRY_WAIT;
     end
   end
 
@@ -457,38 +412,30 @@ module sae_weight_csr
   end
 
   always_comb begin
-    wq_next       = wq;
-    wr_entry_next = wr_entry;
-
+    wr_entry_update = wr_entry;
     for (int i = 0; i < DEPTH; i++) begin
       case (wr_entry[i].state)
         ENTRY_WAIT: begin
           if (maint_write_grant && wr_oldest == entry_t'(i)) begin
-            wr_entry_next[i].state = ENTRY_MAINT;
-          end else if (wr_entry[i].valid && init_done && !write_issue_ok) begin
+            wr_entry_update[i].state = ENTRY_MAINT;
+          end else if (wr_valid[i] && init_done && !write_issue_ok) begin
             // Left behind by a swap: the bank is no longer the shadow bank
-            wr_entry_next[i].state = ENTRY_DONE;
-            wr_entry_next[i].resp  = RESP_SLVERR;
+            wr_entry_update[i].state = ENTRY_DONE;
+            wr_entry_update[i].resp  = RESP_SLVERR;
           end
         end
         ENTRY_MAINT: begin
           if (write_done && write_done_entry == entry_t'(i)) begin
-            wr_entry_next[i].state = ENTRY_DONE;
-            wr_entry_next[i].resp  = write_done_resp;
+            wr_entry_update[i].state = ENTRY_DONE;
+            wr_entry_update[i].resp  = write_done_resp;
           end
         end
         default: ;
       endcase
     end
+  end
 
-    if (wr_pop) begin
-      wr_entry_next[wq.head].valid = 1'b0;
-      wq_next.head                 = advance(wq.head);
-    end
-
-    if (wr_accept) begin
-      wr_entry_next[wq.tail] = '{
-          valid: 1'b1,
+  assign wr_accept_entry = '{
           state: wr_accept_state,
           resp: wr_accept_resp,
           bank: wr_decoded.addr.bank,
@@ -498,39 +445,31 @@ module sae_weight_csr
           data: wr_req.data,
           strb: wr_req.strb
       };
-      wq_next.tail = advance(wq.tail);
-    end
 
-    wq_next.count = wq.count + COUNT_Q'(wr_accept) - COUNT_Q'(wr_pop);
-  end
-
-  sae_tmr_reg #(
-      .T    (queue_t),
-      .RESET(queue_t'(0))
-  ) u_wq (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (wr_accept || wr_pop),
-      .d        (wq_next),
-      .q        (wq),
-      .upset    (wq_upset)
+  sae_weight_csr_queue #(
+      .DEPTH  (DEPTH),
+      .entry_t(write_entry_t)
+  ) u_write_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_tmr_n   (rst_tmr_n),
+      .accept      (wr_accept),
+      .accept_entry(wr_accept_entry),
+      .pop         (wr_pop),
+      .entry_update(wr_entry_update),
+      .candidate   (wr_candidate),
+      .entry       (wr_entry),
+      .valid       (wr_valid),
+      .head        (wr_head),
+      .room        (wr_room),
+      .empty       (wr_empty),
+      .oldest_valid(wr_waiting),
+      .oldest      (wr_oldest),
+      .upset       (wq_upset)
   );
 
-  for (genvar i = 0; i < DEPTH; i++) begin : g_wr_entry
-    sae_tmr_reg #(
-        .T    (write_entry_t),
-        .RESET(write_entry_t'(0))
-    ) u_entry (
-        .clk      (clk),
-        .rst_tmr_n(rst_tmr_n),
-        .we       (wr_entry_next[i] != wr_entry[i]),
-        .d        (wr_entry_next[i]),
-        .q        (wr_entry[i]),
-        .upset    (wr_entry_upset[i])
-    );
-  end
-
-  assign upset = scrub_upset || rq_upset || wq_upset || (|rd_entry_upset) || (|wr_entry_upset);
+  assign busy  = rd_req_valid || wr_req_valid || !rd_empty || !wr_empty;
+  assign upset = scrub_upset || rq_upset || wq_upset;
 
 `ifndef SYNTHESIS
   a_depth :
@@ -548,10 +487,6 @@ module sae_weight_csr
   a_capture_data :
   assert property (@(posedge clk) disable iff (!rst_n)
     capture_hit[0] |=> slice_valid[rd_entry[0].slice]);
-  a_rq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rq.count) <= DEPTH);
-  a_wq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(wq.count) <= DEPTH);
   a_no_stranded_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(wr_waiting && init_done && !write_issue_ok));

@@ -47,6 +47,7 @@ module sae_weight_maintenance
     output logic      [BANKS-1:0] corr_event,
     output logic      [BANKS-1:0] ded_event,
 
+    output logic busy,
     output logic upset
 );
 
@@ -177,6 +178,7 @@ module sae_weight_maintenance
 
   history_t  history;
   history_t  history_next;
+  logic      history_we;
   logic      history_upset;
   codeword_t history_code;
 
@@ -289,6 +291,7 @@ module sae_weight_maintenance
 
   staging_t       staging;
   staging_t       staging_next;
+  logic           staging_we;
   logic           staging_upset;
   dataword_t      merged;
   dataword_t      word_data;
@@ -358,7 +361,7 @@ module sae_weight_maintenance
   ) u_staging (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (staging_next != staging),
+      .we       (staging_we),
       .d        (staging_next),
       .q        (staging),
       .upset    (staging_upset)
@@ -376,6 +379,8 @@ module sae_weight_maintenance
 
   // Last cycle's write, for the read stage
   assign history_next  = '{valid: write_fire, addr: op.addr};
+  assign history_we    = history_next != history;
+  assign staging_we    = staging_next != staging;
 
   sae_tmr_reg #(
       .T    (history_t),
@@ -383,7 +388,7 @@ module sae_weight_maintenance
   ) u_history (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (history_next != history),
+      .we       (history_we),
       .d        (history_next),
       .q        (history),
       .upset    (history_upset)
@@ -409,6 +414,8 @@ module sae_weight_maintenance
   assign write_done_entry = op.entry;
   assign write_done_resp = write_resp;
 
+  assign busy = issue.valid || read_stage.valid || correct_stage.valid || final_stage.valid ||
+                staging_we || history_we;
   assign upset = last_upset || read_stage_upset || correct_stage_upset || final_stage_upset ||
                  staging_upset || history_upset;
 

@@ -2,7 +2,9 @@
 // the bank that the swap state assigns to each read class and gets corrected
 // words two cycles later, with write-back of corrected errors. A maintenance
 // pipeline scrubs the shadow bank and serves slow-control reads and writes,
-// and an init engine clears both banks after reset.
+// and an init engine clears both banks after reset. Everything but the scrub
+// pacing runs behind one root clock gate, which opens in encoder mode and
+// otherwise only while some part of the store has work.
 module sae_weight_store
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -126,14 +128,73 @@ module sae_weight_store
   logic                                          counter_upset;
   logic                                          csr_upset;
 
+  logic                                          store_en;
+  logic                                          store_clk;
+  logic           [      BANKS-1:0]              bank_write_en;
+  logic                                          scrub_due;
+  logic                                          swap_busy;
+  logic                                          array_busy;
+  logic                                          maint_busy;
+  logic                                          counter_busy;
+  logic                                          csr_busy;
+
   assign array_on = array_en && init_done;
+
+  // ---------------------------------------------------------------------------
+  // Root clock gate
+  // ---------------------------------------------------------------------------
+
+  assign store_en = array_en || init_en || swap_busy || array_busy || maint_busy || scrub_valid ||
+                    counter_busy || csr_busy || upset;
+
+  sae_clock_gate u_gate_store (
+      .clk (clk),
+      .en  (store_en),
+      .gclk(store_clk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scrub pacing
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [SCRUB_W-1:0] timer;
+    logic               due;
+  } pacing_t;
+
+  pacing_t            pacing;
+  pacing_t            pacing_next;
+  logic [SCRUB_W-1:0] scrub_period;
+  logic               scrub_expire;
+  logic               pacing_upset;
+
+  assign scrub_period = (scrub_interval == '0) ? SCRUB_W'(1) : scrub_interval;
+  assign scrub_expire = pacing.timer + 1'b1 >= scrub_period;
+
+  assign pacing_next.timer = scrub_expire ? '0 : pacing.timer + 1'b1;
+  assign pacing_next.due   = scrub_expire || (pacing.due && !scrub_grant);
+  assign scrub_due         = pacing.due;
+
+  // Free clock, so scrubs fall due in bypass
+  sae_tmr_reg #(
+      .T    (pacing_t),
+      .RESET(pacing_t'(0)),
+      .GATED(1'b0)
+  ) u_pacing (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (1'b1),
+      .d        (pacing_next),
+      .q        (pacing),
+      .upset    (pacing_upset)
+  );
 
   // ---------------------------------------------------------------------------
   // Init engine and swap state
   // ---------------------------------------------------------------------------
 
   sae_weight_init u_init (
-      .clk      (clk),
+      .clk      (store_clk),
       .rst_n    (rst_n),
       .rst_tmr_n(rst_tmr_n),
       .init_en  (init_en),
@@ -143,7 +204,7 @@ module sae_weight_store
   );
 
   sae_weight_swap u_swap (
-      .clk           (clk),
+      .clk           (store_clk),
       .rst_n         (rst_n),
       .rst_tmr_n     (rst_tmr_n),
       .array_en      (array_en),
@@ -166,6 +227,7 @@ module sae_weight_store
       .write_issue_ok(write_issue_ok),
       .write_ok      (write_ok),
       .kill_bank     (kill_bank),
+      .busy          (swap_busy),
       .upset         (swap_upset)
   );
 
@@ -174,9 +236,12 @@ module sae_weight_store
   // ---------------------------------------------------------------------------
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_write_en[b] = init_en || (array_wb_en[b] != '0) || maint_wr_en[b];
+
     sae_weight_bank u_bank (
-        .clk               (clk),
+        .clk               (store_clk),
         .rst_n             (rst_n),
+        .write_en          (bank_write_en[b]),
         .init_en           (init_en),
         .init_word         (init_word),
         .array_rd_en       (array_rd_en[b]),
@@ -204,7 +269,7 @@ module sae_weight_store
   sae_weight_array_port #(
       .CFG(CFG)
   ) u_array_port (
-      .clk         (clk),
+      .clk         (store_clk),
       .rst_n       (rst_n),
       .rst_tmr_n   (rst_tmr_n),
       .array_on    (array_on),
@@ -231,6 +296,7 @@ module sae_weight_store
       .slice_ded   (slice_ded),
       .corr_inc    (array_corr),
       .ded_inc     (array_ded),
+      .busy        (array_busy),
       .upset       (array_upset)
   );
 
@@ -239,10 +305,10 @@ module sae_weight_store
   // ---------------------------------------------------------------------------
 
   sae_weight_scrubber u_scrubber (
-      .clk        (clk),
+      .clk        (store_clk),
       .rst_n      (rst_n),
       .rst_tmr_n  (rst_tmr_n),
-      .interval   (scrub_interval),
+      .due        (scrub_due),
       .init_done  (init_done),
       .active_bank(active_bank),
       .scrub_ok   (scrub_ok),
@@ -253,7 +319,7 @@ module sae_weight_store
   );
 
   sae_weight_maintenance u_maintenance (
-      .clk             (clk),
+      .clk             (store_clk),
       .rst_n           (rst_n),
       .rst_tmr_n       (rst_tmr_n),
       .read_valid      (maint_read_valid),
@@ -283,6 +349,7 @@ module sae_weight_store
       .write_done_resp (write_done_resp),
       .corr_event      (maint_corr),
       .ded_event       (maint_ded),
+      .busy            (maint_busy),
       .upset           (maint_upset)
   );
 
@@ -291,7 +358,7 @@ module sae_weight_store
   // ---------------------------------------------------------------------------
 
   sae_weight_counters u_counters (
-      .clk       (clk),
+      .clk       (store_clk),
       .rst_n     (rst_n),
       .rst_tmr_n (rst_tmr_n),
       .array_corr(array_corr),
@@ -302,6 +369,7 @@ module sae_weight_store
       .clear_ded (clear_ded),
       .corr      (corr),
       .ded       (ded),
+      .busy      (counter_busy),
       .upset     (counter_upset)
   );
 
@@ -312,7 +380,7 @@ module sae_weight_store
       .wr_req_t(wr_req_t),
       .wr_rsp_t(wr_rsp_t)
   ) u_csr (
-      .clk              (clk),
+      .clk              (store_clk),
       .rst_n            (rst_n),
       .rst_tmr_n        (rst_tmr_n),
       .rd_req_valid     (rd_req_valid),
@@ -364,11 +432,12 @@ module sae_weight_store
       .write_done       (write_done),
       .write_done_entry (write_done_entry),
       .write_done_resp  (write_done_resp),
+      .busy             (csr_busy),
       .upset            (csr_upset)
   );
 
   assign upset = init_upset || swap_upset || array_upset || maint_upset || scrub_upset ||
-                 counter_upset || csr_upset;
+                 pacing_upset || counter_upset || csr_upset;
 
 `ifndef SYNTHESIS
   // Nothing of the maintenance pipeline touches a bank that the array reads
@@ -380,6 +449,21 @@ module sae_weight_store
     !init_done |-> maint_rd_en == '0 && array_rd_en == '0);
   a_ded_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wt_ded, bias_ded}));
+
+  // Gate tree: every enable below the root implies the root's
+  a_tree_bank_write :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write_en != '0 |-> store_en);
+  a_tree_bank_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (array_rd_en != '0 || maint_rd_en != '0) |-> store_en);
+  a_tree_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_grant |-> store_en);
+
+  // Maintenance never issues on a bank that the array may read, so an array
+  // read and a scrub correction cannot meet on one word
+  a_maint_not_on_array_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    maint_rd_en[active_bank] |-> !array_en);
 `endif
 
 endmodule

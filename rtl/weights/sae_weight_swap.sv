@@ -35,6 +35,7 @@ module sae_weight_swap
     output logic [BANKS-1:0] write_ok,
     output logic [BANKS-1:0] kill_bank,
 
+    output logic busy,
     output logic upset
 );
 
@@ -134,11 +135,13 @@ module sae_weight_swap
   ) u_regs (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (regs_next != regs),
+      .we       (busy),
       .d        (regs_next),
       .q        (regs),
       .upset    (upset)
   );
+
+  assign busy = regs_next != regs;
 
   // Roles
   assign idle = regs.state == SWAP_IDLE;

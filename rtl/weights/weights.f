@@ -6,5 +6,6 @@ rtl/weights/sae_weight_array_port.sv
 rtl/weights/sae_weight_scrubber.sv
 rtl/weights/sae_weight_maintenance.sv
 rtl/weights/sae_weight_counters.sv
+rtl/weights/sae_weight_csr_queue.sv
 rtl/weights/sae_weight_csr.sv
 rtl/weights/sae_weight_store.sv

@@ -1021,7 +1021,7 @@ module tb_weights #(
       end
       // Size of the store's own read queue, for the cover points only
       for (int i = 0; i < CFG.queue_depth; i++) begin
-        if (dut.u_csr.rd_entry[i].valid && dut.u_csr.rd_entry[i].state == 0) begin
+        if (dut.u_csr.rd_valid[i] && dut.u_csr.rd_entry[i].state == 0) begin
           if (draining_seen && !dut.draining && dut.u_csr.rd_entry[i].bank != dut.active_bank)
             cover_moved_drain++;
           if (!quiet_seen && dut.u_swap.array_quiet && dut.u_csr.rd_entry[i].bank == dut.active_bank)
@@ -1189,8 +1189,8 @@ module tb_weights #(
       b_act = class_bank[0];
       array_en_req = 0;
       wait_cycles(6 + $urandom % 4);
-      s = int'(dut.u_scrubber.scrub.slice);
-      w = int'(dut.u_scrubber.scrub.word);
+      s = int'(dut.u_scrubber.pointer.slice);
+      w = int'(dut.u_scrubber.pointer.word);
       if (mapped(s, w) && clean(b_act, s, w) && busy[b_act][s][w] == 0) begin
         flip(b_act, s, w, one_bit());
         expect_corr[b_act]++;
@@ -1214,8 +1214,8 @@ module tb_weights #(
       int lead;
       b_sh = !class_bank[0];
       lead = 2 + $urandom % 6;
-      s = int'(dut.u_scrubber.scrub.slice);
-      w = int'(dut.u_scrubber.scrub.word) + lead;
+      s = int'(dut.u_scrubber.pointer.slice);
+      w = int'(dut.u_scrubber.pointer.word) + lead;
       if (w >= words_of(s)) begin
         w = w - words_of(s);
         s = (s + 1) % SLICES;
