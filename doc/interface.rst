@@ -381,6 +381,14 @@ and each activation is ``a = min(127, rhe(E / 2^e))``, where ``rhe`` rounds half
 to even. The saturation flag of the crossing is set when any activation was
 limited to 127. It is zero in bypass modes.
 
+Channel occupancy is the fraction of the channels of a crossing whose
+activation a is nonzero, averaged over the crossings in question. A channel
+with energy that the shared exponent rounds to zero does not count, so the
+occupancy is what the encoder array sees. For example, a crossing with one
+channel at E = 20,000 and the other 63 at E = 100 has S = 26,300 and, with
+QOFFSET 0, e = 8. The 63 small energies quantize to 0, and the occupancy of
+that crossing is 1/64 (1.6%).
+
 Encoder
 ~~~~~~~
 
