@@ -148,7 +148,7 @@ replay_rtl() {
 
 # summary LOG: cycles and time of one replay, from its last line
 summary() {
-  sed -n 's/^cycles \([0-9]*\), .*failures \([0-9]*\), \([0-9]*\) s$/\1 cycles, \2 failures, \3 s/p' "$1" | tail -1
+  sed -n 's/^cycles \([0-9]*\), .*failures \([0-9]*\), \([0-9]*\) s$/\1 cycles, \2 failures, \3 s/p' "$1" 2>/dev/null | tail -1
 }
 
 flock 9
@@ -210,10 +210,27 @@ for lib in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_
   libs="$libs $platform/lib/NLDM/asap7sc7p5t_$lib"
 done
 mkdir -p "$root/build/power"
-rm -f "$root"/build/power/*.rpt
+rm -f "$root"/build/power/*.rpt "$root"/build/power/*.occupancy "$root/build/power/breakdown.rst"
+
+# occupancy NAME: the testbench's count of nonzero activations over the window
+occupancy() {
+  grep '^occupancy: ' "$build/logs/$1.rtl.log" >"$root/build/power/$1.occupancy" ||
+    fail "$1: no occupancy line in build/gate/logs/$1.rtl.log"
+}
 
 for i in 0 1 2; do
-  record "${names[$i]}" +test=power +power_mode=${modes[$i]} +occupancy=${occupancies[$i]} +window=$window
+  record "${names[$i]}" +test=power +pattern=exact +power_mode=${modes[$i]} +occupancy=${occupancies[$i]} \
+    +window=$window
+  occupancy "${names[$i]}"
+done
+
+# The mixed pattern of the earlier windows is recorded for its occupancy only, not replayed
+mixed_names=(mixed_full mixed_5pct)
+mixed_occupancies=(100 5)
+for i in 0 1; do
+  record "${mixed_names[$i]}" +test=power +pattern=mixed +power_mode=0 +occupancy=${mixed_occupancies[$i]} \
+    +window=$window
+  occupancy "${mixed_names[$i]}"
 done
 
 # The three runs share the bring-up. We replay it once, and the replay forks into one branch per window
@@ -243,29 +260,6 @@ for i in 0 1 2; do
   [ $i -gt 0 ] && args+=(+log$i="$build/logs/$name.gate.log")
 done
 
-start=$SECONDS
-replay "${args[@]}" +split=$split +parallel=$parallel +random_init >"$build/logs/${names[0]}.gate.log" 2>&1
-
-# a branch that stopped before its window never opened its pipe, which leaves gzip waiting
-for name in "${names[@]}"; do
-  exec {pipe}<>"$build/$name.vcd"
-  exec {pipe}>&-
-done
-wait "${sinks[@]}"
-
-# OpenSTA measures every window whose replay matched the model, so a failed window costs no other figure
-passed=()
-for name in "${names[@]}"; do
-  rm -f "$build/$name.vcd"
-  echo "gate: $name replayed $(summary "$build/logs/$name.gate.log")"
-  if grep -q "RESULT: PASS" "$build/logs/$name.gate.log"; then
-    passed+=("$name")
-  else
-    echo "gate: $name replay failed, see build/gate/logs/$name.gate.log"
-  fi
-done
-echo "gate: replays done in $((SECONDS - start)) s"
-
 measure() {
   local name=$1
   SAE_LIBS="$libs" SAE_NETLIST="$netlist" SAE_VCD="$build/$name.vcd.gz" SAE_SCOPE=tb_gate/u_dut \
@@ -275,11 +269,62 @@ measure() {
 }
 
 start=$SECONDS
-for name in "${passed[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do sleep 5; done
-  measure "$name" &
-done
-wait
-echo "gate: OpenSTA done in $((SECONDS - start)) s"
+replay "${args[@]}" +split=$split +parallel=$parallel +random_init >"$build/logs/${names[0]}.gate.log" 2>&1 &
+replayer=$!
 
-python3 scripts/power_report.py build/power
+# A window is ready once its gzip has ended. OpenSTA measures it when the replays still running leave
+# one of the GATE_PARALLEL slots free, and only when its replay matched the model, so a failed window
+# costs no other figure. The first branch ends last, because it waits for the others.
+waiting=(0 1 2)
+measuring=()
+released=0
+while [ ${#waiting[@]} -gt 0 ] || [ ${#measuring[@]} -gt 0 ]; do
+  # a branch that stopped before its window never opened its pipe, which leaves gzip waiting
+  if [ $released = 0 ] && ! kill -0 $replayer 2>/dev/null; then
+    wait $replayer
+    for name in "${names[@]}"; do
+      exec {pipe}<>"$build/$name.vcd"
+      exec {pipe}>&-
+    done
+    released=1
+    echo "gate: replays done in $((SECONDS - start)) s"
+  fi
+
+  still=()
+  for job in "${measuring[@]}"; do
+    if kill -0 $job 2>/dev/null; then still+=($job); else wait $job || true; fi
+  done
+  measuring=(${still[@]+"${still[@]}"})
+
+  replaying=0
+  for i in "${waiting[@]}"; do
+    kill -0 ${sinks[$i]} 2>/dev/null && replaying=$((replaying + 1))
+  done
+  [ $replaying -gt $parallel ] && replaying=$parallel
+
+  left=()
+  for i in "${waiting[@]}"; do
+    name=${names[$i]}
+    if kill -0 ${sinks[$i]} 2>/dev/null; then
+      left+=($i)
+    elif ! grep -qs "RESULT: PASS" "$build/logs/$name.gate.log"; then
+      wait ${sinks[$i]} || true
+      rm -f "$build/$name.vcd"
+      echo "gate: $name replayed $(summary "$build/logs/$name.gate.log")"
+      echo "gate: $name replay failed, see build/gate/logs/$name.gate.log"
+    elif [ $((replaying + ${#measuring[@]})) -lt $parallel ]; then
+      wait ${sinks[$i]} || true
+      rm -f "$build/$name.vcd"
+      echo "gate: $name replayed $(summary "$build/logs/$name.gate.log"), OpenSTA starts at $((SECONDS - start)) s"
+      measure "$name" &
+      measuring+=($!)
+    else
+      left+=($i)
+    fi
+  done
+  waiting=(${left[@]+"${left[@]}"})
+  sleep 5
+done
+echo "gate: replays and OpenSTA done in $((SECONDS - start)) s"
+
+python3 scripts/power_report.py build/power --liberty $libs

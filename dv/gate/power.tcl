@@ -22,6 +22,80 @@ report_activity_annotation
 puts "== total"
 report_power -digits 6
 
-puts "== units"
-report_power -instances [get_cells *] -digits 6
+# Cells on the clock network drive a clock (clock-gate ANDs, ICG cells, buffers)
+set scene [sta::cmd_scene]
+set leaves [sta::network_leaf_instances]
+foreach pin [get_pins -hierarchical -filter "direction == output" *] {
+  if {![get_property $pin is_hierarchical] && [get_property $pin clocks] ne ""} {
+    set name [get_full_name $pin]
+    set clock_output([string range $name 0 [expr {[string last / $name] - 1}]]) 1
+  }
+}
+
+foreach inst $leaves {
+  set name [get_full_name $inst]
+  set cell_of($name) $inst
+  set full($name) [sta::instance_power $inst $scene]
+}
+
+# The clock-pin part of a flop or latch is what its internal power loses when its clock pin stops.
+# OpenSTA keeps the defined clock's activity on pins driven straight from the clock port, so the
+# clock is removed first. The cells that drive a clock have an input on the clock port, and their
+# power must not move when the clock goes. No global activity may be set in this script, because
+# OpenSTA 3.1.0 then crashes on the first power query after delete_clock.
+foreach pin [get_pins -hierarchical -filter "is_register_clock" *] {
+  set name [get_full_name $pin]
+  set cell [string range $name 0 [expr {[string last / $name] - 1}]]
+  set registered($cell) $cell_of($cell)
+}
+delete_clock [get_clocks clk]
+foreach pin [get_pins -hierarchical -filter "is_register_clock" *] {
+  sta::set_power_pin_activity $pin 0.0 0.5
+}
+foreach {name inst} [array get registered] {
+  set stopped($name) [sta::instance_power $inst $scene]
+}
+set before 0.0
+set after 0.0
+foreach name [array names clock_output] {
+  set before [expr {$before + [lindex $full($name) 3]}]
+  set after [expr {$after + [lindex [sta::instance_power $cell_of($name) $scene] 3]}]
+}
+puts "== clock removed"
+puts [format "clock drivers %d %.6e %.6e" [array size clock_output] $before $after]
+
+# One line per group of cells: hierarchy row, cell type, clock-network flag, count, then internal,
+# switching, leakage and clock-pin internal power in watts
+foreach inst $leaves {
+  set name [get_full_name $inst]
+  set path [split $name /]
+  if {[llength $path] == 1} {
+    set row "(top)"
+  } elseif {[llength $path] == 2} {
+    set row "[lindex $path 0]/(own)"
+  } else {
+    set row "[lindex $path 0]/[lindex $path 1]"
+  }
+  set network [info exists clock_output($name)]
+  set key [list $row [get_property $inst ref_name] $network]
+  lassign $full($name) internal switching leakage
+  set clock_pins 0.0
+  if {[info exists stopped($name)]} {
+    set clock_pins [expr {$internal - [lindex $stopped($name) 0]}]
+  }
+  if {![info exists sums($key)]} {
+    set sums($key) {0 0.0 0.0 0.0 0.0}
+  }
+  lassign $sums($key) count sum_internal sum_switching sum_leakage sum_clock
+  set sums($key) [list [expr {$count + 1}] [expr {$sum_internal + $internal}] \
+                    [expr {$sum_switching + $switching}] [expr {$sum_leakage + $leakage}] \
+                    [expr {$sum_clock + $clock_pins}]]
+}
+puts "== cells"
+foreach key [lsort [array names sums]] {
+  lassign $key row cell network
+  lassign $sums($key) count internal switching leakage clock_pins
+  puts [format "%s %s %d %d %.6e %.6e %.6e %.6e" $row $cell $network $count $internal $switching $leakage \
+          $clock_pins]
+}
 puts "== end"

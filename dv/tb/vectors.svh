@@ -104,24 +104,147 @@
     rush = 0;
   endtask
 
-  // Bring-up, then one mode and occupancy held for the measured window
+  // Calibration as the model holds it, for the testbench's own view of the activations
+  int unsigned power_pedestal[64];
+  int unsigned power_gain[64];
+  int unsigned power_qoffset;
+  int          power_hits[int];
+
+  task automatic read_calibration();
+    int data;
+    int mask;
+    for (int ch = 0; ch < int'(CHANNELS); ch++) begin
+      void'(sae_dpi_read(32'h1400 + 32'(4 * ch), data, mask));
+      power_pedestal[ch] = 32'(data) & 32'hFFFF;
+      void'(sae_dpi_read(32'h1500 + 32'(4 * ch), data, mask));
+      power_gain[ch] = 32'(data) & 32'hFFF;
+    end
+    void'(sae_dpi_read(32'h1600, data, mask));
+    power_qoffset = 32'(data) & 32'hF;
+  endtask
+
+  function automatic int unsigned calibrated(int ch, logic [15:0] raw);
+    longint unsigned energy;
+    if (int'(raw) <= int'(power_pedestal[ch])) return 0;
+    energy = ((longint'(raw) - longint'(power_pedestal[ch])) * longint'(power_gain[ch]) + 128) >> 8;
+    return energy > 65535 ? 65535 : 32'(energy);
+  endfunction
+
+  // Channels whose activation after the shared exponent is nonzero
+  function automatic int nonzero_activations(logic [15:0] energy[64]);
+    int unsigned calibrated_energy[64];
+    int unsigned sum = 0;
+    int length = 0;
+    int exponent;
+    int count = 0;
+    for (int ch = 0; ch < int'(CHANNELS); ch++) begin
+      calibrated_energy[ch] = calibrated(ch, energy[ch]);
+      sum += calibrated_energy[ch];
+    end
+    for (int b = 0; b < 32; b++) if ((sum >> b) != 0) length = b + 1;
+    exponent = length - 7 - int'(power_qoffset);
+    exponent = exponent < 0 ? 0 : exponent > 15 ? 15 : exponent;
+    for (int ch = 0; ch < int'(CHANNELS); ch++) begin
+      int unsigned quotient = calibrated_energy[ch] >> exponent;
+      int unsigned rest = calibrated_energy[ch] - (quotient << exponent);
+      if (exponent > 0 && (rest > (1 << (exponent - 1)) || (rest == (1 << (exponent - 1)) && quotient[0])))
+        quotient++;
+      if (quotient != 0) count++;
+    end
+    return count;
+  endfunction
+
+  // A crossing with exactly the given number of hit channels. A hit gets a calibrated energy in
+  // [level, 2 * level), so it stays above half the mean, which keeps its activation nonzero at
+  // every QOFFSET. The other channels stay at or below their pedestal and calibrate to 0.
+  function automatic sae_crossing occupancy_crossing(int index, int hits);
+    sae_crossing x = new();
+    int order[64];
+    int unsigned level = $urandom_range(6000, 512);
+    x.bx = (lanes.first_bx + 32'(index)) % ORBIT_LEN;
+    for (int ch = 0; ch < 64; ch++) begin
+      order[ch] = ch;
+      x.energy[ch] = 16'h0;
+    end
+    for (int ch = int'(CHANNELS) - 1; ch > 0; ch--) begin
+      int other = $urandom_range(ch, 0);
+      int kept = order[ch];
+      order[ch] = order[other];
+      order[other] = kept;
+    end
+    for (int ch = 0; ch < int'(CHANNELS); ch++) x.energy[ch] = 16'($urandom_range(power_pedestal[ch], 0));
+    for (int i = 0; i < hits; i++) begin
+      int ch = order[i];
+      int unsigned target = $urandom_range(2 * level - 1, level);
+      int unsigned raw;
+      sae_checks::check(power_gain[ch] != 0, $sformatf("channel %0d has gain 0 and cannot be hit", ch));
+      if (power_gain[ch] == 0) continue;
+      raw = power_pedestal[ch] + (target * 256 + power_gain[ch] - 1) / power_gain[ch];
+      x.energy[ch] = raw > 65535 ? 16'hFFFF : 16'(raw);
+    end
+    for (int l = 0; l < 8; l++) begin
+      x.crc_error[l] = 0;
+      x.lost[l] = 0;
+      x.lost_word[l] = 1;
+    end
+    return x;
+  endfunction
+
+  // Queues the crossings of the window ahead of the senders. Hits follow occupancy * channels / 100
+  // on average, spread evenly, so that any 200 crossings in a row give the exact fraction.
+  task automatic queue_occupancy(int occupancy, int count);
+    int first = (tick - lanes.start_cycle) / 10 + 3;
+    for (int c = 0; c < count; c++) begin
+      int hits = ((c + 1) * occupancy * int'(CHANNELS)) / 100 - (c * occupancy * int'(CHANNELS)) / 100;
+      if (lanes.sent.exists(first + c)) continue;
+      lanes.sent[first + c] = occupancy_crossing(first + c, hits);
+      power_hits[first + c] = hits;
+    end
+  endtask
+
+  // Bring-up, then one mode and occupancy held for the measured window. The exact pattern gives
+  // every crossing the requested share of channels with a nonzero activation. The mixed pattern
+  // is the shower, noise and pile-up mix that earlier windows used.
   task automatic test_power();
     int mode;
     int occupancy;
     int window;
+    string pattern;
+    int latest = 0;
+    longint nonzero = 0;
     if (!$value$plusargs("power_mode=%d", mode)) mode = 0;
     if (!$value$plusargs("occupancy=%d", occupancy)) occupancy = 100;
     if (!$value$plusargs("window=%d", window)) window = 200;
+    if (!$value$plusargs("pattern=%s", pattern)) pattern = "exact";
+    sae_checks::check(pattern == "exact" || pattern == "mixed", {"unknown power pattern ", pattern});
     power_bring_up();
     $display("bring-up done in cycle %0d", cycle);
 
-    lanes.pattern.kind = 4;
-    lanes.pattern.occupancy = occupancy;
+    read_calibration();
+    if (pattern == "mixed") begin
+      lanes.pattern.kind = 4;
+      lanes.pattern.occupancy = occupancy;
+    end else begin
+      queue_occupancy(occupancy, window + 60);
+    end
     config_write(32'h0008, 32'(mode));
     wait_crossings(15);
 
+    // the latest lane sends the newest crossing that every lane has started
+    for (int l = 0; l < int'(N_LANES); l++) if (lanes.delay[l] > latest) latest = lanes.delay[l];
     vectors_window = 1;
-    wait_crossings(window);
+    for (int c = 0; c < window; c++) begin
+      int index = (tick - latest - lanes.start_cycle) / 10;
+      sae_crossing x = lanes.crossing(index);
+      int count = nonzero_activations(x.energy);
+      nonzero += longint'(count);
+      if (pattern == "exact")
+        sae_checks::check(power_hits.exists(index) && count == power_hits[index],
+                          $sformatf("crossing %0d has %0d nonzero activations", index, count));
+      wait_crossings(1);
+    end
     vectors_window = 0;
+    $display("occupancy: %0d crossings, %0.3f of %0d channels nonzero", window, real'(nonzero) / window,
+             CHANNELS);
     wait_cycles(2);
   endtask
