@@ -1020,17 +1020,65 @@ the seeded start runs to the end. Both must pass.
 
 ``make power`` runs the power scenario of ``tb_top`` (``+test=power``) three
 times with the same seed and replays the runs from the seeded start. Each run
-brings the block up and then holds one mode and occupancy for a measured
-window of 200 crossings (``POWER_WINDOW``). The bring-up writes a random
-configuration with the lanes idle, starts the lanes at BX 3386, loads the
-weights into bank 1 over AXI while the lanes align, and arms the bank swap,
+brings the block up and then holds one mode and one input pattern for a
+measured window of 200 crossings (``POWER_WINDOW``). The bring-up writes a
+random configuration with the lanes idle, starts the lanes at BX 3386, loads
+the weights into bank 1 over AXI while the lanes align, and arms the bank swap,
 which takes effect at the orbit wrap shortly after the load. The mode is then
-written, and the window starts 15 crossings later, after the drain time of
-the other mode's clock enable (116 cycles). The pattern is the
-shower, noise and pile-up mix of ``sae_pattern`` (kind 4) in every window.
+written, and the window starts 15 crossings later, after the drain time of the
+other mode's clock enable (116 cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Mode
+     - Pattern
+   * - ``encoder_full``
+     - Encoder
+     - Exact, 100% occupancy
+   * - ``encoder_5pct``
+     - Encoder
+     - Exact, 5% occupancy
+   * - ``threshold_full``
+     - Zero suppression
+     - Exact, 100% occupancy
+
+The windows are set by channel occupancy as the interface specification
+defines it (Calibration and quantization): the fraction of channels whose
+activation is nonzero after the shared exponent. The exact pattern
+(``+pattern=exact``) builds every crossing of the window before the senders
+reach it. It picks the hit channels at random and gives each of them a
+calibrated energy from L to 2L, with L drawn per crossing between 512 and
+6,000. A hit then holds more than half the mean energy of the hits, which the
+shared exponent cannot round to zero at any QOFFSET. Its raw value is the
+pedestal plus the energy divided by the gain, rounded up. Every other channel
+gets a raw value at or below its pedestal and calibrates to zero. The number
+of hits is spread evenly over the crossings (at 5%, three hits in four
+crossings and four in the fifth, 3.2 on average), so any 200 crossings in a
+row hold exactly 5% or 100%. Every hit is also above the zero-suppression
+threshold, which the random configuration keeps at 400 or less, so the
+zero-suppression window has all 64 channels hit.
+
+We count the occupancy in the testbench, not in the design. After the
+bring-up ``tb_top`` reads the pedestals, gains and QOFFSET from the model, and
+for every crossing that the senders start during the window it calibrates and
+quantizes the 64 energies itself and counts the nonzero activations. A
+crossing of the exact pattern with another count than it was built with fails
+the run. The run prints the mean (``occupancy: 200 crossings, 3.200 of 64
+channels nonzero``), and ``make power`` fails when an exact window is more
+than 0.5 points away from its occupancy.
+
+Earlier windows used the mixed pattern (``+pattern=mixed``), the shower, noise
+and pile-up mix of ``sae_pattern`` (kind 4) with the given percentage of
+channels hit. Next to a shower most of its small energies quantize to zero, so
+its 100% window fed the array far fewer nonzero activations than its name
+says. ``make power`` still records the mixed pattern at 100% and 5% in the RTL
+(``mixed_full``, ``mixed_5pct``) and reports its occupancy, but it does not
+replay it on the netlist.
 
 The three recordings are identical up to the mode write and the pattern
-change (the first 2,265 cycles for seed 1), so we replay that part once.
+change (the first 2,264 cycles for seed 1), so we replay that part once.
 ``scripts/gate.sh`` finds the first line where the vector files differ and
 checks that no window starts before it. At that cycle ``tb_gate`` calls
 ``$sae_fork`` (``dv/gate/sae_gate_fork.c``), which forks the simulator into
@@ -1047,18 +1095,66 @@ compresses, so no plain VCD is written to disk, and OpenSTA reads the
 compressed file with ``read_vcd``. On a 100-cycle test window the compressed
 and the plain file gave the same report. ``report_power`` runs at the typical
 corner (ASAP7 RVT TT Liberty files, 0.7 V, 25 °C) with a 2.5 ns clock.
-OpenSTA measures only the windows whose replay matched the model.
-``scripts/power_report.py`` prints the totals, the two ratios against their
-targets and the power per top-level unit. It fails when a window was not
-measured, when a figure cannot be parsed, when less than half of the pins
-were annotated from the VCD, or when a ratio misses its target.
+OpenSTA measures only the windows whose replay matched the model. It starts on
+a window as soon as that branch has ended and fewer than ``GATE_PARALLEL``
+replays and OpenSTA runs are going on, so the two shorter windows are
+measured while the full-occupancy branch still runs.
 
-The netlist has no clock tree before placement, so the clock is ideal. The
-clock net power counted is the internal power of the clock pins of the flops,
-latches and clock-gate AND gates, and the switching of the pin capacitance on
-the clock nets. Clock buffers and clock wiring are not counted. They add a
-term at the clock root that does not follow occupancy, so the ratios measured
-here will rise after clock-tree synthesis.
+Power breakdown
+~~~~~~~~~~~~~~~
+
+After the total, ``dv/gate/power.tcl`` takes the power of every leaf cell
+from OpenSTA (``sta::instance_power``) and sums it by hierarchy row and cell
+type. A row is a unit (an instance directly below ``sae_top``) or an instance
+one level further down that synthesis kept as a module. The other cells of a
+unit, including every submodule that synthesis flattened into it, form the
+unit's row of other cells, and the cells of ``sae_top`` itself form one more
+row. Each row is split three ways:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contains
+   * - Clock pins
+     - The internal power that every flop and latch draws at its clock pin,
+       and the internal and switching power of every cell that drives a
+       clock. Today these are the AND gates of the ``sae_clock_gate``
+       instances, and the same rule takes in ICG cells and clock buffers. The
+       switching of a gated clock net is the switching power of its AND.
+   * - Other switching
+     - All other internal and switching power, including the data pins and
+       outputs of flops and latches and the voter of each clock gate
+   * - Leakage
+     - Leakage of every cell
+
+A cell drives a clock when OpenSTA finds the clock at its output (pin
+property ``clocks``), the same rule that puts a cell into the Clock group of
+``report_power``. The clock-pin power of a flop or latch is measured rather
+than estimated. ``power.tcl`` removes the clock, sets the activity of every
+register clock pin (``is_register_clock``) to zero, and asks for the power of
+each flop and latch again. The drop in its internal power is its clock-pin
+power. The clock has to go first, because otherwise OpenSTA keeps the clock's
+own activity on the pins that the clock port drives directly. The script
+prints the register power before and after the removal, which must agree to
+0.5%. The clock-pin column is also split over flops, latches and
+clock-driving cells for the whole design.
+
+The netlist has no clock tree before placement, so the clock is ideal. Clock
+buffers and the clock wiring are not counted, and neither is the switching of
+the clock port's own net, which has no driving cell. They add a term at the
+clock root that does not follow occupancy, so the ratios measured here will
+rise after clock-tree synthesis.
+
+``scripts/power_report.py`` reads the three reports and the five occupancy
+lines. It prints the totals and occupancies, the two ratios against their
+targets, and the breakdown per unit and kept second-level instance for every
+window, and it writes the same breakdown as tables for this document to
+``build/power/breakdown.rst``. It fails when a window was not measured, a
+report section or occupancy line is missing, a line cannot be parsed, a cell
+type is not in the Liberty files, the rows add up to more than 0.1% away from
+the total, less than half of the pins were annotated from the VCD, an exact
+window misses its occupancy, or a ratio misses its target.
 
 Icarus compiles with a copy of its configuration that leaves out the
 ``nodangle`` step. That step merges the clock events of the flop ``always``
@@ -1066,8 +1162,9 @@ blocks pairwise and did not finish in ten minutes on this netlist. Neither
 target runs in ``make ci``.
 
 The run times below are from the netlist of b7dccd1 (701,509
-cells, 123,191 flops, 5,961 latches) on a shared 8-core machine with a load
-average of 9 to 19. The three branches of ``make power`` ran at once
+cells, 123,191 flops, 5,961 latches) with the mixed pattern and the OpenSTA
+script before the breakdown, on a shared 8-core machine with a load average of
+9 to 19. The three branches of ``make power`` ran at once
 (``GATE_PARALLEL=3``).
 
 .. list-table::
@@ -1120,12 +1217,16 @@ and the encoder window at full occupancy 1,470 MB (1,589 MB in all, 753 MB
 compressed). So the three compressed files take 1.4 GB, against 3.1 GB as
 plain VCD.
 
-Results
-~~~~~~~
+Results with the mixed pattern (b7dccd1)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the seeded start, both replays of ``make gate`` pass on this netlist and
-all three power windows match the model in every compared cycle. Both power
-ratios miss their targets. All figures are at the TT corner with an ideal
+These windows used the mixed pattern. As the array sees it, the mixed pattern
+at 100% has an occupancy of 64.2% and at 5% one of 6.7% (41.07 and 4.26 of 64
+channels, from the recordings of ``make power`` on the RTL of 83199f4 with
+seed 1), so the ratio below compares about 6.7% with about 64.2% occupancy. With the seeded start,
+both replays of ``make gate`` pass on this netlist and all three power
+windows match the model in every compared cycle. Both power ratios miss their
+targets. All figures are at the TT corner with an ideal
 clock, and every pin of the netlist was annotated from the VCD.
 
 .. list-table::
