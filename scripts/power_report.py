@@ -32,7 +32,7 @@ GROUP = re.compile(r"^(Sequential|Combinational|Clock|Macro|Pad)\s+%s\s+%s\s+%s\
                    % ((NUMBER,) * 4))
 TOTAL_HEADER = re.compile(r"^(Group\s+Internal\s+Switching\s+Leakage\s+Total|Power\s+Power\s+Power\s+Power"
                           r" \(Watts\)|-+|([\d.]+%\s*)+)$")
-ANNOTATION = re.compile(r"^\s*(vcd|unannotated)\s+(\d+)\s*$")
+ANNOTATION = re.compile(r"^\s*(\w+)\s+(\d+)\s*$")
 ANNOTATED = re.compile(r"^Annotated \d+ pin activities\.$")
 DRIVERS = re.compile(r"^clock drivers (\d+) %s %s$" % (NUMBER, NUMBER))
 CELL = re.compile(r"^(\S+) (\S+) ([01]) (\d+) %s %s %s %s$" % ((NUMBER,) * 4))
@@ -85,12 +85,12 @@ def parse(path, kinds):
         match = ANNOTATION.match(line)
         if match:
             annotation[match.group(1)] = int(match.group(2))
-        elif line.strip() and not ANNOTATED.match(line) and not line.startswith("Warning"):
+        elif line.strip() and not ANNOTATED.match(line) and not re.match(r"^(Warning|Info)\b", line):
             raise ReportError("%s: unparsed line: %s" % (path, line.strip()))
     if annotation.get("vcd", 0) == 0 or "unannotated" not in annotation:
         raise ReportError("%s: no pin activity was annotated from the VCD" % path)
     # a VCD whose scopes do not match the netlist leaves most pins on default activity
-    share = annotation["vcd"] / float(annotation["vcd"] + annotation["unannotated"])
+    share = annotation["vcd"] / float(sum(annotation.values()))
     if share < MIN_ANNOTATED:
         raise ReportError("%s: only %.1f%% of the pins were annotated from the VCD" % (path, 100 * share))
 
