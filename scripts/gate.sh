@@ -51,9 +51,12 @@ build_testbench() {
   fi
   echo "gate: building tb_top (64 channels, latent 16)"
   rm -f "$build/tb_top.key"
+  # Built at -O0, because gcc at -O2 spent over 40 minutes on the largest generated file (20 MB) on a
+  # loaded machine, while the five recordings take about 20 s each at -O0
   verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j 2 \
     lint/verilator.vlt -f rtl/sae.f --top-module tb_top -GCHANNELS=64 -GLATENT=16 -Idv/tb -f dv/tb/tb.f \
-    -CFLAGS -O2 $(grep -v '^#' dv/tb/c_files.txt) -Mdir "$build/tb_top" >"$build/logs/tb_top.build.log" 2>&1 ||
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(grep -v '^#' dv/tb/c_files.txt) -Mdir "$build/tb_top" \
+    >"$build/logs/tb_top.build.log" 2>&1 ||
     fail "tb_top build failed, see build/gate/logs/tb_top.build.log"
   echo "$key" >"$build/tb_top.key"
 }
