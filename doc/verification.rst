@@ -1044,8 +1044,8 @@ other mode's clock enable (116 cycles).
      - Zero suppression
      - Exact, 100% occupancy
 
-The windows are set by channel occupancy as the interface specification
-defines it (Calibration and quantization): the fraction of channels whose
+The windows are set by channel occupancy, which the interface specification
+defines under Calibration and quantization as the fraction of channels whose
 activation is nonzero after the shared exponent. The exact pattern
 (``+pattern=exact``) builds every crossing of the window before the senders
 reach it. It picks the hit channels at random and gives each of them a
@@ -1064,8 +1064,8 @@ We count the occupancy in the testbench, not in the design. After the
 bring-up ``tb_top`` reads the pedestals, gains and QOFFSET from the model, and
 for every crossing that the senders start during the window it calibrates and
 quantizes the 64 energies itself and counts the nonzero activations. A
-crossing of the exact pattern with another count than it was built with fails
-the run. The run prints the mean (``occupancy: 200 crossings, 3.200 of 64
+crossing of the exact pattern with a count other than the one it was built
+with fails the run. The run prints the mean (``occupancy: 200 crossings, 3.200 of 64
 channels nonzero``), and ``make power`` fails when an exact window is more
 than 0.5 points away from its occupancy.
 
@@ -1136,8 +1136,10 @@ register clock pin (``is_register_clock``) to zero, and asks for the power of
 each flop and latch again. The drop in its internal power is its clock-pin
 power. The clock has to go first, because otherwise OpenSTA keeps the clock's
 own activity on the pins that the clock port drives directly. The script
-prints the register power before and after the removal, which must agree to
-0.5%. The clock-pin column is also split over flops, latches and
+prints the power of the clock-driving cells before and after the removal.
+These cells have an input on the clock port, so the two figures must agree to
+0.5%, which shows that the port's pins now take their activity from the VCD.
+The clock-pin column is also split over flops, latches and
 clock-driving cells for the whole design.
 
 The netlist has no clock tree before placement, so the clock is ideal. Clock
@@ -1223,10 +1225,10 @@ Results with the mixed pattern (b7dccd1)
 These windows used the mixed pattern. As the array sees it, the mixed pattern
 at 100% has an occupancy of 64.2% and at 5% one of 6.7% (41.07 and 4.26 of 64
 channels, from the recordings of ``make power`` on the RTL of 83199f4 with
-seed 1), so the ratio below compares about 6.7% with about 64.2% occupancy. With the seeded start,
-both replays of ``make gate`` pass on this netlist and all three power
-windows match the model in every compared cycle. Both power ratios miss their
-targets. All figures are at the TT corner with an ideal
+seed 1), so the ratio below compares about 6.7% with about 64.2% occupancy.
+With the seeded start, both replays of ``make gate`` pass on this netlist and
+all three power windows match the model in every compared cycle. Both power
+ratios miss their targets. All figures are at the TT corner with an ideal
 clock, and every pin of the netlist was annotated from the VCD.
 
 .. list-table::
