@@ -1139,6 +1139,9 @@ own activity on the pins that the clock port drives directly. The script
 prints the power of the clock-driving cells before and after the removal.
 These cells have an input on the clock port, so the two figures must agree to
 0.5%, which shows that the port's pins now take their activity from the VCD.
+In a netlist where every clock-driving cell has a register clock pin itself
+(ICG cells only), the flops and latches are compared instead, which costs one
+more power update.
 The clock-pin column is also split over flops, latches and
 clock-driving cells for the whole design.
 

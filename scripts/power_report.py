@@ -34,7 +34,7 @@ TOTAL_HEADER = re.compile(r"^(Group\s+Internal\s+Switching\s+Leakage\s+Total|Pow
                           r" \(Watts\)|-+|([\d.]+%\s*)+)$")
 ANNOTATION = re.compile(r"^\s*(\w+)\s+(\d+)\s*$")
 ANNOTATED = re.compile(r"^Annotated \d+ pin activities\.$")
-DRIVERS = re.compile(r"^clock drivers (\d+) %s %s$" % (NUMBER, NUMBER))
+CLOCK_CHECK = re.compile(r"^clock check (drivers|registers) (\d+) %s %s$" % (NUMBER, NUMBER))
 CELL = re.compile(r"^(\S+) (\S+) ([01]) (\d+) %s %s %s %s$" % ((NUMBER,) * 4))
 OCCUPANCY = re.compile(r"^occupancy: (\d+) crossings, ([\d.]+) of (\d+) channels nonzero$")
 SECTIONS = ["== total", "== clock removed", "== cells", "== end"]
@@ -108,15 +108,16 @@ def parse(path, kinds):
     if total is None or total <= 0 or len(groups) != 5:
         raise ReportError("%s: no total power" % path)
 
-    removal = [DRIVERS.match(line) for line in lines[marks[1] + 1:marks[2]] if line.strip()]
+    removal = [CLOCK_CHECK.match(line) for line in lines[marks[1] + 1:marks[2]] if line.strip()]
     if len(removal) != 1 or removal[0] is None:
-        raise ReportError("%s: unparsed clock-driver check after the clock was removed" % path)
-    drivers, before, after = int(removal[0].group(1)), float(removal[0].group(2)), float(removal[0].group(3))
-    if drivers == 0 or before <= 0:
-        raise ReportError("%s: no cell drives a clock, so the clock removal cannot be checked" % path)
+        raise ReportError("%s: unparsed clock check after the clock was removed" % path)
+    kind, count = removal[0].group(1), int(removal[0].group(2))
+    before, after = float(removal[0].group(3)), float(removal[0].group(4))
+    if count == 0 or before <= 0:
+        raise ReportError("%s: no cell to check the clock removal on" % path)
     if abs(after - before) > CLOCK_REMOVAL_TOLERANCE * before:
-        raise ReportError("%s: clock-driving cells moved from %.4g W to %.4g W when the clock was removed"
-                          % (path, before, after))
+        raise ReportError("%s: the power of the clock-checked %s moved from %.4g W to %.4g W when the clock "
+                          "was removed" % (path, kind, before, after))
 
     rows = {}
     clock_split = {"flop": 0.0, "latch": 0.0, "network": 0.0}

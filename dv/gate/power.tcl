@@ -40,29 +40,50 @@ foreach inst $leaves {
 
 # The clock-pin part of a flop or latch is what its internal power loses when its clock pin stops.
 # OpenSTA keeps the defined clock's activity on pins driven straight from the clock port, so the
-# clock is removed first. The cells that drive a clock have an input on the clock port, and their
-# power must not move when the clock goes. No global activity may be set in this script, because
-# OpenSTA 3.1.0 then crashes on the first power query after delete_clock.
+# clock is removed first. A cell that drives a clock has an input on the clock port, and its power
+# must not move when the clock goes. Where every such cell is clocked itself (ICG cells), the
+# registers are compared instead, which costs one more power update. No global activity may be set
+# in this script, because OpenSTA 3.1.0 then crashes on the first power query after delete_clock.
 foreach pin [get_pins -hierarchical -filter "is_register_clock" *] {
   set name [get_full_name $pin]
   set cell [string range $name 0 [expr {[string last / $name] - 1}]]
   set registered($cell) $cell_of($cell)
 }
+set checked {}
+foreach name [array names clock_output] {
+  if {![info exists registered($name)]} {
+    lappend checked $name
+  }
+}
+set check_kind drivers
 delete_clock [get_clocks clk]
+if {$checked eq {}} {
+  set check_kind registers
+  set checked [array names registered]
+  foreach name $checked {
+    set unclocked($name) [sta::instance_power $cell_of($name) $scene]
+  }
+}
+
 foreach pin [get_pins -hierarchical -filter "is_register_clock" *] {
   sta::set_power_pin_activity $pin 0.0 0.5
 }
 foreach {name inst} [array get registered] {
   set stopped($name) [sta::instance_power $inst $scene]
 }
+if {$check_kind eq "drivers"} {
+  foreach name $checked {
+    set unclocked($name) [sta::instance_power $cell_of($name) $scene]
+  }
+}
 set before 0.0
 set after 0.0
-foreach name [array names clock_output] {
+foreach name $checked {
   set before [expr {$before + [lindex $full($name) 3]}]
-  set after [expr {$after + [lindex [sta::instance_power $cell_of($name) $scene] 3]}]
+  set after [expr {$after + [lindex $unclocked($name) 3]}]
 }
 puts "== clock removed"
-puts [format "clock drivers %d %.6e %.6e" [array size clock_output] $before $after]
+puts [format "clock check %s %d %.6e %.6e" $check_kind [llength $checked] $before $after]
 
 # One line per group of cells: hierarchy row, cell type, clock-network flag, count, then internal,
 # switching, leakage and clock-pin internal power in watts
