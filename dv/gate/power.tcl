@@ -22,7 +22,7 @@ report_activity_annotation
 puts "== total"
 report_power -digits 6
 
-# Cells on the clock network drive a clock (clock-gate ANDs, ICG cells, buffers)
+# Cells that drive a clock (clock-gate ANDs, ICG cells, buffers)
 set scene [sta::cmd_scene]
 set leaves [sta::network_leaf_instances]
 foreach pin [get_pins -hierarchical -filter "direction == output" *] {
@@ -32,6 +32,7 @@ foreach pin [get_pins -hierarchical -filter "direction == output" *] {
   }
 }
 
+# Power of every leaf cell
 foreach inst $leaves {
   set name [get_full_name $inst]
   set cell_of($name) $inst
