@@ -156,26 +156,10 @@ module sae_clock_ctrl
   csr_data_t   write_value;
   logic        cfg_en;
   logic        cfg_clk;
-  logic        upset_seen;
-  logic        seen_upset;
-
-  // Open for one cycle after a repair, as the free clock was, so that the
-  // refresh check of a register ends on the cycle after it
-  sae_tmr_reg #(
-    .T     (logic),
-    .RESET (1'b0)
-  ) u_upset_seen (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (1'b1),
-    .d         (upset),
-    .q         (upset_seen),
-    .upset     (seen_upset)
-  );
 
   // Configuration clock, also running during reset so that no check on it
   // spans a reset
-  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]) || upset_seen || !rst_n;
+  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]) || !rst_n;
 
   sae_clock_gate u_gate_cfg (
     .clk  (clk),
@@ -433,7 +417,7 @@ module sae_clock_ctrl
     end
   end
 
-  assign upset = |tmr_upset || |counter_upset || csr_upset || seen_upset;
+  assign upset = |tmr_upset || |counter_upset || csr_upset;
 
   // Unused inputs and fields
   logic unused_bits;

@@ -430,28 +430,12 @@ module sae_timing
   logic [2:0]         counter_upset;
   logic               file_en;
   logic               file_clk;
-  logic               upset_seen;
-  logic               seen_upset;
-
-  // Open for one cycle after a repair, as the free clock was, so that the
-  // refresh check of a register ends on the cycle after it
-  sae_tmr_reg #(
-    .T     (logic),
-    .RESET (1'b0)
-  ) u_upset_seen (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (1'b1),
-    .d         (upset),
-    .q         (upset_seen),
-    .upset     (seen_upset)
-  );
 
   // Register file clock, for the slave and the event counters. It also runs
   // during reset so that no check on it spans a reset.
   assign file_en = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid ||
                    events.orbit_zero_miss || events.align || events.skip != '0 ||
-                   (|counter_upset) || csr_upset || upset_seen || !rst_n;
+                   (|counter_upset) || csr_upset || !rst_n;
 
   sae_clock_gate u_gate_file (
     .clk  (clk),
@@ -557,7 +541,7 @@ module sae_timing
     .upset     (counter_upset[2])
   );
 
-  assign upset = |tmr_upset || |counter_upset || csr_upset || seen_upset;
+  assign upset = |tmr_upset || |counter_upset || csr_upset;
 
   // Unused fields
   logic unused_csr;

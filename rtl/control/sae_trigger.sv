@@ -506,9 +506,7 @@ module sae_trigger
     .upset     (cnt_lo_upset)
   );
 
-  logic seen_upset;
-
-  assign upset = |tmr_upset || cnt_lo_upset || csr_upset || seen_upset;
+  assign upset = |tmr_upset || cnt_lo_upset || csr_upset;
 
   // ---------------------------------------------------------------------------
   // Clock tree
@@ -518,28 +516,13 @@ module sae_trigger
   logic cfg_en;
   logic busy;
   logic port_busy;
-  logic upset_seen;
-
-  // The gates stay open for one cycle after a repair, as the free clock did,
-  // so that the refresh check of a register ends on the cycle after it.
-  sae_tmr_reg #(
-    .T     (logic),
-    .RESET (1'b0)
-  ) u_upset_seen (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (1'b1),
-    .d         (upset),
-    .q         (upset_seen),
-    .upset     (seen_upset)
-  );
 
   assign busy      = square_tag.valid || sum_tag.valid || result_tag.valid;
   assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
   // The gates also open during reset so that no check on the gated clocks
   // compares a value from before a reset with one after it.
-  assign unit_en   = clk_en || busy || port_busy || upset || upset_seen || !rst_n;
-  assign cfg_en    = reg_wr_en || (|tmr_upset[3:0]) || upset_seen || !rst_n;
+  assign unit_en   = clk_en || busy || port_busy || upset || !rst_n;
+  assign cfg_en    = reg_wr_en || (|tmr_upset[3:0]) || !rst_n;
 
   sae_clock_gate u_gate_unit (
     .clk  (clk),

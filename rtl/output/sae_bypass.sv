@@ -359,28 +359,11 @@ module sae_bypass
           payload: result_q.payload
       };
 
-  logic seen_upset;
-
-  assign upset = |tmr_upset || seen_upset;
+  assign upset = |tmr_upset;
 
   // Unit clock
   logic unit_en;
   logic in_flight;
-  logic upset_seen;
-
-  // Open for one cycle after a repair, as the free clock was, so that the
-  // refresh check of a register ends on the cycle after it
-  sae_tmr_reg #(
-      .T    (logic),
-      .RESET(1'b0)
-  ) u_upset_seen (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (1'b1),
-      .d        (upset),
-      .q        (upset_seen),
-      .upset    (seen_upset)
-  );
 
   always_comb begin
     in_flight = beat_valid || zs_busy || sort_busy || (|merge_busy) ||
@@ -389,7 +372,7 @@ module sae_bypass
   end
 
   // Open during reset too, so that no check on the unit clock spans a reset
-  assign unit_en = clk_en || in_flight || upset || upset_seen || !rst_n;
+  assign unit_en = clk_en || in_flight || upset || !rst_n;
 
   sae_clock_gate u_gate_unit (
       .clk (clk),

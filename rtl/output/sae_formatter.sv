@@ -567,9 +567,7 @@ module sae_formatter
   assign out_sof    = marker_q.sof;
   assign out_eof    = marker_q.eof;
   assign trig_valid = marker_q.trig;
-  logic seen_upset;
-
-  assign upset      = |tmr_upset || seen_upset;
+  assign upset      = |tmr_upset;
 
   // Unit clock. Between bookings the formatter holds no frame, and its time
   // base can stop because every due time is taken relative to it. The gate
@@ -577,21 +575,6 @@ module sae_formatter
   logic unit_en;
   logic holds_frame;
   logic arriving;
-  logic upset_seen;
-
-  // Open for one cycle after a repair, as the free clock was, so that the
-  // refresh check of a register ends on the cycle after it
-  sae_tmr_reg #(
-      .T    (logic),
-      .RESET(1'b0)
-  ) u_upset_seen (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (1'b1),
-      .d        (upset),
-      .q        (upset_seen),
-      .upset    (seen_upset)
-  );
 
   always_comb begin
     holds_frame = assembly_q.valid || frame_q.active || (|marker_q) ||
@@ -601,7 +584,7 @@ module sae_formatter
 
   assign arriving = sched.last || sched.short_end || xing_info.valid || enc_result.valid ||
                     byp_result.valid;
-  assign unit_en  = holds_frame || arriving || upset || upset_seen || !rst_n;
+  assign unit_en  = holds_frame || arriving || upset || !rst_n;
 
   sae_clock_gate u_gate_unit (
       .clk (clk),
