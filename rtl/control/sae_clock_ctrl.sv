@@ -157,9 +157,8 @@ module sae_clock_ctrl
   logic        cfg_en;
   logic        cfg_clk;
 
-  // Configuration clock, also running during reset so that no check on it
-  // spans a reset
-  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]) || !rst_n;
+  // Configuration clock
+  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]);
 
   sae_clock_gate u_gate_cfg (
     .clk  (clk),

@@ -431,11 +431,10 @@ module sae_timing
   logic               file_en;
   logic               file_clk;
 
-  // Register file clock, for the slave and the event counters. It also runs
-  // during reset so that no check on it spans a reset.
+  // Register file clock, for the slave and the event counters
   assign file_en = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid ||
                    events.orbit_zero_miss || events.align || events.skip != '0 ||
-                   (|counter_upset) || csr_upset || !rst_n;
+                   (|counter_upset) || csr_upset;
 
   sae_clock_gate u_gate_file (
     .clk  (clk),

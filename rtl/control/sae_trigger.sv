@@ -519,10 +519,8 @@ module sae_trigger
 
   assign busy      = square_tag.valid || sum_tag.valid || result_tag.valid;
   assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
-  // The gates also open during reset so that no check on the gated clocks
-  // compares a value from before a reset with one after it.
-  assign unit_en   = clk_en || busy || port_busy || upset || !rst_n;
-  assign cfg_en    = reg_wr_en || (|tmr_upset[3:0]) || !rst_n;
+  assign unit_en   = clk_en || busy || port_busy || upset;
+  assign cfg_en    = reg_wr_en || (|tmr_upset[3:0]);
 
   sae_clock_gate u_gate_unit (
     .clk  (clk),

@@ -371,8 +371,7 @@ module sae_bypass
     for (int s = 0; s < SLOTS; s++) in_flight |= flight_q[s].pending;
   end
 
-  // Open during reset too, so that no check on the unit clock spans a reset
-  assign unit_en = clk_en || in_flight || upset || !rst_n;
+  assign unit_en = clk_en || in_flight || upset;
 
   sae_clock_gate u_gate_unit (
       .clk (clk),

@@ -570,8 +570,7 @@ module sae_formatter
   assign upset      = |tmr_upset;
 
   // Unit clock. Between bookings the formatter holds no frame, and its time
-  // base can stop because every due time is taken relative to it. The gate
-  // also opens during reset, so that no check on the unit clock spans a reset.
+  // base can stop because every due time is taken relative to it.
   logic unit_en;
   logic holds_frame;
   logic arriving;
@@ -584,7 +583,7 @@ module sae_formatter
 
   assign arriving = sched.last || sched.short_end || xing_info.valid || enc_result.valid ||
                     byp_result.valid;
-  assign unit_en  = holds_frame || arriving || upset || !rst_n;
+  assign unit_en  = holds_frame || arriving || upset;
 
   sae_clock_gate u_gate_unit (
       .clk (clk),
