@@ -154,24 +154,13 @@ module sae_clock_ctrl
   logic        swap_write;
   csr_data_t   write_current;
   csr_data_t   write_value;
-  logic        cfg_en;
-  logic        cfg_clk;
-
-  // Configuration clock
-  assign cfg_en = reg_wr_en || (|tmr_upset[4:0]);
-
-  sae_clock_gate u_gate_cfg (
-    .clk  (clk),
-    .en   (cfg_en),
-    .gclk (cfg_clk)
-  );
 
   // sae_tmr_reg does not take an enum type, so we keep the mode as plain bits
   sae_tmr_reg #(
     .T     (mode_bits_t),
     .RESET (mode_bits_t'(MODE_ENCODER))
   ) u_mode (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (mode_we),
     .d         (write_value[1:0]),
@@ -185,7 +174,7 @@ module sae_clock_ctrl
     .T     (out_lanes_t),
     .RESET (OUT_LANES_RESET)
   ) u_out_lanes (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (out_lanes_we),
     .d         (write_value[2:0]),
@@ -197,7 +186,7 @@ module sae_clock_ctrl
     .T     (lane_en_t),
     .RESET (LANE_MASK)
   ) u_lane_en (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (lane_en_we),
     .d         (write_value[MAX_LANES-1:0] & LANE_MASK),
@@ -209,7 +198,7 @@ module sae_clock_ctrl
     .T     (clk_en_reg_t),
     .RESET (CLK_EN_RESET)
   ) u_clk_en (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (clk_en_we),
     .d         (write_value[CLK_EN_W-1:0]),
@@ -221,7 +210,7 @@ module sae_clock_ctrl
     .T     (csr_data_t),
     .RESET ('0)
   ) u_scratch (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (scratch_we),
     .d         (write_value),
@@ -439,8 +428,6 @@ module sae_clock_ctrl
     swap_req |=> !swap_req || $past(swap_write));
   a_encoder_drain: assert property (@(posedge clk) disable iff (!rst_n)
     encoder_mode |-> encoder_on);
-  a_tree_cfg: assert property (@(posedge clk) disable iff (!rst_n)
-    mode_we || out_lanes_we || lane_en_we || clk_en_we || scratch_we |-> cfg_en);
 `endif
   // verilog_format: on
 

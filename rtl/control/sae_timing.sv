@@ -428,19 +428,6 @@ module sae_timing
   csr_data_t          aligns_count;
   csr_data_t          skips_count;
   logic [2:0]         counter_upset;
-  logic               file_en;
-  logic               file_clk;
-
-  // Register file clock, for the slave and the event counters
-  assign file_en = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid ||
-                   events.orbit_zero_miss || events.align || events.skip != '0 ||
-                   (|counter_upset) || csr_upset;
-
-  sae_clock_gate u_gate_file (
-    .clk  (clk),
-    .en   (file_en),
-    .gclk (file_clk)
-  );
 
   sae_csr_slave #(
     .rd_req_t (rd_req_t),
@@ -448,7 +435,7 @@ module sae_timing
     .wr_req_t (wr_req_t),
     .wr_rsp_t (wr_rsp_t)
   ) u_csr (
-    .clk          (file_clk),
+    .clk          (clk),
     .rst_n        (rst_n),
     .rst_tmr_n    (rst_tmr_n),
     .rd_req_valid (rd_req_valid),
@@ -510,7 +497,7 @@ module sae_timing
   sae_control_counter #(
     .STEP_W(1)
   ) u_oz_miss (
-    .clk       (file_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (oz_miss_clear),
     .step      (events.orbit_zero_miss),
@@ -521,7 +508,7 @@ module sae_timing
   sae_control_counter #(
     .STEP_W(1)
   ) u_aligns (
-    .clk       (file_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (aligns_clear),
     .step      (events.align),
@@ -532,7 +519,7 @@ module sae_timing
   sae_control_counter #(
     .STEP_W(BX_W)
   ) u_skips (
-    .clk       (file_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (skips_clear),
     .step      (events.skip),
@@ -576,8 +563,6 @@ module sae_timing
     swap_go |-> !swap_cutoff);
   a_pulse_resync: assert property (@(posedge clk) disable iff (!rst_n)
     resync |=> !resync);
-  a_tree_file: assert property (@(posedge clk) disable iff (!rst_n)
-    reg_rd_en || reg_wr_en |-> file_en);
 `endif
   // verilog_format: on
 

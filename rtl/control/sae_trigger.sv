@@ -110,9 +110,6 @@ module sae_trigger
 
   logic [9:0] tmr_upset;
 
-  logic       unit_clk;
-  logic       cfg_clk;
-
   // ---------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------
@@ -131,7 +128,7 @@ module sae_trigger
     .T     (score_t),
     .RESET (THR_RESET)
   ) u_thr_hi (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (thr_hi_we),
     .d         (SCORE_W'(write_value)),
@@ -143,7 +140,7 @@ module sae_trigger
     .T     (score_t),
     .RESET (THR_RESET)
   ) u_thr_lo (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (thr_lo_we),
     .d         (SCORE_W'(write_value)),
@@ -155,7 +152,7 @@ module sae_trigger
     .T     (prescale_t),
     .RESET (PRESCALE_RESET)
   ) u_prescale (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (prescale_we),
     .d         (PRESCALE_W'(write_value)),
@@ -167,7 +164,7 @@ module sae_trigger
     .T     (zs_t),
     .RESET ('0)
   ) u_zs_thr (
-    .clk       (cfg_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (zs_thr_we),
     .d         (ENERGY_W'(write_value)),
@@ -201,7 +198,7 @@ module sae_trigger
     .T     (stage_tag_t),
     .RESET ('0)
   ) u_square_tag (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (accept || square_tag.valid),
     .d         (square_tag_next),
@@ -221,7 +218,7 @@ module sae_trigger
     .T         (square_data_t),
     .HAS_RESET (1'b0)
   ) u_square (
-    .clk   (unit_clk),
+    .clk   (clk),
     .rst_n (rst_n),
     .en    (accept),
     .d     (square_next),
@@ -248,7 +245,7 @@ module sae_trigger
     .T     (stage_tag_t),
     .RESET ('0)
   ) u_sum_tag (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (square_tag.valid || sum_tag.valid),
     .d         (square_tag),
@@ -260,7 +257,7 @@ module sae_trigger
     .T         (sum_data_t),
     .HAS_RESET (1'b0)
   ) u_sum (
-    .clk   (unit_clk),
+    .clk   (clk),
     .rst_n (rst_n),
     .en    (clk_en && square_tag.valid),
     .d     (sum_next),
@@ -283,7 +280,7 @@ module sae_trigger
     .T     (result_tag_t),
     .RESET ('0)
   ) u_hold_tag (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (hold_load || (sum_tag.valid && sum_tag.second)),
     .d         (hold_tag_next),
@@ -295,7 +292,7 @@ module sae_trigger
     .T         (sum_data_t),
     .HAS_RESET (1'b0)
   ) u_hold (
-    .clk   (unit_clk),
+    .clk   (clk),
     .rst_n (rst_n),
     .en    (clk_en && hold_load),
     .d     (sum_q),
@@ -329,7 +326,7 @@ module sae_trigger
     .T     (result_tag_t),
     .RESET ('0)
   ) u_result_tag (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (complete || result_tag.valid),
     .d         (result_tag_next),
@@ -346,7 +343,7 @@ module sae_trigger
     .T     (prescale_t),
     .RESET ('0)
   ) u_select (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (complete),
     .d         (select_next),
@@ -366,7 +363,7 @@ module sae_trigger
     .T         (result_data_t),
     .HAS_RESET (1'b0)
   ) u_result (
-    .clk   (unit_clk),
+    .clk   (clk),
     .rst_n (rst_n),
     .en    (clk_en && complete),
     .d     (result_next),
@@ -406,7 +403,7 @@ module sae_trigger
     .wr_req_t (wr_req_t),
     .wr_rsp_t (wr_rsp_t)
   ) u_csr (
-    .clk          (unit_clk),
+    .clk          (clk),
     .rst_n        (rst_n),
     .rst_tmr_n    (rst_tmr_n),
     .rd_req_valid (rd_req_valid),
@@ -485,7 +482,7 @@ module sae_trigger
   sae_control_counter #(
     .STEP_W(1)
   ) u_cnt_hi (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (cnt_hi_clear),
     .step      (result_tag.valid && result_q.hi),
@@ -498,7 +495,7 @@ module sae_trigger
   sae_control_counter #(
     .STEP_W(1)
   ) u_cnt_lo (
-    .clk       (unit_clk),
+    .clk       (clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (cnt_lo_clear),
     .step      (result_tag.valid && result_q.lo_pass),
@@ -507,32 +504,6 @@ module sae_trigger
   );
 
   assign upset = |tmr_upset || cnt_lo_upset || csr_upset;
-
-  // ---------------------------------------------------------------------------
-  // Clock tree
-  // ---------------------------------------------------------------------------
-
-  logic unit_en;
-  logic cfg_en;
-  logic busy;
-  logic port_busy;
-
-  assign busy      = square_tag.valid || sum_tag.valid || result_tag.valid;
-  assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
-  assign unit_en   = clk_en || busy || port_busy || upset;
-  assign cfg_en    = reg_wr_en || (|tmr_upset[3:0]);
-
-  sae_clock_gate u_gate_unit (
-    .clk  (clk),
-    .en   (unit_en),
-    .gclk (unit_clk)
-  );
-
-  sae_clock_gate u_gate_cfg (
-    .clk  (unit_clk),
-    .en   (cfg_en),
-    .gclk (cfg_clk)
-  );
 
   // Unused fields
   logic unused_bits;
@@ -552,11 +523,6 @@ module sae_trigger
     clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 |-> q_beat.index < 2'd2);
   a_select_all: assert property (@(posedge clk) disable iff (!rst_n)
     complete && prescale <= 1 |=> select_count == '0);
-
-  // Gate tree
-  a_tree_cfg: assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
-  a_tree_inputs: assert property (@(posedge clk) disable iff (!rst_n)
-    accept || complete || hold_load || reg_rd_en |-> unit_en);
 `endif
   // verilog_format: on
 
