@@ -11,6 +11,7 @@ module tb_front;
   import sae_pkg::PSUM_W;
   import sae_pkg::QOFF_W;
   import sae_pkg::GAIN_W;
+  import sae_pkg::PED_W;
   import sae_pkg::DESKEW_SLOTS;
   import sae_pkg::sae_mode_e;
   import sae_pkg::MODE_ENCODER;
@@ -139,6 +140,7 @@ module tb_front;
   logic                             calib_upset;
   logic                             deskew_upset;
   logic                             quant_upset;
+  logic                             calib_clk_en = 1'b1;
 
   sae_calib #(
       .CFG(CFG)
@@ -158,7 +160,7 @@ module tb_front;
       .wr_rsp_valid(wr_rsp_valid),
       .wr_rsp_ready(wr_rsp_ready),
       .wr_rsp      (wr_rsp),
-      .clk_en      (1'b1),
+      .clk_en      (calib_clk_en),
       .beat_in     (raw_beat),
       .beat_out    (cal_beat),
       .q_offset    (q_offset),
@@ -968,6 +970,38 @@ module tb_front;
     wait_responses();
   endtask
 
+  // With clk_en low and a quiet port the calibration clock must stay shut, and a
+  // copy mismatch must still open it for exactly one refresh
+  int calib_clock_edges = 0;
+
+  always @(posedge u_calib.unit_clk) calib_clock_edges++;
+
+  task automatic calib_idle_check();
+    int               edges;
+    logic [PED_W-1:0] ped_flip;
+
+    repeat (4) @(negedge clk);
+    edges = calib_clock_edges;
+    repeat (20) @(negedge clk);
+    if (calib_clock_edges != edges) begin
+      fail($sformatf("calibration clock ran %0d times while idle", calib_clock_edges - edges));
+    end
+
+    #1;
+    ped_flip = ~u_calib.g_channel[5].u_ped.copy0;
+    upset_allowed_until = cycle + 1;
+    force u_calib.g_channel[5].u_ped.copy0 = ped_flip;
+    #1;
+    release u_calib.g_channel[5].u_ped.copy0;
+    edges = calib_clock_edges;
+    repeat (3) @(negedge clk);
+    if (u_calib.g_channel[5].u_ped.copy0 !== u_calib.g_channel[5].u_ped.copy1 ||
+        calib_clock_edges - edges != 1) begin
+      fail($sformatf("idle pedestal flip: %0d clock edges, copies %h %h", calib_clock_edges - edges,
+                     u_calib.g_channel[5].u_ped.copy0, u_calib.g_channel[5].u_ped.copy1));
+    end
+  endtask
+
   task automatic register_checks();
     // Access in the first cycle after reset, both directions at once
     wr_expect.push_back(RESP_OKAY);
@@ -1052,7 +1086,14 @@ module tb_front;
       program_start = (e == 0) ? 0 : period_last[epoch_end[e-1]] + 4;
       deadline      = period_start[epoch_first[e]] - 60;
       while (cycle < program_start) @(negedge clk);
+
+      // The gaps carry no frames, so calibration runs with clk_en low while it is programmed
+      if (e > 0) calib_clk_en = 1'b0;
       program_epoch(e);
+      if (e > 0) begin
+        calib_idle_check();
+        calib_clk_en = 1'b1;
+      end
       if (cycle >= deadline)
         fail($sformatf("epoch %0d programming ran past cycle %0d", e, deadline));
     end
