@@ -647,6 +647,9 @@
   // allowed to spoil the one crossing that holds it
   string upset_stream_classes[3] = '{"calib", "link", "port"};
 
+  // Flips land 0.15 ns before the rising edge, so this stays inside the low phase
+  localparam realtime UPSET_SETTLE = 0.05ns;
+
   task automatic test_upset_stream();
     int flips;
     int first_cycle;
@@ -684,11 +687,15 @@
       upset_spoiled_bx = -1;
       upset_datapath_unit = kind;
 
-      // Assertions are off for the two edges after the flip. The port data words have
-      // hold assertions that report the flip itself, and one link word flip made
-      // a_write of the lane's stage register fire for a reason not yet found.
-      $assertoff;
+      // Assertions are off for the two edges after a calibration or port flip, because
+      // the port data words have hold assertions that report the flip itself.
+      // The logic behind a flop written through VPI settles only at the start of the
+      // next time step, after the assertions have sampled it. A link flip is therefore
+      // followed by one short time step before the clock edge, so the assertions see
+      // the flipped word as the lane registers do and can stay on.
+      if (kind != "link") $assertoff;
       upset_flip_now(index, bit_index, took);
+      if (kind == "link") #(UPSET_SETTLE);
       upset_datapath_flip_cycle = cycle;
       wait_cycles(2);
       $asserton;
