@@ -70,6 +70,9 @@ module sae_calib
   logic cfg_clk;
   logic port_busy;
   logic in_flight;
+  logic cfg_upset;
+  logic cfg_upset_q;
+  logic upset_q;
 
   // ---------------------------------------------------------------------------
   // Register file port
@@ -169,7 +172,8 @@ module sae_calib
   logic                 qoff_upset;
 
   // Configuration clock
-  assign cfg_en = reg_wr_en || (|ped_upset) || (|gain_upset) || qoff_upset;
+  assign cfg_upset = (|ped_upset) || (|gain_upset) || qoff_upset;
+  assign cfg_en    = reg_wr_en || cfg_upset || cfg_upset_q;
 
   sae_clock_gate u_cfg_gate (
       .clk (unit_clk),
@@ -372,7 +376,20 @@ module sae_calib
   // until the two pipeline stages have drained
   assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
   assign in_flight = |lane_busy;
-  assign unit_en   = clk_en || in_flight || port_busy || upset;
+  assign unit_en   = clk_en || in_flight || port_busy || upset || upset_q;
+
+  // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
+  // own clock. On a gated clock that edge could be the one opened by a later
+  // mismatch, so we keep the gate open for one more cycle after every mismatch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_upset_q <= 1'b0;
+      upset_q     <= 1'b0;
+    end else begin
+      cfg_upset_q <= cfg_upset;
+      upset_q     <= upset;
+    end
+  end
 
   sae_clock_gate u_unit_gate (
       .clk (clk),

@@ -971,7 +971,7 @@ module tb_front;
   endtask
 
   // With clk_en low and a quiet port the calibration clock must stay shut, and a
-  // copy mismatch must still open it for exactly one refresh
+  // copy mismatch must still open it for the refresh and the cycle after
   int calib_clock_edges = 0;
 
   always @(posedge u_calib.unit_clk) calib_clock_edges++;
@@ -996,7 +996,7 @@ module tb_front;
     edges = calib_clock_edges;
     repeat (3) @(negedge clk);
     if (u_calib.g_channel[5].u_ped.copy0 !== u_calib.g_channel[5].u_ped.copy1 ||
-        calib_clock_edges - edges != 1) begin
+        calib_clock_edges - edges != 2) begin
       fail($sformatf("idle pedestal flip: %0d clock edges, copies %h %h", calib_clock_edges - edges,
                      u_calib.g_channel[5].u_ped.copy0, u_calib.g_channel[5].u_ped.copy1));
     end
