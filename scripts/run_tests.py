@@ -130,6 +130,33 @@ def compiler_cache():
     return env
 
 
+def call(cmd, log, env=None, pass_fds=(), wall=None):
+    """Runs cmd into log and returns its exit code, CPU seconds (with its children) and
+    whether the wall-clock limit stopped it."""
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=env, pass_fds=pass_fds)
+    state = {"reaped": False, "expired": False}
+    lock = threading.Lock()
+
+    def expire():
+        with lock:
+            if not state["reaped"]:
+                os.kill(proc.pid, signal.SIGKILL)
+                state["expired"] = True
+    timer = threading.Timer(wall, expire) if wall else None
+    if timer:
+        timer.start()
+
+    # os.wait4 instead of Popen.wait, because only it gives the CPU time of this
+    # child alone while other threads wait for theirs
+    _, status, usage = os.wait4(proc.pid, 0)
+    with lock:
+        state["reaped"] = True
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, usage.ru_utime + usage.ru_stime, state["expired"]
+
+
 def build(mdir, top, args, log, env, pool, prepare=None):
     """Verilates, then compiles with make, whose compile jobs draw cores from the pool."""
     verilate = VERILATOR + ["-Mdir", mdir]
@@ -144,15 +171,17 @@ def build(mdir, top, args, log, env, pool, prepare=None):
     env = dict(env, MAKEFLAGS=pool.makeflags)
     os.makedirs(mdir, exist_ok=True)
     start = time.time()
+    cpu = 0.0
     steps = ([(prepare, None)] if prepare else []) + [(verilate, verilate_env), (compile_cmd, env)]
     with open(log, "w") as f:
         for cmd, cmd_env in steps:
             f.write(" ".join(cmd) + "\n")
             f.flush()
-            if subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=cmd_env,
-                               pass_fds=(pool.read_fd, pool.write_fd)) != 0:
-                return False, time.time() - start
-    return True, time.time() - start
+            code, seconds, _ = call(cmd, f, cmd_env, (pool.read_fd, pool.write_fd))
+            cpu += seconds
+            if code != 0:
+                return False, time.time() - start, cpu
+    return True, time.time() - start, cpu
 
 
 def run(run_spec, mdir, log, coverage_file):
@@ -162,18 +191,15 @@ def run(run_spec, mdir, log, coverage_file):
     limit = run_spec.get("timeout", TIMEOUT)
     limited = ["sh", "-c", 'ulimit -t %d && exec "$0" "$@"' % limit] + cmd
     start = time.time()
-    try:
-        proc = subprocess.run(limited, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=limit * WALL_FACTOR, text=True, errors="replace")
-        out = proc.stdout
-        timed_out = proc.returncode in (-signal.SIGXCPU, -signal.SIGKILL)
-    except subprocess.TimeoutExpired as e:
-        out = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
-        timed_out = True
     with open(log, "w") as f:
-        f.write(" ".join(cmd) + "\n" + out)
+        f.write(" ".join(cmd) + "\n")
+        f.flush()
+        code, cpu, expired = call(limited, f, wall=limit * WALL_FACTOR)
+    with open(log, errors="replace") as f:
+        out = f.read()
+    timed_out = expired or code in (-signal.SIGXCPU, -signal.SIGKILL)
     passed = not timed_out and "RESULT: PASS" in out and "RESULT: FAIL" not in out
-    return passed, time.time() - start, ("time-out" if timed_out else "")
+    return passed, time.time() - start, ("time-out" if timed_out else ""), cpu
 
 
 class Pool:
@@ -246,7 +272,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--full", action="store_true")
-    parser.add_argument("--only", default="", help="run name, or a substring of the names to keep")
+    parser.add_argument("--only", default="", help="run names, or substrings of the names to keep, separated by commas")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and keep one coverage file per run")
     parser.add_argument("--quick", action="store_true",
@@ -262,8 +288,9 @@ def main():
     logs = os.path.join(BUILD, "logs")
     os.makedirs(logs, exist_ok=True)
     runs = unit_runs() + top_runs(opts.full)
-    exact = [r for r in runs if r["name"] == opts.only]
-    runs = exact or [r for r in runs if opts.only in r["name"]]
+    wanted = opts.only.split(",")
+    exact = [r for r in runs if r["name"] in wanted]
+    runs = exact or [r for r in runs if any(name in r["name"] for name in wanted)]
     known = {}
     for line in read_lines(os.path.join(ROOT, "dv", "known_issues.txt")):
         name, _, reason = line.partition(" ")
@@ -295,7 +322,7 @@ def main():
         pool = Pool(max(1, opts.jobs))
     lock = threading.Lock()
     results = {}
-    build_seconds = {}
+    build_times = {}
 
     def start_runs(key, mdir):
         for r in runs:
@@ -310,7 +337,7 @@ def main():
                 with lock:
                     results[r["name"]] = result
             # longest runs first, so that they do not end the pass alone
-            pool.submit((0, -durations.get(r["name"], 60.0)), task)
+            pool.submit((1, -durations.get(r["name"], 60.0)), task)
 
     def build_task(key, spec):
         mdir = os.path.join(BUILD, key)
@@ -324,37 +351,46 @@ def main():
                 make_flags += ["-MAKEFLAGS", name + "=-O0"]
 
         def task():
-            ok, seconds = build(mdir, spec["top"], args + make_flags, os.path.join(logs, key + ".build.log"),
-                                env, pool, spec.get("prepare"))
+            ok, seconds, cpu = build(mdir, spec["top"], args + make_flags, os.path.join(logs, key + ".build.log"),
+                                     env, pool, spec.get("prepare"))
             with lock:
-                build_seconds[key] = seconds
-                print("build %-40s %-6s %6.1f s" % (key, "ok" if ok else "FAILED", seconds), flush=True)
+                build_times[key] = (seconds, cpu)
+                print("build %-40s %-6s %6.1f s %7.1f s cpu" % (key, "ok" if ok else "FAILED", seconds, cpu),
+                      flush=True)
             if ok:
                 start_runs(key, mdir)
             else:
                 with lock:
                     for r in runs:
                         if r["build_key"] == key:
-                            results[r["name"]] = (False, 0.0, "build failed")
+                            results[r["name"]] = (False, 0.0, "build failed", 0.0)
         return task
 
-    # top-level builds are the largest, so they start first
-    for key, spec in sorted(builds.items(), key=lambda item: (item[1]["kind"] != "top",
-                                                             -durations.get("build." + item[0], 0.0))):
-        pool.submit((1, 0 if spec["kind"] == "top" else 1), build_task(key, spec))
+    # Work behind each build
+    def work(key):
+        return durations.get("build." + key, 0.0) + sum(durations.get(r["name"], 0.0)
+                                                        for r in runs if r["build_key"] == key)
+
+    # Every build goes ahead of every run, and the build with the most work behind it
+    # goes first. Without recorded times the upset build leads, because its runs are
+    # the longest of the pass and would otherwise end it alone.
+    order = sorted(builds, key=lambda key: (-work(key), "prepare" not in builds[key], builds[key]["kind"] != "top"))
+    for rank, key in enumerate(order):
+        pool.submit((0, rank), build_task(key, builds[key]))
     pool.wait()
 
+    # Recorded times are CPU seconds, which a loaded machine changes least
     for r in runs:
         if r["name"] in results and results[r["name"]][2] == "":
-            durations[r["name"]] = round(results[r["name"]][1], 1)
-    for key, seconds in build_seconds.items():
-        durations["build." + key] = round(seconds, 1)
+            durations[r["name"]] = round(results[r["name"]][3], 1)
+    for key, (_, cpu) in build_times.items():
+        durations["build." + key] = round(cpu, 1)
     with open(durations_file, "w") as f:
         json.dump(durations, f, indent=1, sort_keys=True)
 
     passed = failed = known_failed = 0
     for r in runs:
-        ok, seconds, note = results.get(r["name"], (False, 0.0, "no result"))
+        ok, seconds, note, cpu = results.get(r["name"], (False, 0.0, "no result", 0.0))
         if ok:
             passed += 1
             state = "PASS" + (" (listed as a known issue, now passes)" if r["name"] in known else "")
@@ -364,7 +400,7 @@ def main():
         else:
             failed += 1
             state = "FAIL" + (" (%s)" % note if note else "")
-        print("%-44s %-6s %6.1f s" % (r["name"], state, seconds))
+        print("%-44s %-6s %6.1f s %7.1f s cpu" % (r["name"], state, seconds, cpu))
         if not ok:
             print("    log: %s" % os.path.relpath(os.path.join(logs, r["name"] + ".log"), ROOT))
 
@@ -377,6 +413,9 @@ def main():
             print("known issue %s names no test in this run" % name)
     if known_failed:
         print("%d listed known issues failed as listed" % known_failed)
+    total_builds = sum(cpu for _, cpu in build_times.values())
+    total_runs = sum(result[3] for result in results.values())
+    print("cpu: builds %.0f s, runs %.0f s" % (total_builds, total_runs))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
