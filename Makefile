@@ -10,7 +10,14 @@ export TMPDIR := /tmp
 
 .PHONY: ci lint elab test test-full coverage formal mutants onnx synth gate gate-rtl power clean
 
-ci: lint elab test formal mutants coverage
+CI_STAGES := lint elab test formal mutants coverage
+
+ci:
+	@for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$stage || exit 1; \
+	  echo "ci: $$stage took $$(( $$(date +%s) - start )) s"; \
+	done
 
 lint:
 	scripts/lint.sh $(BUILDS)
