@@ -624,10 +624,25 @@ Directed cases
 Results
 ~~~~~~~
 
+To keep CI within its time, ``make test`` runs shorter variants of four upset
+runs: ``top.upset_datapath`` with 70 flips (10 per unit), ``top.upset_writeback``
+with 12 rounds, ``top.upset_maint`` with 100 rounds and
+``top.upset_bypass_tree`` with 20 flips. Every flop class of each run still
+gets flips, and every check is the same. The earlier lengths run in
+``make test-full`` as ``top.upset_datapath_long``, ``top.upset_writeback_long``,
+``top.upset_maint_long`` and ``top.upset_bypass_tree_long``. The tables below
+were made with the earlier lengths.
+
+``top.upset`` keeps its 4,000 crossings. The bank swap that the campaign arms
+takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
+shorter campaign ends before its swap and fails its own check that a swap happened
+under traffic. With 2,400 crossings (seed 1) the shadow bank was loaded and
+the swap armed at crossing 1,242, and no swap came before the end.
+
 The figures below come from single runs on seed 1 in the 64/16 build, run
 directly with the same arguments that ``make test`` (short runs) and
-``make test-full`` (``top.upset_full``) use. Crossings are counted from the
-first flip's interval to the end of the run. The runs were made before the
+``make test-full`` (``top.upset_full``) used at the time. Crossings are
+counted from the first flip's interval to the end of the run. The runs were made before the
 clock gates of the triplicated registers, the register-file read registers
 and the groups in the array port, maintenance pipeline, bypass unit,
 formatter and trigger were added, and the figures have not been updated for

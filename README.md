@@ -69,7 +69,7 @@ Outside CI:
 
 | Target | What it runs |
 | --- | --- |
-| `make test-full` | `make test` plus the 20,000-crossing bit-exact run, the 100,000-crossing upset and latency run, and a sweep of further seeds over `top.bitexact`, `top.first_cycle`, `top.reset_mid` and `top.upset` |
+| `make test-full` | `make test` plus the 20,000-crossing bit-exact run, the 100,000-crossing upset and latency run, the longer variants of five upset runs (`top.*_long`), and a sweep of further seeds over `top.bitexact`, `top.first_cycle`, `top.reset_mid` and `top.upset` |
 | `make onnx` | Installs onnx and onnxruntime with pip and checks the model's network against a QLinearMatMul graph on 10,000 inputs |
 | `make synth` | ASAP7 synthesis of the default build with the OpenROAD flow scripts, OpenSTA at the slow and fast corners, and the netlist checks of the redundant copies (`FLOW_HOME` must be set) |
 | `make gate` | The synthesized netlist in Icarus Verilog: 1,000 cycles from X with every output checked for X after reset, then a recorded top-level run replayed from seeded random flop values against the model's expected outputs, and then the RTL replay of `make gate-rtl` |
@@ -280,17 +280,30 @@ Each line is one issue and its reason.
   stretch of nine added cycles uses almost all of it. The frames are kept by
   empty deskew beats during the gap and by taking an encoder result up to one
   cycle late at the frame read.
-- `make ci JOBS=2` on two cores of a shared machine (load average 8 to 20
-  on its 8 cores) stopped in `make test` after 91 minutes, because
-  `top.upset` and `top.upset_datapath` ran past the 900 s wall-clock
-  time-out. Formal, mutants and coverage were then run on their own. The
-  runner now counts a run's time-out in CPU seconds (with four times as much
-  wall-clock time), which the 8-core run below used. The seven upset runs
-  take about 60 of the 98 core-minutes of simulation in `make test` at -O0
-  with coverage, so the two-core total is expected to stay above 90
-  minutes. The figures were taken before the clock-gating changes. On 8
-  cores of the same machine, loaded by gate-level replays and a layout,
-  `.ci/run` took 46.5 minutes, above the 30-minute aim.
+- `make ci JOBS=2` has not yet finished on two cores. On 5158968 we ran it
+  with `taskset -c 6,7` on the shared machine (load average 14 at the start
+  and 24 when we stopped it after 40 minutes, so that the changed upset runs
+  could be checked before the end of the round). Lint took 104 s and elab
+  124 s. In `make test` the 64/16 build took 475 s of CPU time (1,111 s of
+  wall time) and the upset build 751 s of CPU time (1,651 s), of which 133 s
+  is Verilator itself, and the 32/8 build was under way. Other work on the
+  machine left our jobs about half of each core, so wall time ran at about
+  twice CPU time. An earlier two-core run, before the clock gates, stopped in
+  `make test` after 91 minutes, and `.ci/run` took 46.5 minutes on 8 loaded
+  cores, so neither the 80-minute nor the 30-minute aim is shown to be met.
+- The builds take a large share of `make test`. One generated file of each
+  top-level testbench (about 239,000 lines, most of the testbench's timed
+  code) compiles alone on one core, for about 4.5 minutes of CPU time in the
+  64/16 build, so the runner starts every build ahead of every run to fill
+  the other cores. The upset
+  runs are also slower than the figures in `doc/verification.rst`, which
+  predate the clock gates: `top.upset_writeback` took 243 s of CPU time with
+  12 rounds on 5158968, against 181 s with 24 rounds before. Six upset runs
+  (`top.upset_probe`, `top.upset_merge`, `top.upset_bank_tag`,
+  `top.upset_reset_sync`, `top.upset_word_gate` and `top.upset_hold`) take no
+  length plusarg, so CI runs them at full length. `top.upset_probe` took
+  233 s of CPU time (RTL and testbench of 5158968). `top.upset` keeps its 4,000 crossings, because its swap
+  takes effect only at the orbit wrap.
 - The upset runs of `make test-full` are built at -O1, because gcc did not
   finish the -O2 build of the injection testbench in usable time (one
   coroutine of 136,000 lines). The -O1 build takes about 16 minutes and
