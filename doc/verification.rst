@@ -503,7 +503,8 @@ crossing reaches the root, because the triplicated booking and the tree then
 disagree on when the list is ready. That is the crossing in flight, which the
 specification lets differ, so after a tree flip the assertions stay off for
 the whole 150-cycle window instead of two edges. ``top.upset_bypass_tree``
-puts 40 flips into the tree in top-12 mode, every other one into a flag. We
+puts 20 flips (40 in ``top.upset_bypass_tree_long``) into the tree in top-12
+mode, every other one into a flag. We
 also ran it by hand with ``+tree_window=2 +verilator+error+limit+1000``, so
 that the assertion could fire without stopping the run. ``a_top_ready`` fired
 after two of the 40 flips (``u_sort8.last`` and ``g_level[2].u_merge.last``),

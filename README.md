@@ -137,8 +137,8 @@ against the C reference model) unless another target is named.
 | Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
-| Datapath upsets | 140 flips, 20 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 14 frames excused within 150 cycles of their flip, no other difference among 4,506 frames over 4,165 crossings | only the crossing in flight may differ | `make test` (`top.upset_datapath`) |
-| Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 24 flips before their write, 48 corrections counted as expected, no uncorrectable count (`top.upset_writeback`); maintenance codewords: 191 flips, 32 corrections, every read and both banks match the model (`top.upset_maint`); register-slave hold registers: 132 flips, every later read correct (`top.upset_hold`); top-12 tree: 40 flips, 3 frames excused in 1,546 (`top.upset_bypass_tree`) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
+| Datapath upsets | 70 flips, 10 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 9 frames excused within 150 cycles of their flip, no other difference among 2,455 frames over 2,115 crossings, 574 s of CPU time (5158968). The 140-flip variant excused 14 frames among 4,506 before the clock gates | only the crossing in flight may differ | `make test` (`top.upset_datapath`), 140 flips in `make test-full` (`top.upset_datapath_long`) |
+| Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 12 flips before their write, 24 corrections counted as expected, no uncorrectable count, 243 s of CPU time (`top.upset_writeback`, 5158968); maintenance codewords: 94 flips, 15 corrections, every read and both banks match the model, 285 s of CPU time (`top.upset_maint`, 5158968); register-slave hold registers: 132 flips, every later read correct (`top.upset_hold`); top-12 tree: 20 flips, 3 frames excused in 977, 194 s of CPU time (`top.upset_bypass_tree`, 5158968) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
 | Coverage of `rtl/` | 99.6% of lines (799/802) and 96.9% of branches (784/809), 2 exclusions (ef638d6) | 90% of lines and of branches | `make coverage` |
 | Cover points | 39 of 39 hit | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
@@ -154,7 +154,7 @@ against the C reference model) unless another target is named.
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
-| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Release state
 
@@ -283,7 +283,7 @@ Each line is one issue and its reason.
 - `make ci JOBS=2` has not yet finished on two cores. On 5158968 we ran it
   with `taskset -c 6,7` on the shared machine (load average 14 at the start
   and 24 when we stopped it after 40 minutes, so that the changed upset runs
-  could be checked before the end of the round). Lint took 104 s and elab
+  could be checked in the time left). Lint took 104 s and elab
   124 s. In `make test` the 64/16 build took 475 s of CPU time (1,111 s of
   wall time) and the upset build 751 s of CPU time (1,651 s), of which 133 s
   is Verilator itself, and the 32/8 build was under way. Other work on the
