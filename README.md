@@ -283,27 +283,28 @@ Each line is one issue and its reason.
 - `make ci JOBS=2` has not yet finished on two cores. On 5158968 we ran it
   with `taskset -c 6,7` on the shared machine (load average 14 at the start
   and 24 when we stopped it after 40 minutes, so that the changed upset runs
-  could be checked in the time left). Lint took 104 s and elab
-  124 s. In `make test` the 64/16 build took 475 s of CPU time (1,111 s of
-  wall time) and the upset build 751 s of CPU time (1,651 s), of which 133 s
-  is Verilator itself, and the 32/8 build was under way. Other work on the
+  could be checked in the time left). Lint took 104 s and elab 124 s. In
+  `make test` the 64/16 build took 475 s of CPU time (1,111 s of wall time)
+  and the upset build 751 s of CPU time (1,651 s), of which 133 s is
+  Verilator itself, and the 32/8 build was under way. Other work on the
   machine left our jobs about half of each core, so wall time ran at about
-  twice CPU time. An earlier two-core run, before the clock gates, stopped in
-  `make test` after 91 minutes, and `.ci/run` took 46.5 minutes on 8 loaded
-  cores, so neither the 80-minute nor the 30-minute aim is shown to be met.
+  twice CPU time. An earlier two-core run, before the clock gates, stopped
+  in `make test` after 91 minutes, and `.ci/run` took 46.5 minutes on 8
+  loaded cores, so neither the two-core nor the 8-core aim is shown to be
+  met.
 - The builds take a large share of `make test`. One generated file of each
   top-level testbench (about 239,000 lines, most of the testbench's timed
-  code) compiles alone on one core, for about 4.5 minutes of CPU time in the
+  code) compiles alone on one core, for at least 4.5 minutes of CPU time in the
   64/16 build, so the runner starts every build ahead of every run to fill
-  the other cores. The upset
-  runs are also slower than the figures in `doc/verification.rst`, which
-  predate the clock gates: `top.upset_writeback` took 243 s of CPU time with
-  12 rounds on 5158968, against 181 s with 24 rounds before. Six upset runs
-  (`top.upset_probe`, `top.upset_merge`, `top.upset_bank_tag`,
-  `top.upset_reset_sync`, `top.upset_word_gate` and `top.upset_hold`) take no
-  length plusarg, so CI runs them at full length. `top.upset_probe` took
-  233 s of CPU time (RTL and testbench of 5158968). `top.upset` keeps its 4,000 crossings, because its swap
-  takes effect only at the orbit wrap.
+  the other cores. The upset runs are also slower than the figures in
+  `doc/verification.rst`, which predate the clock gates:
+  `top.upset_writeback` took 243 s of CPU time with 12 rounds on 5158968,
+  against 181 s with 24 rounds before. Six upset runs (`top.upset_probe`,
+  `top.upset_merge`, `top.upset_bank_tag`, `top.upset_reset_sync`,
+  `top.upset_word_gate` and `top.upset_hold`) take no length plusarg, so CI
+  runs them at full length. `top.upset_probe` took 233 s of CPU time (RTL
+  and testbench of 5158968). `top.upset` keeps its 4,000 crossings, because
+  its swap takes effect only at the orbit wrap.
 - The upset runs of `make test-full` are built at -O1, because gcc did not
   finish the -O2 build of the injection testbench in usable time (one
   coroutine of 136,000 lines). The -O1 build takes about 16 minutes and
