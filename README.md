@@ -294,17 +294,17 @@ Each line is one issue and its reason.
   met.
 - The builds take a large share of `make test`. One generated file of each
   top-level testbench (about 239,000 lines, most of the testbench's timed
-  code) compiles alone on one core, for at least 4.5 minutes of CPU time in the
-  64/16 build, so the runner starts every build ahead of every run to fill
-  the other cores. The upset runs are also slower than the figures in
+  code) compiles alone on one core, for at least 4.5 minutes of CPU time in
+  the 64/16 build, so the runner starts every build ahead of every run to
+  fill the other cores. The upset runs are also slower than the figures in
   `doc/verification.rst`, which predate the clock gates:
   `top.upset_writeback` took 243 s of CPU time with 12 rounds on 5158968,
   against 181 s with 24 rounds before. Six upset runs (`top.upset_probe`,
   `top.upset_merge`, `top.upset_bank_tag`, `top.upset_reset_sync`,
   `top.upset_word_gate` and `top.upset_hold`) take no length plusarg, so CI
-  runs them at full length. `top.upset_probe` took 233 s of CPU time (RTL
-  and testbench of 5158968). `top.upset` keeps its 4,000 crossings, because
-  its swap takes effect only at the orbit wrap.
+  runs them at full length. `top.upset_probe` took 233 s of CPU time and
+  `top.upset_merge` 251 s (RTL and testbench of 5158968). `top.upset` keeps
+  its 4,000 crossings, because its swap takes effect only at the orbit wrap.
 - The upset runs of `make test-full` are built at -O1, because gcc did not
   finish the -O2 build of the injection testbench in usable time (one
   coroutine of 136,000 lines). The -O1 build takes about 16 minutes and
