@@ -305,6 +305,10 @@ Each line is one issue and its reason.
   runs them at full length. `top.upset_probe` took 233 s of CPU time and
   `top.upset_merge` 251 s (RTL and testbench of 5158968). `top.upset` keeps
   its 4,000 crossings, because its swap takes effect only at the orbit wrap.
+- `top.upset` ran past the runner's 900 s CPU time-out on 5158968 (898.6 s
+  of CPU time in 1,187 s, load average 10 to 13), so its row now sets
+  `+timeout=1800`. The campaign itself is unchanged, and no run with the
+  longer time-out has finished yet.
 - The upset runs of `make test-full` are built at -O1, because gcc did not
   finish the -O2 build of the injection testbench in usable time (one
   coroutine of 136,000 lines). The -O1 build takes about 16 minutes and
