@@ -687,25 +687,29 @@ ends in SLVERR and changes nothing. A counter is cleared by any write to it
      - RW
      - 0
      - 1:0 mode: 0 encoder, 1 zero suppression, 2 top-12. A write of 3 ends in
-       SLVERR and changes nothing.
+       SLVERR and changes nothing. Each crossing uses the mode in effect at
+       its read-out.
    * - 0x00C
      - OUT_LANES
      - RW
      - 2
      - 2:0 output lanes, 2 to 4. Other values end in SLVERR and change nothing.
+       Each full frame uses the count in effect at its crossing's read-out.
    * - 0x010
      - LANE_EN
      - RW
      - all lanes
-     - 7:0 input lane enables. Bits at or above N read 0.
+     - 7:0 input lane enables. Bits at or above N read 0. The lane error
+       mask of a crossing uses the enables in effect at its read-out, and the
+       alignment uses them as they stand in each cycle.
    * - 0x014
      - CLK_EN
      - RW
      - 0x1F
      - Clock enables of calibration, deskew, encoder, trigger and bypass (bits
        0 to 4). The encoder and trigger are also gated in bypass modes and the
-       bypass unit in encoder mode, once the last crossing of the other mode
-       has left them.
+       bypass unit in encoder mode, from 116 cycles after the mode write takes
+       effect. Software clears a bit only while its unit is idle.
    * - 0x018
      - SWAP
      - RW
@@ -930,9 +934,81 @@ Where requests meet
      - Outcome
    * - Register write and a hardware update of the same counter in one cycle
      - The clear wins and the count of that cycle is lost.
-   * - MODE or OUT_LANES written while crossings are in flight
-     - Each crossing uses the values sampled when it was read out of the deskew
-       buffer.
+   * - MODE, OUT_LANES or LANE_EN written while crossings are in flight
+     - A crossing is read out of the deskew buffer in the fifth cycle after
+       phase 9 of its full period (T+5 for phase 9 at T). Short periods and
+       added cycles have no read-out. Each crossing uses the values in effect
+       at its read-out, and its frame shows them.
+
+       Let H be the handshake cycle of the write's AW or W, whichever is
+       later (the same cycle when both are accepted together). The write is
+       passed to the global register file in a cycle D and is in effect from
+       cycle E = D+1. With both decoder queues empty, D = H+2 and E = H+3, so
+       the first crossing with the new value is the first full period whose
+       phase 9 is at H-2 or later. The table below gives it for each phase of
+       H. The response follows, with BVALID high from D+2 at the earliest
+       (H+4 with empty queues), so E always comes before the B handshake.
+   * - A write to the global register file behind earlier writes
+     - Every write enters the write queue in cycle H+1. D is the first cycle
+       from H+2 on in which both of these hold:
+
+       * every earlier write has been passed to its own register file. The
+         decoder passes at most one write per cycle, in acceptance order, and
+         a write to another file waits until that file accepts it.
+       * the global file holds no write response, or hands the one it holds
+         to the B output register in that cycle. It hands it on when that
+         write is the oldest one whose response has not reached the B output
+         register, and that register is empty or BREADY is high.
+
+       E and the first crossing then follow from D as above. Reads never
+       delay a write, and AWREADY and WREADY are low while four writes are
+       outstanding, which only moves H. For example, with BREADY high, writes
+       to MODE whose AW and W come together every other cycle each take effect
+       at their own H+3. With BREADY held low, the third of them waits in the
+       queue with D at the cycle in which BREADY first rises or later.
+   * - CLK_EN written while the units run
+     - A new CLK_EN value is in effect from E as above. A unit whose bit is
+       clear stops at E.
+
+       Bit 1 clear at a crossing's read-out flags every enabled lane in its
+       lane error mask and sends zero energies. With bit 0 clear, calibration
+       drops the lane words reaching it (three cycles after they arrive at
+       ``lane_data``), so a lane frame with any word dropped is flagged or
+       carries energies that are not defined. Bits 0 and 1 are meant to be
+       cleared only while the input lanes are idle.
+
+       Bits 2 to 4 change nothing at the ports as long as their unit holds no
+       crossing of its mode, that is, when set before the mode write (below)
+       or cleared after the drain.
+   * - MODE written away from a unit's mode, then its CLK_EN bit cleared
+     - With the new mode in effect from E, the encoder and trigger after a
+       move out of encoder mode (or the bypass unit after a move out of the
+       bypass modes) stay clocked up to E+115 and are gated from E+116. The
+       drain is 116 cycles (L + 40). A change between zero suppression and
+       top-12 keeps the bypass unit clocked, and a return to the unit's mode
+       before E+116 keeps it clocked.
+
+       Software clears the idle unit's CLK_EN bit with a write that takes
+       effect at E+116 or later. It is enough to start that write (the later
+       of its AW and W handshakes) at least 112 cycles after the B handshake
+       of the MODE write, and the testbench waits 13 crossings. Such a write
+       then changes nothing at the ports.
+
+       If the CLK_EN write takes effect earlier, at F, the unit stops at F
+       instead of E+116. Every frame of the old mode whose last word leaves at
+       or after F can then carry payload words, a weight or truncation flag
+       and trigger bits left over from an older crossing, and ``CNT_HI`` and
+       ``CNT_LO`` can miss its counts. Frame timing, BX, lane error mask, mode,
+       lane count, realign and saturation flags stay exact, the CRC matches
+       the words sent, and frames of the new mode are not affected. The unit
+       can also hold part of a crossing when it is clocked again, so the first
+       crossings of its mode after that are not defined either.
+   * - MODE written into a unit's mode while its CLK_EN bit is clear
+     - Every crossing of that mode read out while the bit is clear gets a
+       frame as described above for an early clear. Software sets the bit
+       with a write that takes effect no later than the MODE write. Writes to
+       the global file take effect in acceptance order, so sending the CLK_EN
+       write first is enough.
    * - A write to the shadow bank and a swap
      - A write accepted by the weight store before the cutoff cycle completes
        in the shadow bank before the swap. One accepted in the cutoff cycle or
@@ -958,6 +1034,75 @@ Where requests meet
        hunt and never used.
    * - Weight-bank access during the init after reset
      - Accepted and answered when the init ends.
+
+The first crossing that uses a new ``MODE``, ``OUT_LANES`` or ``LANE_EN`` value
+depends only on the phase p of H in the full period of crossing c, when the
+queues are empty and the schedule runs without a move. The read-out of c-1 is
+at H+4-p and that of c at H+14-p.
+
+.. list-table:: First crossing with the new value, queues empty
+   :header-rows: 1
+
+   * - Phase of H
+     - In effect from
+     - Read-out of c-1
+     - Read-out of c
+     - First crossing
+   * - 0
+     - H+3
+     - H+4
+     - H+14
+     - c-1
+   * - 1
+     - H+3
+     - H+3
+     - H+13
+     - c-1
+   * - 2
+     - H+3
+     - H+2
+     - H+12
+     - c
+   * - 3
+     - H+3
+     - H+1
+     - H+11
+     - c
+   * - 4
+     - H+3
+     - H
+     - H+10
+     - c
+   * - 5
+     - H+3
+     - H-1
+     - H+9
+     - c
+   * - 6
+     - H+3
+     - H-2
+     - H+8
+     - c
+   * - 7
+     - H+3
+     - H-3
+     - H+7
+     - c
+   * - 8
+     - H+3
+     - H-4
+     - H+6
+     - c
+   * - 9
+     - H+3
+     - H-5
+     - H+5
+     - c
+
+When H falls in an added cycle or a short period, the rule of the first full
+period whose phase 9 is at H-2 or later still decides. For example, with H in
+the first added cycle after the phase 9 of crossing c at T = H-1, crossing c
+takes the new value.
 
 Radiation tolerance
 -------------------
