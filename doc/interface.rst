@@ -463,25 +463,152 @@ Bank swap
 ~~~~~~~~~
 
 Bank 0 is active after reset. A swap is armed by the bank-swap command or by a
-write of 1 to ``SWAP``. An armed swap takes effect at the next natural orbit
-wrap: its cutoff is phase 9 of a full period with BX ``ORBIT_LEN-1`` that was
-reached by counting, with no fast command or pending schedule move at its end,
-and the crossing of the following period is the first to use the new bank. The
-first full period after a move or an orbit-zero is not reached by counting,
-and a short period is never a cutoff. A swap armed after the cutoff waits for
-the next wrap. A bank-swap command takes effect, like every command, at the
-next full period start, so a command that arrives in the period of the cutoff
-is folded into that swap. The old
-bank is draining until the last crossing before the swap has finished its layer
-two and requantization, and then becomes the shadow bank.
+write of 1 to ``SWAP``, and it takes effect at the next natural orbit wrap. Its
+cutoff C is phase 9 of a full period with BX ``ORBIT_LEN-1`` that was reached
+by counting, in a cycle without an orbit-zero, resync or link-reset command and
+without a schedule move due. The first full period after a move or an
+orbit-zero is not reached by counting, and a short period is never a cutoff.
+The crossing of the period after the cutoff is the first to use the new bank.
+The old bank is draining until the last crossing before the swap has finished
+its layer two and requantization, and then becomes the shadow bank.
 
-The swap-pending bit reads the same in the global, timing and weight store
-STATUS registers. It is set from the arming of a swap until the swap takes
-effect at its cutoff. From the cycle after the cutoff, the three STATUS
-registers read swap-pending 0 and the new active bank, even though the old
-bank is read until the crossing of the following period starts. The draining
-bit of the weight store STATUS is set from that same cycle until the old bank
-becomes the shadow bank.
+On a running schedule, the cutoff is the cycle in which the latest lane's CRC
+word of crossing ``ORBIT_LEN-1`` arrives, and the last word of that crossing's
+frame leaves in cycle C+76. Cycles below are counted from C.
+
+A swap armed after the cutoff waits for the next wrap. A bank-swap command takes
+effect, like every command, at the next full period start, so a command that
+arrives in the period of the cutoff, up to and including cycle C, is folded
+into that swap. A ``SWAP`` write arms the swap two cycles after its pass cycle
+(defined below). A ``SWAP`` write passed in cycle C-2 or earlier therefore
+belongs to the swap at C, and one passed in C-1 or later arms the next wrap.
+
+The draining bit of the weight store STATUS reads 1 from C+1 until the old bank
+is released in cycle D+1. In the 64/16 build D is C+59 while the array runs in
+encoder mode, and C+15 while the encoder clock is off (bypass modes once the
+last encoder crossing has left, or ``CLK_EN`` bit 2 clear).
+
+Pass cycle
+^^^^^^^^^^
+
+A bank write is checked against the bank roles, and a STATUS read takes its
+value, in the cycle in which the decoder passes the request to its register
+child. We call this the pass cycle. The child of both banks and of 0x2000 to 0x23FF is
+the weight store, and the child of the global or timing STATUS is the global
+or timing register file. With both order queues empty, a read is passed one cycle
+after its AR handshake, and a write two cycles after the later of its AW and W
+handshakes.
+
+Under traffic, the pass cycle of a request is the first cycle that meets all
+three conditions:
+
+1. It is at least one cycle after the AR handshake of a read, or at least two
+   cycles after the later of the AW and W handshakes of a write.
+2. It is later than the pass cycle of the previous request of the same
+   direction, whatever that request's target. A request that ends in DECERR
+   has no child and is passed in the first cycle that meets conditions 1 and 2.
+3. The child has room. The weight store holds four requests per direction and
+   has room once the response of its fourth-previous request of that direction
+   has appeared, in this cycle or earlier. Every other register child holds one
+   request per direction and has room once the response of its previous
+   request appears in the next cycle or has appeared earlier.
+
+A response appears in the first cycle in which RVALID or BVALID is high with
+it. Writes are passed in the order of their AW handshakes, and reads in the
+order of their AR handshakes.
+
+Writes at a swap
+^^^^^^^^^^^^^^^^
+
+A bank write is checked against the bank roles of its pass cycle P. For a write
+to the shadow bank of a swap with cutoff C, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass cycle P
+     - Later of the AW and W handshakes, queues empty
+     - Response
+     - Bank word
+   * - C-1 or earlier
+     - C-3 or earlier
+     - OKAY
+     - Written before the first crossing on the new bank reads it
+   * - C or later
+     - C-2 or later
+     - SLVERR
+     - Unchanged
+
+The OKAY row applies where the rules of Slow-control access allow the write at
+all. A write with partial strobes to an uncorrectable word, for example, ends
+in SLVERR whenever it is passed. Every bank write passed from C to D ends in
+SLVERR, whichever bank it addresses. A write passed in D+1 or later is answered
+under the new roles, so the old active bank takes writes again as the shadow
+bank.
+
+The B handshake does not change the outcome of the write. It only decides when
+later requests find room. With empty queues, a write that ends in SLVERR
+appears on B two cycles after its pass cycle. One that ends in OKAY appears
+once the maintenance pipeline has written the word, six to eight cycles after
+its pass cycle, depending on scrub and read traffic inside the weight store.
+
+For example, take a write to the shadow bank whose AW and W handshakes are
+both in cycle C-3. With empty queues it is passed in C-1 and ends in OKAY. If
+the weight store still holds four earlier writes, the oldest of which appears
+on B in cycle C, the write is passed in C and ends in SLVERR.
+
+STATUS reads at a swap
+^^^^^^^^^^^^^^^^^^^^^^
+
+A read of the global, timing or weight store STATUS returns the values of its
+pass cycle X. Swap pending, the active bank and draining change together, from
+X = C to X = C+1, in all three registers. The table gives the outcome for each
+AR handshake cycle T with empty queues (X = T+1) and for a swap armed before X.
+Under traffic, the row is chosen by X instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - AR handshake T
+     - Pass cycle X
+     - Swap pending
+     - Active bank
+     - Draining
+     - Timing phase
+   * - C-2 or earlier
+     - C-1 or earlier
+     - 1
+     - old
+     - 0
+     - phase of X
+   * - C-1
+     - C
+     - 1
+     - old
+     - 0
+     - 9
+   * - C
+     - C+1
+     - 0
+     - new
+     - 1
+     - 0
+   * - C+1 to D-1
+     - C+2 to D
+     - 0
+     - new
+     - 1
+     - phase of X
+   * - D or later
+     - D+1 or later
+     - 0
+     - new
+     - 0
+     - phase of X
+
+Swap pending reads 1 again from two cycles after the pass cycle of a ``SWAP``
+write passed in C-1 or later, or from phase 0 of the full period at which a
+later bank-swap command takes effect.
 
 Slow-control access
 ~~~~~~~~~~~~~~~~~~~
@@ -1010,9 +1137,13 @@ Where requests meet
        the global file take effect in acceptance order, so sending the CLK_EN
        write first is enough.
    * - A write to the shadow bank and a swap
-     - A write accepted by the weight store before the cutoff cycle completes
-       in the shadow bank before the swap. One accepted in the cutoff cycle or
-       later is checked against the new roles and ends in SLVERR.
+     - A write passed to the weight store in cycle C-1 or earlier ends in OKAY
+       and its word is in the bank before the first crossing on the new bank
+       reads it. One passed in C or later ends in SLVERR and changes nothing
+       (see Writes at a swap).
+   * - A STATUS read and a swap cutoff
+     - The read returns the values of its pass cycle, the old roles up to C and
+       the new ones from C+1 (see STATUS reads at a swap).
    * - A scrub correction and a slow-control access of the same word
      - They are served in order. The upset is corrected and counted once, and
        the write merges into the corrected word.
@@ -1022,7 +1153,9 @@ Where requests meet
    * - Weight accesses during a resync or link-reset
      - Unaffected.
    * - Bank-swap command and a SWAP write in the same period
-     - One swap.
+     - One swap. At a cutoff, a command that arrives up to C is folded into the
+       swap at C, while a SWAP write passed in C-1 or later arms the next
+       wrap.
    * - Two fast commands in one period
      - Both take effect at the next full period start. A link-reset includes
        what a resync does.
