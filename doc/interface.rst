@@ -484,7 +484,7 @@ into that swap. A ``SWAP`` write arms the swap two cycles after its pass cycle
 belongs to the swap at C, and one passed in C-1 or later arms the next wrap.
 
 The draining bit of the weight store STATUS reads 1 from C+1 until the old bank
-is released in cycle D+1. In the 64/16 build D is C+59 while the array runs in
+is released in cycle D+1. In every build D is C+59 while the array runs in
 encoder mode, and C+15 while the encoder clock is off (bypass modes once the
 last encoder crossing has left, or ``CLK_EN`` bit 2 clear).
 
