@@ -1124,12 +1124,14 @@ Where requests meet
        If the CLK_EN write takes effect earlier, at F, the unit stops at F
        instead of E+116. Every frame of the old mode whose last word leaves at
        or after F can then carry payload words, a weight or truncation flag
-       and trigger bits left over from an older crossing, and ``CNT_HI`` and
-       ``CNT_LO`` can miss its counts. Frame timing, BX, lane error mask, mode,
-       lane count, realign and saturation flags stay exact, the CRC matches
-       the words sent, and frames of the new mode are not affected. The unit
-       can also hold part of a crossing when it is clocked again, so the first
-       crossings of its mode after that are not defined either.
+       and trigger bits left over from an older crossing. ``CNT_HI`` and
+       ``CNT_LO`` can miss its counts, and when the encoder stops, the weight
+       reads of that crossing and their corrections can be missing too. Frame
+       timing, BX, lane error mask, mode, lane count, realign and saturation
+       flags stay exact, the CRC matches the words sent, and frames of the new
+       mode are not affected. The unit can also hold part of a crossing when
+       it is clocked again, so the first crossings of its mode after that are
+       not defined either.
    * - MODE written into a unit's mode while its CLK_EN bit is clear
      - Every crossing of that mode read out while the bit is clear gets a
        frame as described above for an early clear. Software sets the bit
