@@ -1,6 +1,7 @@
 /* DPI-C layer between the testbench and the reference model */
 #include "sae_model.h"
 
+#include <stdio.h>
 #include <string.h>
 
 #ifdef __cplusplus
@@ -8,6 +9,8 @@ extern "C" {
 #endif
 
 static sae_model_t *model;
+
+static void tracker_reset(void);
 
 void sae_dpi_init(int channels, int latent)
 {
@@ -19,6 +22,7 @@ void sae_dpi_init(int channels, int latent)
 void sae_dpi_reset(void)
 {
   sae_model_reset(model);
+  tracker_reset();
 }
 
 void sae_dpi_cycle(const int *lane_data, int lane_valid, int fc_valid, int fc_cmd,
@@ -70,80 +74,187 @@ int sae_dpi_crc16_word(int crc, int word)
   return sae_crc16_word((uint16_t)crc, (uint16_t)word);
 }
 
-/* Second copy of the model that took one register write at its handshake instead of its
-   response. The testbench keeps it while a read-out may fall between the two, and the
-   first cycle in which the copies disagree decides which one the design followed. */
-static sae_model_t *branch;
-static sae_model_t *peek_model;
-static sae_model_t *peek_branch;
+/* Pass cycles of the register decoder
 
-void sae_dpi_branch_open(int addr, int data, int strb)
-{
-  if (branch)
-    sae_model_copy(branch, model);
-  else
-    branch = sae_model_clone(model);
-  sae_model_write(branch, (uint32_t)addr, (uint32_t)data, (unsigned)strb);
-}
+   The testbench reports every handshake and the first cycle of every response, and the
+   pass cycle of each request follows from them. Timed requests reach the model in the
+   cycle after their pass cycle, before the model steps it, so a write is in effect from
+   that cycle on and a read returns the state as the pass cycle left it. */
 
-void sae_dpi_branch_cycle(const int *lane_data, int lane_valid, int fc_valid, int fc_cmd)
-{
-  uint16_t words[SAE_MAX_LANES];
-  sae_ports_t ignored;
-  for (int l = 0; l < SAE_MAX_LANES; l++)
-    words[l] = (uint16_t)lane_data[l];
-  sae_model_cycle(branch, words, (unsigned)lane_valid, fc_valid, fc_cmd, &ignored);
-}
+#define TRACKED 256
+enum { WRITES = 0, READS = 1, DIRECTIONS = 2 };
 
-static int ports_equal(const sae_ports_t *a, const sae_ports_t *b)
-{
-  for (int lane = 0; lane < 4; lane++)
-    if (a->out_data[lane] != b->out_data[lane])
-      return 0;
-  return a->out_valid == b->out_valid && a->out_sof == b->out_sof && a->out_eof == b->out_eof &&
-         a->trig_valid == b->trig_valid && a->trig_bits == b->trig_bits && a->trig_bx == b->trig_bx;
-}
+typedef struct {
+  long     seq;
+  uint32_t addr;
+  uint32_t data;
+  unsigned strb;
+  long     handshake;
+  int      child;
+  int      timed;
+  long     pass;
+  long     appear;
+  int      applied;
+  int      resp;
+  uint32_t rdata;
+  uint32_t rmask;
+  int      reported;
+} request_t;
 
-/* Steps scratch copies of both through the coming cycle and compares them with the design's
-   ports. Returns 0 while they agree, 1 when the design follows the model, 2 when it follows
-   the branch (which then replaces the model), 3 when it follows neither. */
-int sae_dpi_branch_pick(const int *lane_data, int lane_valid, int fc_valid, int fc_cmd,
-                        const int *seen_data, int seen_valid, int seen_sof, int seen_eof,
-                        int seen_trig_valid, int seen_trig_bits, int seen_trig_bx)
+static request_t requests[DIRECTIONS][TRACKED];
+static long request_count[DIRECTIONS];
+static long first_open[DIRECTIONS];
+static long last_pass[DIRECTIONS];
+static int tracker_errors;
+
+static void tracker_reset(void)
 {
-  uint16_t words[SAE_MAX_LANES];
-  sae_ports_t from_model;
-  sae_ports_t from_branch;
-  sae_ports_t seen;
-  if (!peek_model) {
-    peek_model = sae_model_clone(model);
-    peek_branch = sae_model_clone(branch);
-  } else {
-    sae_model_copy(peek_model, model);
-    sae_model_copy(peek_branch, branch);
+  memset(requests, 0, sizeof requests);
+  for (int dir = 0; dir < DIRECTIONS; dir++) {
+    request_count[dir] = 0;
+    first_open[dir] = 0;
+    last_pass[dir] = -1000000;
   }
-  for (int l = 0; l < SAE_MAX_LANES; l++)
-    words[l] = (uint16_t)lane_data[l];
-  sae_model_cycle(peek_model, words, (unsigned)lane_valid, fc_valid, fc_cmd, &from_model);
-  sae_model_cycle(peek_branch, words, (unsigned)lane_valid, fc_valid, fc_cmd, &from_branch);
-  if (ports_equal(&from_model, &from_branch))
-    return 0;
-  memset(&seen, 0, sizeof seen);
-  for (int lane = 0; lane < 4; lane++)
-    seen.out_data[lane] = (uint16_t)seen_data[lane];
-  seen.out_valid = (unsigned)seen_valid;
-  seen.out_sof = seen_sof;
-  seen.out_eof = seen_eof;
-  seen.trig_valid = seen_trig_valid;
-  seen.trig_bits = (unsigned)seen_trig_bits;
-  seen.trig_bx = (unsigned)seen_trig_bx;
-  if (ports_equal(&seen, &from_model))
+}
+
+/* Writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP and reads of the three STATUS
+   registers are always timed, other requests only when the testbench asks */
+static int always_timed(int write, uint32_t addr)
+{
+  if (write)
+    return addr >= 0x008 && addr <= 0x018;
+  return addr == 0x01C || addr == 0x0808 || addr == 0x2000;
+}
+
+int sae_dpi_request(int write, int addr, int data, int strb, int handshake, int timed)
+{
+  int dir = write ? WRITES : READS;
+  long seq = request_count[dir]++;
+  request_t *r = &requests[dir][seq % TRACKED];
+  if (seq - first_open[dir] >= TRACKED)
+    tracker_errors++;
+  memset(r, 0, sizeof *r);
+  r->seq = seq;
+  r->addr = (uint32_t)addr;
+  r->data = (uint32_t)data;
+  r->strb = (unsigned)strb;
+  r->handshake = handshake;
+  r->child = sae_model_child(model, (uint32_t)addr);
+  r->timed = timed || always_timed(write, (uint32_t)addr);
+  r->pass = -1;
+  r->appear = -1;
+  return (int)seq;
+}
+
+void sae_dpi_appear(int write, int seq, int at)
+{
+  requests[write ? WRITES : READS][seq % TRACKED].appear = at;
+}
+
+/* The weight store holds four requests per direction and every other child one. The
+   other children also count a response that appears in the cycle after the pass cycle. */
+static int child_has_room(int dir, long seq, long pass)
+{
+  request_t *r = &requests[dir][seq % TRACKED];
+  int depth = r->child == 1 ? 4 : 1;
+  long latest = r->child == 1 ? pass : pass + 1;
+  int found = 0;
+  if (r->child == 0)
     return 1;
-  if (ports_equal(&seen, &from_branch)) {
-    sae_model_copy(model, branch);
-    return 2;
+  for (long earlier = seq - 1; earlier >= 0; earlier--) {
+    request_t *e = &requests[dir][earlier % TRACKED];
+    if (e->seq != earlier)
+      break;
+    if (e->child != r->child)
+      continue;
+    if (++found == depth)
+      return e->appear >= 0 && e->appear <= latest;
   }
-  return 3;
+  return 1;
+}
+
+/* Called in every cycle t once its handshakes and responses are reported, and before the
+   model steps t. Decides which requests were passed in t-1. */
+void sae_dpi_settle(int at)
+{
+  long pass = at - 1;
+  for (int dir = 0; dir < DIRECTIONS; dir++) {
+    long seq = first_open[dir];
+    request_t *r;
+    if (seq >= request_count[dir])
+      continue;
+    r = &requests[dir][seq % TRACKED];
+    if (pass < r->handshake + (dir == WRITES ? 2 : 1) || pass <= last_pass[dir] ||
+        !child_has_room(dir, seq, pass))
+      continue;
+    r->pass = pass;
+    last_pass[dir] = pass;
+    first_open[dir]++;
+    if (r->timed) {
+      if (dir == WRITES)
+        r->resp = sae_model_write(model, r->addr, r->data, r->strb);
+      else
+        r->resp = sae_model_read(model, r->addr, &r->rdata, &r->rmask);
+      r->applied = 1;
+    }
+  }
+
+  /* a request that waits for long, or a response before its pass cycle, means the rules
+     above do not match the design */
+  for (int dir = 0; dir < DIRECTIONS; dir++) {
+    request_t *r = &requests[dir][first_open[dir] % TRACKED];
+    if (first_open[dir] < request_count[dir] && at - r->handshake > 300 && !r->reported) {
+      r->reported = 1;
+      tracker_errors++;
+      printf("%s %08x with handshake %ld not passed by cycle %d (child %d, response %ld, previous pass %ld)\n",
+             dir == WRITES ? "write" : "read", r->addr, r->handshake, at, r->child, r->appear, last_pass[dir]);
+    }
+  }
+
+  for (int dir = 0; dir < DIRECTIONS; dir++)
+    for (long seq = first_open[dir]; seq < request_count[dir]; seq++) {
+      request_t *r = &requests[dir][seq % TRACKED];
+      if (r->appear >= 0 && r->appear <= at && !r->reported) {
+        r->reported = 1;
+        tracker_errors++;
+        printf("%s %08x with handshake %ld answered in cycle %ld without a pass cycle, earlier %s of its child:",
+               dir == WRITES ? "write" : "read", r->addr, r->handshake, r->appear,
+               dir == WRITES ? "writes" : "reads");
+        for (long earlier = seq - 1, shown = 0; earlier >= 0 && shown < 4; earlier--) {
+          request_t *e = &requests[dir][earlier % TRACKED];
+          if (e->seq != earlier)
+            break;
+          if (e->child != r->child)
+            continue;
+          printf(" (handshake %ld pass %ld response %ld)", e->handshake, e->pass, e->appear);
+          shown++;
+        }
+        printf(", previous pass %ld\n", last_pass[dir]);
+      }
+    }
+}
+
+/* Outcome of a request for the testbench: 0 untimed, 1 timed and taken by the model,
+   -1 timed but not yet passed */
+int sae_dpi_outcome(int write, int seq, int *resp, int *data, int *mask, int *pass)
+{
+  request_t *r = &requests[write ? WRITES : READS][seq % TRACKED];
+  *pass = (int)r->pass;
+  if (!r->timed)
+    return 0;
+  if (!r->applied)
+    return -1;
+  *resp = r->resp;
+  *data = (int)r->rdata;
+  *mask = (int)r->rmask;
+  return 1;
+}
+
+int sae_dpi_tracker_errors(void)
+{
+  int errors = tracker_errors;
+  tracker_errors = 0;
+  return errors;
 }
 
 int sae_dpi_info(int key)

@@ -4,12 +4,17 @@
 /* The move request reaches the schedule this many cycles after the latest CRC word */
 #define SAE_ALIGN_REQUEST_DELAY 3
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #define RING 64
-#define DRAIN_CYCLES 60
+/* Cycles from the cutoff to the last draining cycle, with the encoder clocked or gated */
+#define DRAIN_ENCODER 59
+#define DRAIN_GATED   15
+/* Cycles from a mode change out of encoder mode until the encoder clock stops */
+#define ENCODER_DRAIN 116
 #define SHORT_MODE 3
 
 typedef struct {
@@ -125,8 +130,10 @@ struct sae_model {
   codeword_t bank[2][SAE_SLICES][SAE_SLICE_WORDS];
   int      active_bank;
   int      swap_armed;
+  long     swap_arm_at;
   long     last_cutoff;
   long     drain_until;
+  long     encoder_left;
   int      stage_valid;
   int      stage_bank;
   int      stage_slice;
@@ -855,6 +862,13 @@ static void next_period(sae_model_t *m)
   }
 }
 
+static int encoder_gated(const sae_model_t *m)
+{
+  if (!((m->clk_en >> 2) & 1))
+    return 1;
+  return m->mode != SAE_MODE_ENCODER && m->cycle >= m->encoder_left + ENCODER_DRAIN;
+}
+
 static void end_period(sae_model_t *m)
 {
   xing_t *x = &m->ring[m->head % RING];
@@ -891,7 +905,7 @@ static void end_period(sae_model_t *m)
     m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);
     m->active_bank ^= 1;
     m->last_cutoff = m->cycle;
-    m->drain_until = m->cycle + DRAIN_CYCLES;
+    m->drain_until = m->cycle + 1 + (encoder_gated(m) ? DRAIN_GATED : DRAIN_ENCODER);
   }
 }
 
@@ -961,6 +975,8 @@ void sae_model_reset(sae_model_t *m)
   m->last_move = -1000000;
   m->last_readout = -1000000;
   m->drain_until = 0;
+  m->swap_arm_at = -1;
+  m->encoder_left = LONG_MAX / 2;
   m->align_state = ALIGN_WAIT_LOCK;
   for (int l = 0; l < SAE_MAX_LANES; l++) {
     lane_to_hunt(&m->lane[l]);
@@ -1004,6 +1020,11 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
     lane_word(m, l, lane_data[l], (lane_valid >> l) & 1);
   align_check(m);
 
+  if (m->swap_arm_at >= 0 && m->cycle >= m->swap_arm_at) {
+    m->swap_armed = 1;
+    m->swap_arm_at = -1;
+  }
+
   if (fc_valid) {
     m->fc_pending |= 1u << (fc_cmd & 3);
     if (m->trace)
@@ -1016,7 +1037,7 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
   /* crossings in flight */
   for (long i = m->tail; i < m->head; i++) {
     xing_t *x = &m->ring[i % RING];
-    if (!x->sampled && m->cycle >= x->t_last + 4) {
+    if (!x->sampled && m->cycle >= x->t_last + 5) {
       x->mode = (int)m->mode;
       x->n_out = (int)m->out_lanes;
       x->lane_en = m->lane_en;
@@ -1091,6 +1112,23 @@ static unsigned locked_lanes(const sae_model_t *m)
   return locked;
 }
 
+/* STATUS still shows the old roles in the cutoff cycle itself, while bank writes of that
+   cycle already meet the new ones */
+static int status_pending(const sae_model_t *m)
+{
+  return m->swap_armed || m->cycle == m->last_cutoff;
+}
+
+static int status_bank(const sae_model_t *m)
+{
+  return m->active_bank ^ (m->cycle == m->last_cutoff);
+}
+
+static int status_draining(const sae_model_t *m)
+{
+  return m->cycle > m->last_cutoff && m->cycle < m->drain_until;
+}
+
 /* Looks a register up; check is the part of its value that the testbench can predict */
 static reg_t lookup(sae_model_t *m, unsigned addr)
 {
@@ -1113,8 +1151,8 @@ static reg_t lookup(sae_model_t *m, unsigned addr)
     case 0x018: r.kind = REG_SWAP; r.value = 0; r.mask = 0x1; break;
     case 0x01C:
       r.kind = REG_RO;
-      r.value = (m->cycle >= 10) | ((unsigned)m->aligned << 1) | ((unsigned)m->swap_armed << 2) |
-                ((unsigned)m->active_bank << 3);
+      r.value = (m->cycle >= 10) | ((unsigned)m->aligned << 1) | ((unsigned)status_pending(m) << 2) |
+                ((unsigned)status_bank(m) << 3);
       break;
     case 0x020: r.kind = REG_RW; r.value = m->scratch; break;
     default: break;
@@ -1132,7 +1170,7 @@ static reg_t lookup(sae_model_t *m, unsigned addr)
     case 0x004: r.kind = REG_RO; r.value = m->orbit; r.check = 0; break;
     case 0x008:
       r.kind = REG_RO;
-      r.value = (unsigned)m->phase | ((unsigned)m->swap_armed << 4);
+      r.value = (unsigned)m->phase | ((unsigned)status_pending(m) << 4);
       r.check = 0x10;
       break;
     case 0x00C: r.kind = REG_COUNTER; r.counter = &m->oz_miss; break;
@@ -1192,8 +1230,8 @@ static reg_t lookup(sae_model_t *m, unsigned addr)
     switch (offset) {
     case 0x000:
       r.kind = REG_RO;
-      r.value = (unsigned)m->active_bank | ((unsigned)m->swap_armed << 1) |
-                ((unsigned)(m->cycle < m->drain_until) << 2) | ((unsigned)(m->cycle >= 10) << 3);
+      r.value = (unsigned)status_bank(m) | ((unsigned)status_pending(m) << 1) |
+                ((unsigned)status_draining(m) << 2) | ((unsigned)(m->cycle >= 10) << 3);
       r.check = 0xB;
       break;
     case 0x004: r.kind = REG_RW; r.value = m->scrub; r.mask = 0xFFFF; break;
@@ -1218,7 +1256,13 @@ static void store_rw(sae_model_t *m, unsigned addr, uint32_t value)
   unsigned offset = addr & 0x3FF;
   if (region == 0x0000) {
     switch (offset) {
-    case 0x008: m->mode = value; break;
+    case 0x008:
+      if (m->mode == SAE_MODE_ENCODER && value != SAE_MODE_ENCODER)
+        m->encoder_left = m->cycle + 1;
+      else if (value == SAE_MODE_ENCODER)
+        m->encoder_left = LONG_MAX / 2;
+      m->mode = value;
+      break;
     case 0x00C: m->out_lanes = value; break;
     case 0x010: m->lane_en = value; break;
     case 0x014: m->clk_en = value; break;
@@ -1272,8 +1316,8 @@ int sae_model_write(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb)
     *r.counter = 0;
     return SAE_OKAY;
   case REG_SWAP:
-    if ((strb & 1) && (data & 1))
-      m->swap_armed = 1;
+    if ((strb & 1) && (data & 1) && !m->swap_armed && m->swap_arm_at < 0)
+      m->swap_arm_at = m->cycle + 2;
     return SAE_OKAY;
   case REG_RW:
     value = merge(r.value, data, strb) & r.mask;
@@ -1286,6 +1330,25 @@ int sae_model_write(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb)
   default:
     return SAE_DECERR;
   }
+}
+
+/* Register child that the decoder passes an access to: 0 for none (DECERR), 1 for the weight
+   store, 2 and up for the register files from the global one on */
+int sae_model_child(sae_model_t *m, uint32_t addr)
+{
+  unsigned low = addr & 0xFFFF;
+  unsigned region = low & 0xFC00;
+  if (addr >> 16)
+    return 0;
+  if (is_bank(addr)) {
+    unsigned offset = low - (low >= 0xA000 ? 0xA000 : 0x8000);
+    return word_mapped(m, (int)(offset / 0x80), (int)((offset % 0x80) / 8)) ? 1 : 0;
+  }
+  if (lookup(m, low).kind == REG_NONE)
+    return 0;
+  if (region == 0x2000)
+    return 1;
+  return 2 + (int)(region >> 10);
 }
 
 int sae_model_bank_write_forced(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb)

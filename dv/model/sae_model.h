@@ -59,6 +59,7 @@ void     sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lan
 int      sae_model_write(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb);
 int      sae_model_bank_write_forced(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb);
 int      sae_model_read(sae_model_t *m, uint32_t addr, uint32_t *data, uint32_t *mask);
+int      sae_model_child(sae_model_t *m, uint32_t addr);
 int      sae_model_bank_flip(sae_model_t *m, int bank, int slice, int word, int bit);
 long     sae_model_info(sae_model_t *m, int key);
 

@@ -274,8 +274,10 @@ static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending
     if (cycle == cutoff) {
       swapped_now = sae_model_info(m, SAE_INFO_LAST_CUTOFF) == cutoff;
       ok = ok && swapped_now == swap_now;
-      ok = ok && (int)((swap_status(m) >> 2) & 1) == (pending_before && !swap_now);
+      ok = ok && (int)((swap_status(m) >> 2) & 1) == pending_before;
     }
+    if (cycle == cutoff + 1 && swap_now)
+      ok = ok && ((swap_status(m) >> 2) & 1) == 0;
     if (cycle == cutoff + 30) {
       unsigned status = swap_status(m);
       ok = ok && (int)((status >> 3) & 1) == swap_now && (int)((status >> 2) & 1) == pending_after;

@@ -10,72 +10,21 @@
   // CLK_EN drain of the other mode's units, in crossings (116 cycles rounded up)
   localparam int DRAIN_CROSSINGS = 13;
 
-  import "DPI-C" function void sae_dpi_branch_open(input int addr, input int data, input int strb);
-  import "DPI-C" function void sae_dpi_branch_cycle(input int lane_data[8], input int lane_valid,
-                                                    input int fc_valid, input int fc_cmd);
-  import "DPI-C" function int sae_dpi_branch_pick(input int lane_data[8], input int lane_valid,
-                                                  input int fc_valid, input int fc_cmd,
-                                                  input int seen_data[4], input int seen_valid,
-                                                  input int seen_sof, input int seen_eof,
-                                                  input int seen_trig_valid, input int seen_trig_bits,
-                                                  input int seen_trig_bx);
-
   bit  landing_watch;
   int  landing_phase_log[LOG_DEPTH];
   int  landing_frame_log[LOG_DEPTH];
   int  landing_count[LANDING_KINDS];
   int  landing_phases[LANDING_KINDS][10];
   int  landing_frame_slots[11];
+  int  queued_landings;
+  int  queued_delays[int];
   int  current_mode;
   int  current_lanes;
   bit [4:0] current_clk_en;
   bit [7:0] current_lane_en;
-  bit  swap_armed_here;
   int  swaps_seen;
 
-  // Branch for the write in flight
-  sae_axi_op branch_candidate;
-  sae_axi_op branch_op;
-  bit  branch_open;
-  int  branch_handshake;
-  int  branch_response;
-  int  branch_outcomes[4];
-
-  function automatic void current_inputs(output int words[8]);
-    for (int l = 0; l < 8; l++) words[l] = (l < int'(N_LANES)) ? int'(lane_data[l]) : 0;
-  endfunction
-
-  function automatic void branch_close(int outcome);
-    string what[4] = '{"no read-out between", "at its response", "at its handshake", "neither"};
-    branch_outcomes[outcome]++;
-    if (outcome != 0)
-      $display("cycle %0d: write %h = %h, handshake cycle %0d (phase %0d), response cycle %0d: design took it %s",
-               cycle, branch_op.addr, branch_op.data, branch_handshake,
-               landing_phase_log[branch_handshake % LOG_DEPTH], branch_response, what[outcome]);
-    sae_checks::check(outcome != 3, $sformatf("write %h = %h landing in cycle %0d: frames follow neither timing",
-                                              branch_op.addr, branch_op.data, branch_handshake));
-    branch_open = 0;
-    branch_op = null;
-  endfunction
-
-  // Before the scoreboard steps the model: the first cycle in which the two timings part
-  // decides which one the design took
-  always @(negedge clk) begin
-    #0.5ns;
-    if (branch_open && running) begin
-      int words[8];
-      int seen[4];
-      int pick;
-      current_inputs(words);
-      for (int lane = 0; lane < 4; lane++) seen[lane] = int'(out_data[lane]);
-      pick = sae_dpi_branch_pick(words, int'(lane_valid), int'(fc_valid), int'(fc_cmd), seen, int'(out_valid),
-                                 int'(out_sof), int'(out_eof), int'(trig_valid), int'(trig_bits), int'(trig_bx));
-      if (pick != 0) branch_close(pick);
-    end
-  end
-
-  // After the scoreboard has stepped the model: open, step or drop the branch, and log the
-  // phase and frame position of the cycle
+  // Phase and frame position of every cycle
   always @(negedge clk) begin
     #1.5ns;
     if (landing_watch && running && cycle > 0) begin
@@ -85,31 +34,10 @@
       else if (tick == last_eof_tick) landing_frame_log[slot] = last_short ? 1 : 9;
       else landing_frame_log[slot] = 10;
     end
-    if (running && branch_open) begin
-      int words[8];
-      current_inputs(words);
-      sae_dpi_branch_cycle(words, int'(lane_valid), int'(fc_valid), int'(fc_cmd));
-      if (branch_op.done && branch_response < 0) branch_response = cycle - 1;
-      if (branch_response >= 0 && sae_dpi_info(INFO_LAST_READOUT) < branch_handshake &&
-          sae_dpi_info(INFO_LAST_CUTOFF) < branch_handshake)
-        branch_close(0);
-      else if (branch_response >= 0 && cycle - branch_response > 200)
-        branch_close(0);
-    end
-    if (running && branch_candidate != null && branch_candidate.aw_done && branch_candidate.w_done) begin
-      branch_op = branch_candidate;
-      branch_candidate = null;
-      branch_handshake = cycle - 1;
-      branch_response = -1;
-      branch_open = 1;
-      sae_dpi_branch_open(int'(branch_op.addr), int'(branch_op.data), int'(branch_op.strb));
-    end
   end
 
-  // One register write, aimed so that its address and data handshake falls on the given phase.
-  // The model takes a write with its response, and a read-out between handshake and response
-  // can see either value in the design, so the write also goes into a branch of the model at
-  // its handshake, and nothing else is sent on the bus until the branch is settled.
+  // One register write, aimed so that its address and data handshake falls on the given
+  // phase with both queues empty
   task automatic land_write(int kind, logic [31:0] addr, logic [31:0] data);
     sae_axi_op op;
     bit saved_rush = rush;
@@ -121,24 +49,65 @@
     while (sae_dpi_info(INFO_PHASE) != (phase + 9) % 10 && cycle < limit) wait_cycles(1);
     rush = 1;
     op = post(1, addr, data);
-    branch_candidate = op;
     wait_op(op);
     rush = saved_rush;
-    wait (branch_candidate == null && !branch_open);
     wait_cycles(1);
 
-    landing_phases[kind][landing_phase_log[branch_handshake % LOG_DEPTH]]++;
-    landing_frame_slots[landing_frame_log[branch_handshake % LOG_DEPTH]]++;
+    if (last_write_pass != last_write_handshake + 2)
+      $display("cycle %0d: write %h with empty queues passed %0d cycles after its handshake", cycle, addr,
+               last_write_pass - last_write_handshake);
+    landing_phases[kind][landing_phase_log[last_write_handshake % LOG_DEPTH]]++;
+    landing_frame_slots[landing_frame_log[last_write_handshake % LOG_DEPTH]]++;
     landing_count[kind]++;
   endtask
 
+  // The same write behind a few scratch and shadow-bank writes whose responses are held
+  // back for a while, so that its pass cycle comes later than two cycles after its handshake
+  task automatic land_queued(logic [31:0] addr, logic [31:0] data);
+    sae_axi_op op;
+    int saved_valid = valid_percent;
+    int saved_ready = ready_percent;
+    int earlier = $urandom_range(3, 1);
+
+    drain_axi();
+    valid_percent = 100;
+    ready_percent = 0;
+    for (int i = 0; i < earlier; i++) begin
+      if ($urandom_range(1, 0) != 0) begin
+        void'(post(1, 32'h0020, $urandom));
+      end else begin
+        sae_axi_op bank_write;
+        int slice;
+        int word;
+        do begin
+          slice = $urandom_range(39, 0);
+          word = $urandom_range(9, 0);
+        end while (!word_mapped(slice, word));
+        bank_write = post(1, bank_addr(sae_dpi_info(INFO_ACTIVE_BANK) ^ 1, slice, word, $urandom_range(1, 0)),
+                          $urandom);
+        timed_ops.push_back(bank_write);
+      end
+    end
+    op = post(1, addr, data);
+    wait_cycles($urandom_range(12, 2));
+    ready_percent = $urandom_range(1, 0) != 0 ? 100 : 40;
+    wait_op(op);
+    valid_percent = saved_valid;
+    ready_percent = saved_ready;
+    wait_cycles(1);
+    queued_delays[last_write_pass - last_write_handshake]++;
+    queued_landings++;
+  endtask
+
   task automatic land_mode(int mode);
-    land_write(LANDING_MODE, 32'h0008, 32'(mode));
+    if ($urandom_range(3, 0) == 0) land_queued(32'h0008, 32'(mode));
+    else land_write(LANDING_MODE, 32'h0008, 32'(mode));
     current_mode = mode;
   endtask
 
   task automatic land_lanes(int lanes);
-    land_write(LANDING_LANES, 32'h000C, 32'(lanes));
+    if ($urandom_range(3, 0) == 0) land_queued(32'h000C, 32'(lanes));
+    else land_write(LANDING_LANES, 32'h000C, 32'(lanes));
     current_lanes = lanes;
   endtask
 
@@ -164,9 +133,7 @@
     lanes.pattern.occupancy = occupancies[$urandom_range(2, 0)];
   endtask
 
-  // A few writes to random mapped words of the shadow bank. They are lenient from the arming
-  // of a swap until well after its cutoff, because the cutoff or the end of the draining
-  // window can come between them.
+  // A few writes to random mapped words of the shadow bank, checked by pass cycle
   task automatic shadow_writes(int count);
     for (int i = 0; i < count; i++) begin
       sae_axi_op op;
@@ -179,7 +146,7 @@
       end while (!word_mapped(slice, word));
       op = post(1, bank_addr(bank, slice, word, $urandom_range(1, 0)), $urandom,
                 $urandom_range(3, 0) == 0 ? 4'($urandom) : 4'hF);
-      op.lenient = swap_armed_here || cycle - sae_dpi_info(INFO_LAST_CUTOFF) < 300;
+      timed_ops.push_back(op);
     end
     drain_axi();
   endtask
@@ -276,7 +243,6 @@
     make_image(bank, 0, 0);
     load_image(bank, bank);
     land_write(LANDING_SWAP, 32'h0018, 32'h1);
-    swap_armed_here = 1;
     land_lane_en(8'((1 << N_LANES) - 1));
     latency_armed = 0;
     start_lanes(30);
@@ -296,7 +262,6 @@
     int limit = cycle + 3000;
     while (sae_dpi_info(INFO_SWAP_PENDING) != 0 && cycle < limit) change_burst(1, 0);
     sae_checks::check(cycle < limit, "swap after the move never took effect");
-    swap_armed_here = 0;
     swaps_seen++;
   endtask
 
@@ -336,8 +301,8 @@
     $display("landings by frame cycle (10 between frames): %p", landing_frame_slots);
     for (int slot = 0; slot < 10; slot++)
       sae_checks::check(landing_frame_slots[slot] > 0, $sformatf("no write landed in frame cycle %0d", slot));
-    $display("landed writes settled: %0d without a read-out between, %0d taken at the response, %0d at the handshake, %0d neither",
-             branch_outcomes[0], branch_outcomes[1], branch_outcomes[2], branch_outcomes[3]);
+    $display("queued landings %0d, pass cycles after the handshake: %p", queued_landings, queued_delays);
+    sae_checks::check(queued_landings > 0, "no write landed behind queued writes");
     $display("swaps %0d, crossings %0d", swaps_seen, (cycle - start) / 10);
     read_image(0);
     read_image(1);

@@ -117,6 +117,21 @@ module tb_top
   bit  b_was_waiting;
   bit  r_was_waiting;
 
+  // Pass cycles, worked out by the model from the handshakes
+  import "DPI-C" function int sae_dpi_request(input int write, input int addr, input int data, input int strb,
+                                              input int handshake, input int timed);
+  import "DPI-C" function void sae_dpi_appear(input int write, input int seq, input int at);
+  import "DPI-C" function void sae_dpi_settle(input int at);
+  import "DPI-C" function int sae_dpi_outcome(input int write, input int seq, output int resp, output int data,
+                                              output int mask, output int pass);
+  import "DPI-C" function int sae_dpi_tracker_errors();
+  int  b_seq[$];
+  int  r_seq[$];
+  sae_axi_op timed_ops[$];
+  int  last_write_handshake;
+  int  last_write_pass;
+  int  last_read_pass;
+
   // Fast commands
   int  fc_queue[$];
 
@@ -210,14 +225,11 @@ module tb_top
     op.resp = resp;
     op.done = 1;
     vectors_response(op);
-    if (op.lenient) begin
-      sae_checks::check(resp == 2'b00 || resp == 2'b10,
-                        $sformatf("write %h racing a swap answered %0d", op.addr, resp));
-      if (resp == 2'b00) void'(sae_dpi_write_forced(int'(op.addr), int'(op.data), int'(op.strb)));
-    end else if (op.check) begin
+    if (op.check) begin
       sae_checks::check(int'(resp) == op.exp_resp,
-                        $sformatf("write %h data %h strb %h: resp %0d, model %0d", op.addr, op.data,
-                                  op.strb, resp, op.exp_resp));
+                        $sformatf("write %h data %h strb %h: resp %0d, model %0d (cycle %0d, pass %0d, last cutoff %0d)",
+                                  op.addr, op.data, op.strb, resp, op.exp_resp, cycle, last_write_pass,
+                                  sae_dpi_info(INFO_LAST_CUTOFF)));
     end
   endfunction
 
@@ -234,19 +246,36 @@ module tb_top
     end
   endfunction
 
+  function automatic int request_timed(sae_axi_op op);
+    foreach (timed_ops[i])
+      if (timed_ops[i] == op) begin
+        timed_ops.delete(i);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic void write_accepted(sae_axi_op op);
+    b_queue.push_back(op);
+    b_seq.push_back(sae_dpi_request(1, int'(op.addr), int'(op.data), int'(op.strb), cycle, request_timed(op)));
+    last_write_handshake = cycle;
+  endfunction
+
   task automatic sample_axi();
+    int errors;
+
     // address and data handshakes
     if (s_axi_awvalid && s_axi_awready) begin
       sae_axi_op op = aw_queue.pop_front();
       op.aw_done = 1;
       op.accepted = cycle;
-      if (op.w_done) b_queue.push_back(op);
+      if (op.w_done) write_accepted(op);
       aw_fired = 1;
     end
     if (s_axi_wvalid && s_axi_wready) begin
       sae_axi_op op = w_queue.pop_front();
       op.w_done = 1;
-      if (op.aw_done) b_queue.push_back(op);
+      if (op.aw_done) write_accepted(op);
       w_fired = 1;
     end
     if (trace_axi)
@@ -258,8 +287,16 @@ module tb_top
       sae_axi_op op = ar_queue.pop_front();
       op.accepted = cycle;
       r_queue.push_back(op);
+      r_seq.push_back(sae_dpi_request(0, int'(op.addr), 0, 0, cycle, request_timed(op)));
       ar_fired = 1;
     end
+
+    // pass cycles up to the one before this
+    if (s_axi_bvalid && b_queue.size() > 0 && !b_queue[0].seen) sae_dpi_appear(1, b_seq[0], cycle);
+    if (s_axi_rvalid && r_queue.size() > 0 && !r_queue[0].seen) sae_dpi_appear(0, r_seq[0], cycle);
+    sae_dpi_settle(cycle);
+    errors = sae_dpi_tracker_errors();
+    if (errors != 0) sae_checks::check(0, $sformatf("cycle %0d: %0d responses before their pass cycle", cycle, errors));
 
     // write responses
     if (s_axi_bvalid) begin
@@ -268,14 +305,22 @@ module tb_top
       end else begin
         sae_axi_op op = b_queue[0];
         if (!op.seen) begin
+          int resp;
+          int data;
+          int mask;
+          int taken = sae_dpi_outcome(1, b_seq[0], resp, data, mask, last_write_pass);
           op.seen = 1;
-          if (!op.lenient) op.exp_resp = sae_dpi_write(int'(op.addr), int'(op.data), int'(op.strb));
+          if (taken < 0)
+            sae_checks::check(0, $sformatf("write %h answered in cycle %0d before its pass cycle", op.addr, cycle));
+          else if (taken > 0) op.exp_resp = resp;
+          else op.exp_resp = sae_dpi_write(int'(op.addr), int'(op.data), int'(op.strb));
         end
         if (b_was_waiting) sae_checks::check(s_axi_bresp == b_hold_resp, "BRESP changed while BREADY low");
         b_hold_resp = s_axi_bresp;
         b_was_waiting = !s_axi_bready;
         if (s_axi_bready) begin
           void'(b_queue.pop_front());
+          void'(b_seq.pop_front());
           complete_write(op, s_axi_bresp);
         end
       end
@@ -291,10 +336,15 @@ module tb_top
       end else begin
         sae_axi_op op = r_queue[0];
         if (!op.seen) begin
+          int resp;
           int data;
           int mask;
+          int taken = sae_dpi_outcome(0, r_seq[0], resp, data, mask, last_read_pass);
           op.seen = 1;
-          op.exp_resp = sae_dpi_read(int'(op.addr), data, mask);
+          if (taken < 0)
+            sae_checks::check(0, $sformatf("read %h answered in cycle %0d before its pass cycle", op.addr, cycle));
+          else if (taken == 0) resp = sae_dpi_read(int'(op.addr), data, mask);
+          op.exp_resp = resp;
           op.exp_data = data;
           op.exp_mask = mask;
         end
@@ -306,6 +356,7 @@ module tb_top
         r_was_waiting = !s_axi_rready;
         if (s_axi_rready) begin
           void'(r_queue.pop_front());
+          void'(r_seq.pop_front());
           complete_read(op, s_axi_rresp, s_axi_rdata);
         end
       end
@@ -523,6 +574,9 @@ module tb_top
     b_queue.delete();
     ar_queue.delete();
     r_queue.delete();
+    b_seq.delete();
+    r_seq.delete();
+    timed_ops.delete();
     foreach (outstanding[i]) outstanding[i].done = 1;
     outstanding.delete();
     fc_queue.delete();
@@ -1031,37 +1085,88 @@ module tb_top
     ready_percent = 60;
   endtask
 
+  // One shadow-bank write whose handshake falls in the given model cycle, with the queues empty
+  task automatic race_single(int cutoff, int handshake, string label);
+    sae_axi_op op;
+    int bank = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+    int slice = $urandom_range(31, 0);
+    int word = $urandom_range(N_LANES - 1, 0);
+    bit saved_rush = rush;
+
+    drain_axi();
+    while (sae_dpi_info(INFO_CYCLE) + 2 < handshake) begin
+      wait_cycles(1);
+      #0.5ns;
+    end
+    rush = 1;
+    op = post(1, bank_addr(bank, slice, word, $urandom_range(1, 0)), $urandom);
+    timed_ops.push_back(op);
+    wait_op(op);
+    rush = saved_rush;
+    image[bank][slice][word] = 'x;
+    $display("race %s: bank %0d write, handshake C+(%0d), pass C+(%0d), resp %0d, model %0d", label, bank,
+             last_write_handshake - cutoff, last_write_pass - cutoff, op.resp, op.exp_resp);
+  endtask
+
+  // Bursts of shadow-bank writes, one posted per cycle across the cutoff, which fill the
+  // weight store's queue so that pass cycles trail the handshakes
+  task automatic race_burst(int cutoff, int offset);
+    bit saved_rush = rush;
+    while (sae_dpi_info(INFO_CYCLE) + 12 < cutoff + offset) begin
+      wait_cycles(1);
+      #0.5ns;
+    end
+    rush = 1;
+    for (int i = 0; i < 24; i++) begin
+      sae_axi_op op;
+      int bank = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+      int slice = $urandom_range(31, 0);
+      int word = $urandom_range(N_LANES - 1, 0);
+      op = post(1, bank_addr(bank, slice, word, i % 2), $urandom);
+      timed_ops.push_back(op);
+      image[bank][slice][word] = 'x;
+      wait_cycles(1);
+    end
+    rush = saved_rush;
+    drain_axi();
+  endtask
+
+  // Writes either side of the two edges of a swap: the cutoff C and the end of draining D.
+  // D is C+59 with the encoder clocked and C+15 with it gated.
+  task automatic race_round(int kind, int last_draining);
+    int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+    int cutoff;
+    lanes.active = 0;
+    latency_armed = 0;
+    make_image(shadow, 0, 0);
+    load_image(shadow, shadow);
+    write_reg(32'h0018, 32'h1);
+    restart_lanes();
+    cutoff = next_cutoff();
+    if (kind < 2) begin
+      race_single(cutoff, cutoff - 30, "before");
+      race_single(cutoff, cutoff - 3 + kind, kind == 0 ? "last OKAY" : "first SLVERR");
+      race_single(cutoff, cutoff + last_draining - 2 + kind, kind == 0 ? "end of draining" : "after draining");
+    end else begin
+      race_burst(cutoff, kind - 3);
+    end
+    wait_swap();
+    wait_crossings(50);
+  endtask
+
   task automatic test_swap_race();
     bring_up(20);
-    // bank 0 is shadow now; write it on random cycles around each cutoff
-    make_image(0, 0, 0);
-    for (int round = 0; round < 3; round++) begin
-      int offset = round - 1;
-      int target;
-      lanes.active = 0;
-      latency_armed = 0;
-      load_image(0, 0);
-      write_reg(32'h0018, 32'h1);
-      restart_lanes();
-      // the cutoff is phase 9 of bx 3563; aim a burst of writes at it
-      target = cycle + 10 * ((3563 - sae_dpi_info(INFO_BX) + ORBIT_LEN) % ORBIT_LEN) + (9 - sae_dpi_info(INFO_PHASE));
-      wait_cycles(target - cycle - 12 + offset);
-      rush = 1;
-      for (int i = 0; i < 24; i++) begin
-        sae_axi_op op;
-        int bank = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
-        int slice = $urandom_range(31, 0);
-        int word = $urandom_range(N_LANES - 1, 0);
-        op = post(1, bank_addr(bank, slice, word, i % 2), $urandom);
-        op.lenient = 1;
-        image[bank][slice][word] = 'x;
-        wait_cycles(1);
-      end
-      rush = 0;
-      drain_axi();
-      wait_swap();
-      wait_crossings(50);
-    end
+    for (int kind = 0; kind < 5; kind++) race_round(kind, 59);
+
+    // encoder clock off: bypass mode past the drain
+    config_write(32'h0008, 32'h1);
+    wait_crossings(13);
+    race_round(0, 15);
+    race_round(1, 15);
+    race_round(3, 15);
+    config_write(32'h0008, 32'h0);
+    wait_crossings(13);
+
     read_image(0);
     read_image(1);
     read_counters();
