@@ -46,8 +46,8 @@ cycles, which is the input link and the schedule:
 * Fast commands are collected and applied at the next full period start.
 
 Everything else works per crossing. At phase 9 of a period the model collects
-the used frames of the crossing, four cycles later it samples the mode, the
-output lane count and the lane enables, and 40 cycles after phase 9 it
+the used frames of the crossing, five cycles later (the read-out) it samples
+the mode, the output lane count and the lane enables, and 40 cycles after phase 9 it
 computes the frame from the bank that was active at the period start. The
 calibration registers, ``QOFFSET`` and ``ZS_THR`` are taken at the read-out,
 the thresholds and the prescaler at the computation. The
@@ -76,7 +76,46 @@ The weight store is modelled as two arrays of 72-bit words with the Hsiao code
 built from the column rule of the specification. Bank reads decode and write
 back corrections, writes merge into the corrected word, and the staging
 register for full-strobe halves of uncorrectable words is kept as in the
-specification. The draining window after a swap is taken as 60 cycles.
+specification. The old bank drains up to cycle C+59 after a cutoff C while
+the encoder is clocked, and up to C+15 once its clock is off (``CLK_EN`` bit 2
+clear, or a bypass mode entered 116 or more cycles before the cutoff). In the
+cutoff cycle itself the three STATUS registers still show the old roles,
+while a bank write passed in that cycle already meets the new ones.
+
+Pass cycles
+~~~~~~~~~~~
+
+The register decoder hands each access to its register child in a pass
+cycle, and the specification fixes when a write takes effect and which
+values a read returns from that cycle. The DPI layer (``sae_dpi.c``) works
+the pass cycles out from what the testbench reports: the cycle in which a
+write has had both its AW and W handshakes, the AR handshake of a read, and
+the first cycle in which a response is on BVALID or RVALID. In each cycle it
+decides which requests were passed in the cycle before, using the three
+conditions of the specification (one or two cycles after the handshake,
+after the previous request of the same direction, and room in the child).
+The weight store has room for four requests per direction and every other
+register file for one.
+
+Some requests are timed. They reach the model in the cycle after their pass
+cycle, before the model steps that cycle, so a write is in effect from there
+on and a read returns the state the pass cycle left behind. The following
+are always timed:
+
+* writes to ``MODE``, ``OUT_LANES``, ``LANE_EN``, ``CLK_EN`` and ``SWAP``,
+* reads of the global, timing and weight store STATUS registers.
+
+A test can also mark other requests as timed, which the swap races do for
+their shadow-bank writes. Every other access still reaches the model at its
+first response cycle, as before. For example, a MODE write whose AW and W
+handshakes are both in cycle H is passed in H+2 with empty queues and reaches
+the model before it steps H+3, so the crossing read out in H+3 already uses
+the new mode.
+
+A response that appears before the DPI layer has found a pass cycle for its
+request, or a request still not passed 300 cycles after its handshake, fails
+the run with the request printed. This checks the pass-cycle rules against
+the design in every top-level run, not only in the race tests.
 
 Registers are one table with the access type, the reset value and the field
 mask of each address. Every read also returns a mask of the bits that the
@@ -139,9 +178,8 @@ are due.
 Weights are loaded into bank 1 while bank 0 is active, a swap is armed, and
 the senders start at BX 3480 so that the first alignment puts the schedule
 just before the orbit wrap and the swap happens within a hundred crossings.
-A write that may reach the weight store at the cutoff of a swap is accepted
-with OKAY or SLVERR, and the model then applies it only if the design
-answered OKAY.
+A shadow-bank write that meets a swap gets exactly one expected response,
+from the bank roles of its pass cycle.
 
 Writes to registers that crossings sample at read-out (``MODE``,
 ``OUT_LANES``) are issued in the cycle after a read-out with all channels
@@ -211,8 +249,11 @@ schedule moves and the calibrated energies of every crossing.
        holes and upper address bits, then full queues of concurrent reads and
        writes with back-pressure
    * - ``swap_race``
-     - Bursts of writes to the shadow bank aimed at the swap cutoff, three
-       times, then a read-back of both banks
+     - Single shadow-bank writes with empty queues whose pass cycles are
+       C-28, C-1 and C, and D and D+1 at the end of draining, then bursts of
+       24 writes, one posted per cycle, across the cutoff with the weight
+       store queue full. Encoder mode (D = C+59) and zero suppression with
+       the encoder clock off (D = C+15). Then a read-back of both banks
    * - ``weights_mixed``
      - Random reads and partial writes to both banks with back-pressure,
        including the active bank, then a read-back
@@ -257,14 +298,20 @@ schedule moves and the calibrated energies of every crossing.
        thresholds switched under traffic, shadow-bank writes and two swaps
        after full shadow images, then both banks and the counters read back
 
-The specification leaves open the cycle at which a register write takes
-effect relative to its handshake. A MODE or OUT_LANES write whose handshake
-falls in the three cycles before a read-out can therefore change that
-crossing's frame or the next one. For such a write ``mode_phase`` keeps a
-second copy of the model that took the write at its handshake, and at the
-first cycle where the two copies differ it keeps the one the design matched.
-A frame that matches neither copy fails the run. Both outcomes come from the
-model, and the design only picks between them.
+In ``mode_phase`` most writes are aimed with empty queues, so that the
+later of their AW and W handshakes falls on each phase of the crossing in
+turn, and the frames show whether the crossing read out at H+3 took the new
+value. About one in four MODE and OUT_LANES writes instead waits behind one to
+three scratch or shadow-bank writes while BREADY is held low for 2 to 12
+cycles, which moves its pass cycle. The run prints how many cycles after the
+handshake these writes were passed. The frames are compared with the single
+model in both cases.
+
+``swap_cutoff`` reads the three STATUS registers in every cycle from C-15 to
+C+65 around each cutoff, one read at a time in some rounds (pass cycle one
+after the AR handshake) and up to three in flight in the others. Every read
+is compared with the model at its pass cycle. Two of the rounds run with the
+encoder clock off, where draining ends at C+15.
 
 Decoder properties
 ------------------

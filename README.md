@@ -101,9 +101,11 @@ against the C reference model) unless another target is named.
   active-bank reads by capture, staged repair of uncorrectable words, ordered
   responses. Top-level runs cover active-bank reads just before a swap and
   before a change to bypass, a scrub correction meeting a write on one word,
-  and exactly one zero half-row in layer two. The global, timing and weight
-  store STATUS registers show swap-pending cleared and the new bank from the
-  cycle after the swap cutoff (`top.swap_cutoff`).
+  and exactly one zero half-row in layer two. A STATUS read returns the
+  values of the cycle in which the decoder passes it on, with the new roles
+  from the cycle after the swap cutoff (`top.swap_cutoff`), and a write to the
+  shadow bank is answered by the bank roles of its own pass cycle
+  (`top.swap_race`).
 - Trigger with the score, two thresholds, a data-independent prescaler and
   rate counters.
 - Zero-suppression and top-12 bypass formats.
@@ -210,13 +212,11 @@ Each line is one issue and its reason.
   derived clock and the multiclock flow rejects the latch path. The gates of
   the decoder's triplicated registers and their enables are therefore checked
   only in simulation (`a_write`, `a_refresh` and the bound decoder checker).
-- The specification does not fix the cycle at which a register write takes
-  effect relative to its AXI handshake. For MODE and OUT_LANES writes whose
-  handshake falls in the three cycles before a read-out, `top.mode_phase`
-  runs a second copy of the model that takes the write at its handshake and
-  accepts either model outcome, chosen at the first cycle where the two
-  differ. The specification also leaves open how long software must wait
-  after a mode change before clearing an idle unit's clock enable.
+- The model takes writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP,
+  reads of the three STATUS registers and the shadow-bank writes of the swap
+  races at their pass cycles. Every other access still reaches the model in
+  the first cycle of its response, so a test that times such an access
+  against a read-out or a swap would need to mark it as timed.
 - Every class of flop now receives upsets. The checks of the untriplicated
   flops outside the datapath units follow our reading of the specification,
   whose list of datapath flops names neither the calibration pipeline nor
@@ -300,5 +300,3 @@ Each line is one issue and its reason.
 - A failing RTL assertion stops a run without its `RESULT:` line. The runner
   counts such a run as failed.
 - The AXI write path accepts one address and data pair every two cycles.
-- The top-level test accepts either OKAY or SLVERR for a write that races a
-  swap, and the model takes the draining window as 60 cycles.
