@@ -212,6 +212,11 @@ Each line is one issue and its reason.
   derived clock and the multiclock flow rejects the latch path. The gates of
   the decoder's triplicated registers and their enables are therefore checked
   only in simulation (`a_write`, `a_refresh` and the bound decoder checker).
+- `top.mode_phase` fails on 64/16. The design answers SLVERR to three
+  shadow-bank writes passed 75 to 89 cycles after a swap cutoff, where the
+  specification ends draining at C+59 at the latest, so the bank words and
+  three frames after the second swap differ from the model. The mode,
+  lane-count and enable writes all match, and the 32/8 run passes.
 - The model takes writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP,
   reads of the three STATUS registers and the shadow-bank writes of the swap
   races at their pass cycles. Every other access still reaches the model in
