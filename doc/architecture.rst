@@ -168,14 +168,70 @@ cycles in which it can take a new value. Every gate is one ``sae_clock_gate``:
 the enable is caught in three latches while the clock is low, voted, and
 ANDed with the clock. Gating works at three levels.
 
-The first level is the unit. The clock controller keeps one clock enable for
-each of the calibration, deskew, encoder, trigger and bypass units
-(``CLK_EN``, all set after reset). The encoder and trigger enables also drop
-once encoder mode has been left for longer than the latency plus 40 cycles,
-and the bypass enable likewise after a bypass mode, so that the last crossing
-of the old mode can finish. A unit enable is not a gate of its own. It is
-ANDed into the enables of the unit's data gates, and the array reads no
-weights while the encoder enable is low.
+The gates form a tree, because a gate's own three latches and AND see every
+edge of the clock that feeds it. A unit with a root gate runs everything it
+holds, fine gates included, on the root's output, so a shut unit clocks nothing
+at all. The clock controller keeps one clock enable for each of the
+calibration, deskew, encoder, trigger and bypass units (``CLK_EN``, all set
+after reset). The encoder and trigger enables also drop once encoder mode has
+been left for longer than the latency plus 40 cycles, and the bypass enable
+likewise after a bypass mode, so that the last crossing of the old mode can
+finish.
+
+.. list-table:: Root and second-level gates
+   :header-rows: 1
+
+   * - Unit
+     - Gate
+     - Open when
+   * - calibration
+     - root
+     - its clock enable, a beat or commit in either stage, a register access,
+       or a copy mismatch in this or the previous cycle
+   * - calibration
+     - pedestal, gain and ``q_offset`` registers, below the root
+     - a register write, or a copy mismatch among them in this or the
+       previous cycle
+   * - deskew
+     - root
+     - its clock enable, schedule work in flight (read point, empty period,
+       capture, gap counter, clear, stream), or a copy mismatch
+   * - quantizer
+     - root
+     - a crossing is inside the quantizer, or a copy mismatch
+   * - encoder
+     - root
+     - its clock enable, an issue, a multiply, pair or sum tag, or a result
+       still being serialized, or a copy mismatch
+   * - encoder
+     - array tree and accumulators, below the root
+     - a nonzero operand at the multiply stage, a pair or sum activity flag in
+       any column, or an accumulator clear
+   * - requantization
+     - root, and a pipeline gate below it
+     - any tag or lane live flag, an incoming beat, a change of the weight
+       flags, a tag copy mismatch, or reset
+   * - weight store
+     - root
+     - the encoder enable, init, a swap, array-port or maintenance work in
+       flight, a due scrub, a counter event, a slow-control request or a
+       queued response, or a copy mismatch
+   * - weight store
+     - one write gate per bank, below the root
+     - init, a write-back or a maintenance write to that bank
+
+A copy mismatch anywhere below a gate opens it, so voter refresh and the upset
+counters work while a unit is idle. In calibration, deskew and the quantizer
+the gate also stays open for one cycle after the mismatch, because the refresh
+assertion of ``sae_tmr_reg`` samples on the gated clock and would otherwise
+take its next sample at an edge opened much later by another mismatch. A child's enable implies its
+parent's in the same cycle, and each module checks this with an assertion on
+the free clock. Only what must see every cycle stays on the free clock: the
+link receiver, which must keep lock, counters and window results of a disabled
+lane, the scrub pacing counter of the weight store, whose request opens the
+store's root, and the encoder's period counter and crossing registers. The
+trigger, bypass, formatter, timing and clock controller have no root gate yet,
+so their fine gates still sit on the free clock.
 
 The second level is storage. A word of a ``sae_regfile`` is clocked only when
 it is written, and the read register of the file only when it is read

@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan and worked concrete cases through it. Every fault
 they could show is listed here with the fix that went into the design and the
 test or run that covers it. A second review of the plan added cases R2-1 to
-R2-6.
+R2-6, and a review of the clock-gate tree added PG-1 to PG-5.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +77,9 @@ R2-6.
      - High
      - Weight words are sliced per operand, and large register groups are
        gated by activity.
-     - Not run: the power measurement is not built yet.
+     - ``make power``: 65.8% at 5% occupancy against 45% on the last
+       measured netlist (b7dccd1), so the target is missed and the clock gates
+       were rebuilt as a tree (PG-1 to PG-5).
    * - DR-10
      - Merging eight sorted channels into a running top 12 in one cycle needs
        about 5 ns.
@@ -134,3 +136,43 @@ R2-6.
      - Full halves are staged until the other half arrives, and partial writes
        to such a word end in SLVERR.
      - ``unit.weights``: partial-strobe SLVERR and the staged two-half repair of an uncorrectable word.
+   * - PG-1
+     - A lone hit in layer-one cycle 0 loads its product, cycles 1 to 7 are
+       all zero so the array's tree gate stays shut, and layer two then opens
+       the gate and carries the old product into a layer-two sum.
+     - High
+     - The tree gate opens on the OR of the activity flags that travel with
+       every tree stage, plus an accumulator clear or hand-over.
+     - ``a_product_lands`` in ``sae_encoder``: a nonzero product reaches the sum stage two enabled cycles later. ``top.sparse`` and ``top.sparse_32_8``: 5% of channels with a nonzero activation and a lone channel in the first layer-one cycle, bit-exact against the model.
+   * - PG-2
+     - In encoder mode the bypass unit's gate is shut for hours. A flipped
+       threshold copy never gets an edge, and a second flip later gives a
+       wrong vote.
+     - High
+     - Every copy mismatch below a gate is ORed into that gate's enable, and
+       the gate stays open one more cycle after it.
+     - ``top.upset_idle_config``: one copy of each unit's configuration flipped while the unit is idle, the copy repaired and counted exactly, then a second copy flipped. ``unit.front``: a calibration copy refreshed with the unit clock shut. The trigger, bypass and formatter have no unit gate yet (listed in the README).
+   * - PG-3
+     - The scrub-interval counter sits under the weight store's gate, which
+       stays shut in bypass because no scrub is due, so no scrub becomes due.
+     - High
+     - Scrubs are paced by a counter on the free clock whose request opens
+       the store's gate.
+     - ``top.upset_scrub_bypass``: 32 weight flips in both banks over about 600 crossings of zero suppression and top-12, every one corrected and counted.
+   * - PG-4
+     - On return from bypass to encoder mode the scrubber works on an
+       active-bank word with a flip when the array first reads it, both write
+       it back and the flip is counted twice.
+     - Medium
+     - Maintenance stops issuing on the active bank in the cycle the encoder
+       clock enable rises, before any encoder read, and an operation in flight
+       on that bank is dropped at its last stage.
+     - ``a_maint_not_on_array_bank`` in the weight store. ``top.upset_mode_return``: flipped active-bank words under scrub across returns to encoder mode, frames against the model and the correction counter exact.
+   * - PG-5
+     - The tree alone saves only the gates' own latch power, about 2 to 3 mW
+       in both windows, and the 5% window stays near 61% of full.
+     - High
+     - Hold wide write buses and read addresses still outside their cycles,
+       cut the weight store's floor in every mode, and measure occupancy as
+       the array sees it.
+     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. Not yet run on a netlist of the tree RTL.

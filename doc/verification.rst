@@ -682,11 +682,15 @@ assertions that report the flip itself. Turning off only the flipped instance
 would be better, but Verilator 5.052 applies ``$assertoff`` to the whole
 model. In a small harness with two instances of one module, both
 ``$assertoff(0, t.u1)`` and a plain ``$assertoff`` in a task of ``t.u1`` also
-silenced the assertion of ``t.u2``. After one link word flip in lane 0,
-``a_write`` of the lane's ``u_stage`` also fired, which says that the register
-did not load the ``d`` sampled at that edge. We have not found the cause. In a
-small harness a flipped flop reached the combinational logic behind it and the
-next flop at the following edge as expected.
+silenced the assertion of ``t.u2``. Link word flips are the exception and
+run with every assertion on. One such flip once made ``a_write`` of the lane's
+``u_stage`` fire. Verilator takes the assertion samples at the start of a time
+step, before it evaluates the logic behind a flop written through VPI, so a
+flip placed in the last step before the clock edge was sampled as the old
+``d`` while the register correctly loaded the flipped value. The testbench now
+places a link flip one 0.05 ns step ahead of the edge, and
+``top.upset_link_stage`` replays the case (a word-valid flip at lane 5's CRC
+word, seed 3).
 
 Directed cases
 ~~~~~~~~~~~~~~

@@ -121,10 +121,19 @@ against the C reference model) unless another target is named.
   injected into every class of protected state at the top level.
 - Clock gating by activity and mode: every triplicated register of three
   bits or more that is not written in every cycle is clocked only on a write
-  or a mismatch, register-file words
-  only when written and their read registers only when read, and the array
-  port, maintenance pipeline, encoder flags, bypass groups, formatter and
-  trigger stages only while they hold work.
+  or a mismatch, register-file words only when written and their read
+  registers only when read, and the array port, maintenance pipeline, encoder
+  flags, bypass groups, formatter and trigger stages only while they hold
+  work.
+- A clock-gate tree in calibration, deskew, quantization, the encoder,
+  requantization and the weight store: a root gate per unit that opens on
+  the unit's clock enable, work in flight, a register access or a copy
+  mismatch, with second-level gates ahead of the calibration registers, the
+  array's adder trees and accumulators, the requantization pipeline and the
+  writes of each weight bank. Scrubs are paced from the free clock. The
+  gates and their enables are described in `doc/architecture.rst`.
+- Slow-control responses held in a register slave or in the weight store
+  are triplicated, so no single upset changes a response (`top.upset_hold`).
 
 ## Measured results
 
