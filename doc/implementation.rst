@@ -212,15 +212,51 @@ from an earlier ``make synth`` (the Makefile's own steps)::
 The summary then also fails on the missing BC reports unless the BC session
 is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 
-The check has been run on small test netlists only. The synthesis of 83199f4
-for ``make synth`` had not finished in time, so the check has not yet run on
-the netlist of the design, and we cannot list the ports over budget yet. Its
-synthesis does show where the check stands. The design that the flow keeps
-after flattening has 14 modules, ``sae_top`` and its 13 units, so every part
-is flattened into its unit and the netlist holds only 8 of the 255 instances:
-``sae_axil_decoder``, ``sae_clock_ctrl``, ``sae_formatter``, ``sae_link_rx``,
-``sae_quant``, ``sae_requant``, ``sae_timing`` and ``sae_trigger``. The check
-must therefore fail on the other 247 instances, and it can measure the ports
+The timing step of the check has run once on the netlist of the design, the
+synthesis of 83199f4, with ``syn/sta.tcl`` at WC on its own (the report script
+was not run on it). The design that the flow keeps after flattening has 14
+modules, ``sae_top`` and its 13 units, so every part is flattened into its
+unit and the netlist holds only 8 of the 255 instances that ``syn/pnr``
+names. The check therefore fails on the other 247 instances. Of the 4,273
+port bits of the eight that remain, 786 use more than the 500 ps budget on
+the far side:
+
+.. list-table:: Ports over budget on 83199f4 (``make synth`` timing step)
+   :header-rows: 1
+
+   * - Unit
+     - Port bits over budget
+     - Largest time on the far side (ps)
+   * - ``requant``
+     - 281
+     - 1,278
+   * - ``quant``
+     - 209
+     - 1,343
+   * - ``link_rx``
+     - 127
+     - 1,504
+   * - ``axil_decoder``
+     - 121
+     - 906
+   * - ``clock_ctrl``
+     - 23
+     - 1,380
+   * - ``timing``
+     - 19
+     - 1,067
+   * - ``trigger``
+     - 6
+     - 802
+   * - ``formatter``
+     - 0
+     -
+
+The worst path of each of the 33 buses over budget ends at a clock-gate latch
+or a triplicated register of the neighbouring unit, for example the
+layer-two serializer of the encoder through ``bias_rd`` of ``requant`` into the
+array port's read-tag gate. The unit layouts are therefore not yet a sound
+split of the top, and the check can measure the ports
 of the parts only once synthesis keeps every module that ``syn/pnr`` names as
 a module of its own.
 

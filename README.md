@@ -180,6 +180,26 @@ slave's response hold register, which can change one slow-control response.
 
 Each line is one issue and its reason.
 
+- The clock-gate tree of this state has not been measured. `make synth`,
+  `make power` and `make gate` were not run on its RTL, because a synthesis
+  of the previous state took over two and a half hours on this session's
+  loaded machine. `make power` now reports power per unit and instance with
+  the clock-pin share and the channel occupancy of each window, but it has
+  not yet run on a netlist, so no breakdown table exists. The trigger,
+  bypass, formatter, timing and clock controller have no root gate. One was
+  built for them and withdrawn, because `top.upset` then failed: `a_refresh`
+  and `a_write` of `sae_tmr_reg` sample on the gated clock, and after a flip
+  into a gated unit their next sample fell on an edge opened much later.
+  Calibration, deskew and the quantizer avoid this by keeping their gates
+  open one cycle after a mismatch. The real fix is to sample those
+  assertions on the free clock. In encoder mode the encoder's root never
+  shuts, the deskew root is open in almost every cycle while the schedule
+  runs, and with `SCRUB` at its reset value of 2 the weight store's root is
+  open nearly all the time in bypass modes (3 is the largest value that
+  still scrubs both banks within 250 crossings, 221).
+- The energy bus into the deskew register files still drops to zero on a
+  zero word, because the lane beat carries no zero flag, and the link
+  receiver loads zero words into its energy register.
 - Both power ratios are missed after two attempts. With the clock gates
   (b7dccd1) the block draws 65.8% of its full-occupancy power at 5% occupancy
   (target 45%, 75.7% before the gates) and 37.3% of encoder mode in
@@ -221,6 +241,21 @@ Each line is one issue and its reason.
   derived clock and the multiclock flow rejects the latch path. The gates of
   the decoder's triplicated registers and their enables are therefore checked
   only in simulation (`a_write`, `a_refresh` and the bound decoder checker).
+- `make synth` now checks the port budgets of every laid-out unit and part,
+  and the check fails. Its timing step ran once on its own, on the netlist of
+  83199f4 (`syn/sta.tcl` at WC, ideal clock, no wires): of the 4,273 port
+  bits of the eight unit instances that the netlist keeps, 786 use more than
+  the 500 ps that the layout of the unit on the other side assumes
+  (`requant` 281, `quant` 209, `link_rx` 127, `axil_decoder` 121,
+  `clock_ctrl` 23, `timing` 19, `trigger` 6, at most 1,504 ps), so the unit
+  layouts are not yet a sound split of the top. The check also cannot pass on today's flow, because
+  synthesis flattens every module below the units, so 247 of the 255 laid-out
+  instances are not in the netlist and the check names them as missing.
+  `syn/keep.tcl` must keep those modules first. The worst known crossing path
+  (the encoder's layer-two serializer through requantization into the array
+  port's read-tag gate) is not cut yet. Registering the control fields of the
+  encoder's result beat one cycle early would start the bias read at a
+  register without moving L.
 - `top.mode_phase` fails on 64/16. The design answers SLVERR to three
   shadow-bank writes passed 75 to 89 cycles after a swap cutoff, where the
   specification ends draining at C+59 at the latest, so the bank words and
@@ -246,8 +281,8 @@ Each line is one issue and its reason.
   assertion off for the two edges after a flip, and for the 150-cycle window
   after a top-12 tree flip, because the hold assertions of gated registers
   and `a_top_ready` report the flip itself and Verilator 5.052 applies
-  `$assertoff` to the whole model whatever its scope. One link word flip also
-  made `a_write` of a lane's stage register fire, for a reason not yet found.
+  `$assertoff` to the whole model whatever its scope. Link word flips run
+  with every assertion on.
 - `make pnr` misses three units that fit the flow. `formatter` was stopped
   in detailed routing by the out-of-memory killer at 8.4 GB on its first
   attempt, while five layouts shared the machine. `weight_maintenance`
