@@ -173,7 +173,7 @@ module sae_calib
 
   // Configuration clock
   assign cfg_upset = (|ped_upset) || (|gain_upset) || qoff_upset;
-  assign cfg_en    = reg_wr_en || cfg_upset || cfg_upset_q;
+  assign cfg_en    = reg_wr_en || cfg_upset || cfg_upset_q || !rst_n;
 
   sae_clock_gate u_cfg_gate (
       .clk (unit_clk),
@@ -376,7 +376,7 @@ module sae_calib
   // until the two pipeline stages have drained
   assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
   assign in_flight = |lane_busy;
-  assign unit_en   = clk_en || in_flight || port_busy || upset || upset_q;
+  assign unit_en   = clk_en || in_flight || port_busy || upset || upset_q || !rst_n;
 
   // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
   // own clock. On a gated clock that edge could be the one opened by a later

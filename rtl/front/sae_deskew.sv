@@ -591,7 +591,7 @@ module sae_deskew
   assign in_flight = (gap_d != gap) || capture_we || resync || (|clear_line) ||
                      (drop_line_d != drop_line) || drop.valid || start_ctrl.valid ||
                      stream.active || beat_ctrl.valid;
-  assign unit_en   = clk_en || in_flight || upset || upset_q;
+  assign unit_en   = clk_en || in_flight || upset || upset_q || !rst_n;
 
   // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
   // own clock. On a gated clock that edge could be the one opened by a later

@@ -482,7 +482,9 @@ module sae_quant
 
   assign in_flight = xing_start.valid || (|sum_valid) || energy_beat.valid || shift_ctrl.valid ||
                      out_ctrl.valid || info_ctrl.valid || byp_ctrl.valid;
-  assign unit_en   = in_flight || upset || upset_q;
+  // The unit clock also runs in reset, so that a write check started just
+  // before a reset is judged at an edge inside the reset, where it is disabled.
+  assign unit_en   = in_flight || upset || upset_q || !rst_n;
 
   // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
   // own clock. On a gated clock that edge could be the one opened by a later
