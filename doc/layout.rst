@@ -530,6 +530,21 @@ current state.
      - 3.4
      - pass
      - ``ced70a5``
+   * - ``top_merge``
+     - 13,907
+     - 1,930
+     - 46.3 %
+     - +963.0
+     - 0.0
+     - +1478.8
+     - +36.5
+     - +39.1
+     - 0
+     - 0
+     - 184 min
+     - 4.6
+     - pass
+     - ``83199f4``
    * - ``link_rx``
      - 26,186
      - 4,921
@@ -671,8 +686,8 @@ Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
-settings files but no layout yet, and neither have the parts
-``encoder_out`` and ``top_merge``. ``requant`` was queued after ``link_rx``
+settings files but no layout yet, and neither has the part
+``encoder_out``. ``requant`` was queued after ``link_rx``
 and stopped at its start, because it could not finish within the time of
 this round. A run of 15,000 to 35,000 cells takes
 hours and must not start while less than 12 GB of memory is available. For
@@ -704,9 +719,8 @@ clock gates, and are rounded.
        and the encoder's own logic (1,000)
    * - ``sae_bypass``
      - 58,000
-     - ``sae_zero_sup``, ``sae_sort8``
-     - ``sae_top_merge`` (three of 13,800), input registers, result booking
-       and payload selection (4,500)
+     - ``sae_zero_sup``, ``sae_sort8``, ``sae_top_merge``
+     - input registers, result booking and payload selection (4,500)
    * - ``sae_weight_store``
      - 283,000
      - ``sae_weight_counters``, and the parts of the banks and the array port
@@ -731,9 +745,9 @@ clock gates, and are rounded.
      - ``sae_csr_slave``
      - channel constants and lane pipelines (47,800)
 
-Once ``sae_encoder_out`` and ``sae_top_merge`` are laid out, the encoder and
-the bypass will be covered except for a few thousand cells of their own
-logic. Both have settings files, and they were not run for lack of time. The
+The bypass is now covered except for a few thousand cells of its own logic,
+and once ``sae_encoder_out`` is laid out the encoder will be too. Its
+settings file exists, and it was not run for lack of time. The
 weight store is covered through its counters, and its slow-control child and
 maintenance pipeline wait for their layouts. Most of the array port is its
 own logic, though, and the files of a bank are represented only by a larger

@@ -161,7 +161,7 @@ against the C reference model) unless another target is named.
 | Worst setup slack at WC (SS), ideal clock, no wires | +232.2 ps to flops, 0 ps to latches (met by borrowing), +200.3 ps at the clock-gating checks, +1,648.2 ps to outputs (4bf744d) | no negative slack | `make synth` |
 | Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (4bf744d) | no negative slack after layout | `make synth` |
 | Redundant copies kept by synthesis | 375 triplicated registers with 20,709 copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,987 clock gates with 5,961 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (4bf744d) | every copy | `make synth` |
-| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
+| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7), `top_merge` (13,907, +963.0, +39.1; 83199f4, whose RTL of this part is unchanged here). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
@@ -171,10 +171,14 @@ against the C reference model) unless another target is named.
 
 This state is not named release 1.0. A release must have every feature of
 the requirements, no known data corruption or hang, and every check run on
-its own RTL. Still open are the layouts of `requant`, `formatter` and
-`weight_maintenance` and of the glue of the units past 40,000 cells, `make
-power`, `make gate` and `make test-full` on the RTL of this state, the two missed power targets, and a single upset in a register
-slave's response hold register, which can change one slow-control response.
+its own RTL. Still open are the two missed power targets and the clock-gate
+tree of the trigger, bypass, formatter, timing and clock controller, `make
+synth`, `make gate`, `make power` and `make test-full` on the RTL of this
+state, the unit port budgets of `make synth`, the layouts of `requant`,
+`formatter`, `weight_maintenance`, `weight_csr` and `encoder_out` and of the
+glue of the units past 40,000 cells, the `top.mode_phase` failure on 64/16
+(shadow-bank writes answered SLVERR after the specified end of draining),
+and the CI time on two cores.
 
 ## Known issues
 
@@ -290,8 +294,7 @@ Each line is one issue and its reason.
   floorplan), and its new settings (20 % utilization, a pin on every track)
   pass floorplan and pin placement but were not laid out. `requant` was not
   run for lack of time. `weight_csr` had not finished when this state
-  landed. The parts `encoder_out` and `top_merge` were not
-  run. The units past 40,000 cells are covered only by their laid-out parts:
+  landed. The part `encoder_out` was not run. The units past 40,000 cells are covered only by their laid-out parts:
   the glue of the weight store, banks and array port (the array port is
   about 35,000 cells of its own logic), `sae_deskew` (50,000 cells, no part
   is a module) and `sae_calib` are not laid out (`doc/layout.rst` lists
