@@ -67,6 +67,7 @@ module sae_requant
   logic             unit_en;
   logic             unit_clk;
   logic             pipe_en;
+  logic             tag_upset_q;
   logic             pipe_clk;
   logic [LANES-1:0] lane_live;
   logic             ded_change;
@@ -74,7 +75,14 @@ module sae_requant
   // The pipeline clock also runs in reset. The assertions of its registers
   // are disabled only at the edges they see, so an attempt started just
   // before a reset would otherwise be judged at the first edge after it.
-  assign pipe_en = |tag_valid || |tag_upset || |lane_live || ded_change || !rst_n;
+  assign pipe_en = |tag_valid || |tag_upset || tag_upset_q || |lane_live || ded_change || !rst_n;
+
+  // One more edge after a tag mismatch, for the refresh check of sae_tmr_reg
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_upset_q <= 1'b0;
+    else tag_upset_q <= |tag_upset;
+  end
+
   assign unit_en = clk_en || pipe_en;
 
   sae_clock_gate u_unit_gate (

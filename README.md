@@ -149,7 +149,7 @@ against the C reference model) unless another target is named.
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 70 flips, 10 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 9 frames excused within 150 cycles of their flip, no other difference among 2,455 frames over 2,115 crossings, 574 s of CPU time (5158968). The 140-flip variant excused 14 frames among 4,506 before the clock gates | only the crossing in flight may differ | `make test` (`top.upset_datapath`), 140 flips in `make test-full` (`top.upset_datapath_long`) |
-| Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 12 flips before their write, 24 corrections counted as expected, no uncorrectable count, 243 s of CPU time (`top.upset_writeback`, 5158968); maintenance codewords: 94 flips, 15 corrections, every read and both banks match the model, 285 s of CPU time (`top.upset_maint`, 5158968); register-slave hold registers: 132 flips, every later read correct (`top.upset_hold`); top-12 tree: 20 flips, 3 frames excused in 977, 194 s of CPU time (`top.upset_bypass_tree`, 5158968) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
+| Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 12 flips before their write, 24 corrections counted as expected, no uncorrectable count, 243 s of CPU time (`top.upset_writeback`, 5158968); maintenance codewords: 94 flips, 15 corrections, every read and both banks match the model, 285 s of CPU time (`top.upset_maint`, 5158968); response-holding flops of the register slaves, the weight store and the decoder: 126 targets, all triplicated, 126 flips while responses waited, 0 responses changed (`top.upset_hold`, c225f0f); top-12 tree: 20 flips, 3 frames excused in 977, 194 s of CPU time (`top.upset_bypass_tree`, 5158968) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
 | Coverage of `rtl/` | 99.6% of lines (799/802) and 96.9% of branches (784/809), 2 exclusions (ef638d6) | 90% of lines and of branches | `make coverage` |
 | Cover points | 39 of 39 hit | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
@@ -274,12 +274,12 @@ Each line is one issue and its reason.
   flops outside the datapath units follow our reading of the specification,
   whose list of datapath flops names neither the calibration pipeline nor
   the link lanes and which says nothing about the response hold registers of
-  the register slaves. A flip in such a hold register while a response waits
-  there changes that response, so one upset can corrupt one slow-control
-  read or write response. `top.upset_hold` now requires every waiting
-  response to arrive unchanged and fails on 83199f4 (39 of 40 flips into the
-  `sae_csr_slave` hold registers and 1 of 4 into the weight store's read
-  data changed a response), so it is listed in `dv/known_issues.txt`. Port data flips seldom reach a frame (2 of 50 in a
+  the register slaves. The response payloads of the register slaves and of
+  the weight store are now triplicated, and `top.upset_hold` flips every
+  flop that holds a waiting response and requires every response unchanged.
+  On 83199f4, before this change, 39 of 40 flips into the slaves' hold
+  registers and 1 of 4 into the weight store's read data changed a response.
+  Port data flips seldom reach a frame (2 of 50 in a
   150-flip stream run), so that class is weakly covered, and
   `top.upset_stream_full` has not been run. The upset runs switch every
   assertion off for the two edges after a flip, and for the 150-cycle window
