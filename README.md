@@ -144,18 +144,18 @@ against the C reference model) unless another target is named.
 | Latency from the last input word to the last frame word | 76 cycles on every full frame over 100,519 crossings in `top.upset_full`, with modes, output lanes and lane enables changing and 26 bank swaps under traffic (RTL with the clock gates, b7dccd1) | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
-| Top-level runs | 63 of 63 pass (ef638d6), among them `top.mode_phase` (64/16 and 32/8), which lands mode, output-lane, clock-enable and lane-enable writes at each of the ten cycles of a crossing, `top.swap_cutoff`, which sends the bank-swap command around the swap cutoff and reads the three STATUS registers there, and the upset runs of every flop class | all | `make test` |
-| Unit testbench runs | 18 of 18 pass (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
+| Top-level runs | 69 runs in `make test` on c225f0f: 63 passed, `top.mode_phase` (64/16) failed as listed, and `top.first_cycle`, `top.reset_mid`, `top.weights_hidden`, `top.weights_hidden_64_8` and `top.upset_reset_sync` failed on write and refresh checks of registers on the new gated clocks across a reset or a flip. After the fixes of 780e7d6 and 3f2939c these five pass (quick builds: the four reset runs on 780e7d6, `top.upset_reset_sync` on 3f2939c). The runs include `top.mode_phase` (64/16 and 32/8), which checks mode, output-lane, clock-enable and lane-enable writes at the one specified crossing for every handshake phase, with and without queued writes, `top.swap_race` and `top.swap_cutoff`, which check shadow-bank writes and STATUS reads at their specified pass cycles, the 5% occupancy runs `top.sparse` and `top.sparse_32_8`, and the upset runs of every flop class | all | `make test` |
+| Unit testbench runs | 18 of 18 pass on c225f0f (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 70 flips, 10 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 9 frames excused within 150 cycles of their flip, no other difference among 2,455 frames over 2,115 crossings, 574 s of CPU time (5158968). The 140-flip variant excused 14 frames among 4,506 before the clock gates | only the crossing in flight may differ | `make test` (`top.upset_datapath`), 140 flips in `make test-full` (`top.upset_datapath_long`) |
 | Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 12 flips before their write, 24 corrections counted as expected, no uncorrectable count, 243 s of CPU time (`top.upset_writeback`, 5158968); maintenance codewords: 94 flips, 15 corrections, every read and both banks match the model, 285 s of CPU time (`top.upset_maint`, 5158968); response-holding flops of the register slaves, the weight store and the decoder: 126 targets, all triplicated, 126 flips while responses waited, 0 responses changed (`top.upset_hold`, c225f0f); top-12 tree: 20 flips, 3 frames excused in 977, 194 s of CPU time (`top.upset_bypass_tree`, 5158968) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
-| Coverage of `rtl/` | 99.6% of lines (799/802) and 96.9% of branches (784/809), 2 exclusions (ef638d6) | 90% of lines and of branches | `make coverage` |
-| Cover points | 39 of 39 hit | every point | `make coverage` |
+| Coverage of `rtl/` | 99.6% of lines (817/820) and 97.2% of branches (801/824), 2 exclusions, from the 82 runs of c225f0f that wrote coverage (`make coverage` itself failed there, because the five runs that failed wrote none) | 90% of lines and of branches | `make coverage` |
+| Cover points | 39 of 39 hit (c225f0f) | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
-| Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (ef638d6) | 30, at most 2 waived | `make mutants` |
+| Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (RTL of 780e7d6) | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this round's changes, which do not touch the model's network) | 10,000 | `make onnx` |
 | Synthesis, default build | 686,472 cells, 103,158 um2, 123,191 flops, 5,961 latches; 99 minutes on a machine shared with four layouts and CI (4bf744d, the RTL of this state) | none | `make synth` |
 | Worst setup slack at WC (SS), ideal clock, no wires | +232.2 ps to flops, 0 ps to latches (met by borrowing), +200.3 ps at the clock-gating checks, +1,648.2 ps to outputs (4bf744d) | no negative slack | `make synth` |
