@@ -150,7 +150,7 @@ against the C reference model) unless another target is named.
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 70 flips, 10 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 9 frames excused within 150 cycles of their flip, no other difference among 2,455 frames over 2,115 crossings, 574 s of CPU time (5158968). The 140-flip variant excused 14 frames among 4,506 before the clock gates | only the crossing in flight may differ | `make test` (`top.upset_datapath`), 140 flips in `make test-full` (`top.upset_datapath_long`) |
 | Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 12 flips before their write, 24 corrections counted as expected, no uncorrectable count, 243 s of CPU time (`top.upset_writeback`, 5158968); maintenance codewords: 94 flips, 15 corrections, every read and both banks match the model, 285 s of CPU time (`top.upset_maint`, 5158968); response-holding flops of the register slaves, the weight store and the decoder: 126 targets, all triplicated, 126 flips while responses waited, 0 responses changed (`top.upset_hold`, c225f0f); top-12 tree: 20 flips, 3 frames excused in 977, 194 s of CPU time (`top.upset_bypass_tree`, 5158968) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
-| Coverage of `rtl/` | 99.6% of lines (817/820) and 97.2% of branches (801/824), 2 exclusions, from the 82 runs of c225f0f that wrote coverage (`make coverage` itself failed there, because the five runs that failed wrote none) | 90% of lines and of branches | `make coverage` |
+| Coverage of `rtl/` | 99.6% of lines (817/820) and 97.2% of branches (801/824), 2 exclusions, from the 81 runs of c225f0f that wrote coverage (`make coverage` itself failed there, because the five runs that failed wrote none) | 90% of lines and of branches | `make coverage` |
 | Cover points | 39 of 39 hit (c225f0f) | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
@@ -165,7 +165,7 @@ against the C reference model) unless another target is named.
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
-| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s | 30 min on 8 cores, within 120 min on 2 | `make ci` |
+| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s. On c225f0f with eight jobs on 8 cores, shared with a layout and other test runs (load average 6 to 12), lint took 60 s, elab 61 s and `make test` 33.5 minutes (4,776 CPU seconds of builds and 6,011 of runs), and formal (72 s) and mutants (about 17 minutes at six jobs) ran afterwards, about 54 minutes in all | 30 min on 8 cores, within 120 min on 2 | `make ci` |
 
 ## Release state
 
