@@ -3,6 +3,7 @@ rtl/common/sae_secded_pkg.sv
 rtl/common/sae_tmr_reg.sv
 rtl/common/sae_reset_sync.sv
 rtl/common/sae_clock_gate.sv
+rtl/common/sae_unit_gate.sv
 rtl/common/sae_gated_reg.sv
 rtl/common/sae_regfile.sv
 rtl/common/sae_secded_enc.sv
