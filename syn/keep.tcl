@@ -8,14 +8,32 @@
 setattr -set keep 1 a:keep %ci1 t:* %i
 setattr -unset keep w:* a:keep %i
 
-# Keep the units
+# Laid-out modules
+set laid_out {}
+foreach config [glob -nocomplain [file join [file dirname [info script]] pnr *.mk]] {
+  set handle [open $config]
+  if {[regexp -line {^export DESIGN_NAME\s*=\s*(\S+)} [read $handle] -> name]} {
+    lappend laid_out $name
+  }
+  close $handle
+}
+if {![llength $laid_out]} {
+  error "keep.tcl: no DESIGN_NAME in syn/pnr/*.mk"
+}
+
+# Keep the units and the laid-out modules
 #
-# The frontend names each module after its first instance, so the units are
-# the modules one level below the top. Keeping them lets the reports count
-# cells per unit, small units included.
+# The frontend names each module after its definition and its first instance
+# (sae_regfile$sae_top.u_formatter.u_ring), so the units are the modules one
+# level below the top, and the definition is the name up to the first dollar.
+# Keeping the units lets the reports count cells per unit, small units
+# included. Every laid-out module stays a module of its own, so the netlist
+# has the ports that its layout was timed with.
 set top $::env(DESIGN_NAME)
 foreach module [tee -q -s result.string select -list-mod *] {
-  if {[regexp "^\[^\$\]+\\\$${top}\\.\[^.\]+\$" $module]} {
-    setattr -mod -set keep_hierarchy 1 $module
+  set unit [regexp "^\[^\$\]+\\\$${top}\\.\[^.\]+\$" $module]
+  set part [expr {[regexp {^([^$]+)\$} $module -> definition] && $definition in $laid_out}]
+  if {$unit || $part} {
+    rtlil::set_attr -mod -uint $module keep_hierarchy 1
   }
 }
