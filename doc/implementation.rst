@@ -81,6 +81,12 @@ which gives the instances and their widths:
    * - Weight store
      - 52,992 storage flops (two banks of 368 codewords of 72 bits)
 
+The report walks the netlist down through every kept module and joins the
+instance names with dots, as ``flatten`` does. A copy therefore has the same
+name whether the register file or unit around it is kept or flattened, which
+held for every flop and latch of the formatter in the runs described under
+`Unit port budgets`_.
+
 Constraints
 ~~~~~~~~~~~
 
@@ -145,8 +151,66 @@ of every laid-out unit and measures both sides.
 The laid-out units are the modules named by ``DESIGN_NAME`` in
 ``syn/pnr/*.mk``, the parts of the large units included. Every instance of
 them in ``sae_top`` is checked, 255 in the default build. Among them are the
-32 encoder columns, the 148 register files of the weight banks, the deskew
-buffer and the formatter, and the 42 SECDED decoders.
+32 encoder columns, 148 register files (80 in the weight store, 64 in the
+deskew buffer and 4 in the formatter), the 42 SECDED decoders of the array
+port and the eight link lanes.
+
+A unit has ports in the netlist only if synthesis keeps it as a module.
+``syn/keep.tcl`` sets ``keep_hierarchy`` on two groups of modules:
+
+- the units, the modules one level below the top, so that the summary can
+  count cells per unit
+- every module whose definition is named by a ``DESIGN_NAME`` in
+  ``syn/pnr/*.mk``, wherever it sits in the hierarchy
+
+The script reads the names from the ``syn/pnr`` folder next to itself, so a
+new layout configuration is kept without a change to the script. The slang
+frontend gives every instance a module of its own, named after the
+definition and its first instance (``sae_regfile$sae_top.u_formatter.u_enc_buf``),
+and adds no attribute with the definition name. We therefore take the name up
+to the first dollar sign. In the default build this matched the file name in
+the ``src`` attribute for all 2,835 modules. The same script also runs in
+the layout flow of each unit, where it keeps the laid-out parts inside that
+unit as well.
+
+With ``SYNTH_HIERARCHICAL=1`` the flow then runs its own rule, which adds
+``keep_hierarchy`` to every module estimated above 1,000 gate equivalents
+(``SYNTH_MINIMUM_KEEP_SIZE`` of the platform) and flattens the rest. That
+rule only adds the attribute and ``flatten`` skips kept modules, so the small
+parts, such as the SECDED decoders, stay as well. The following was run on
+the hierarchy of the synthesis (not on a full ``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Yosys on the default build: ``read_slang`` with the flow's options
+       (``--keep-hierarchy`` included), ``hierarchy``, ``syn/keep.tcl`` with
+       ``DESIGN_NAME=sae_top``, then ``flatten``
+     - 260 modules kept (the 13 units and the 255 instances, eight of them
+       both). After ``flatten`` all 255 instances are left, each at the same
+       path as in ``elab.il``.
+   * - The same, with the flow's ``synth -run :fine`` and the 1,000-gate rule
+       before ``flatten``
+     - The rule added no module on the whole design and removed none, so the
+       same 260 modules are kept and all 255 instances are left after
+       ``flatten``. This took 9 minutes and 0.36 GB.
+   * - The flow's hierarchical steps on ``sae_formatter``, ``sae_bypass`` and
+       ``sae_link_rx`` as top, mapped to the RVT SS cells with the default ABC
+       script, then ``syn/sta.tcl`` at WC
+     - The 1,000-gate rule dropped no kept module. ``synth_report.py`` found
+       the same flop and latch names as in a fully flattened netlist of the
+       formatter, and every triplicated register and clock-gate latch of the
+       three units. ``units.rpt`` named every laid-out instance by the path of
+       the elaboration, nested ones included (``u_regs/u_csr_slave``).
+
+A full synthesis has not yet run with this ``syn/keep.tcl``. A kept boundary
+stops constant propagation and the removal of unused logic between a part
+and its unit, so the cell count is likely to rise. In two more runs of the
+formatter alone without the 1,000-gate rule, it had 30,308 cells with its
+four register files kept and 24,778 with them flattened.
+
 ``syn/unit_budget.tcl`` runs at the end of the WC session and writes two times
 for every port bit into ``units.rpt``:
 
@@ -256,9 +320,8 @@ The worst path of each of the 33 buses over budget ends at a clock-gate latch
 or a triplicated register of the neighbouring unit, for example the
 layer-two serializer of the encoder through ``bias_rd`` of ``requant`` into the
 array port's read-tag gate. The unit layouts are therefore not yet a sound
-split of the top, and the check can measure the ports
-of the parts only once synthesis keeps every module that ``syn/pnr`` names as
-a module of its own.
+split of the top. The ports of the parts will be measured by the first
+``make synth`` with the new ``syn/keep.tcl``.
 
 Results
 ~~~~~~~
