@@ -195,7 +195,9 @@ the hierarchy of the synthesis (not on a full ``make synth``):
        before ``flatten``
      - The rule added no module on the whole design and removed none, so the
        same 260 modules are kept and all 255 instances are left after
-       ``flatten``. This took 9 minutes and 0.36 GB.
+       ``flatten``. This took 9 minutes and 0.36 GB. With the earlier
+       ``syn/keep.tcl`` the same run kept only the 13 units and left 8 of the
+       255 instances, as in the netlist of 83199f4.
    * - The flow's hierarchical steps on ``sae_formatter``, ``sae_bypass`` and
        ``sae_link_rx`` as top, mapped to the RVT SS cells with the default ABC
        script, then ``syn/sta.tcl`` at WC
