@@ -24,7 +24,7 @@ if {![llength $laid_out]} {
 # Keep the units and the laid-out modules
 #
 # The frontend names each module after its definition and its first instance
-# (sae_regfile$sae_top.u_formatter.u_ring), so the units are the modules one
+# (sae_regfile$sae_top.u_formatter.u_enc_buf), so the units are the modules one
 # level below the top, and the definition is the name up to the first dollar.
 # Keeping the units lets the reports count cells per unit, small units
 # included. Every laid-out module stays a module of its own, so the netlist
