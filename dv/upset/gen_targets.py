@@ -185,8 +185,9 @@ def unprotected_class(kind, scope):
 
 def owner(path, module, kinds):
     """Module whose state a flop is, and the flop's scope inside that module. A
-    sae_gated_reg only wraps a register, which counts as state of the module around it."""
-    if module["origName"] != "sae_gated_reg":
+    sae_gated_reg only wraps a register, and the hold flop of a sae_unit_gate only
+    keeps its gate open one more cycle. Both count as state of the module around them."""
+    if module["origName"] not in ("sae_gated_reg", "sae_unit_gate"):
         return module["origName"], ""
     parts = path.split(".")
     for end in range(len(parts) - 1, 0, -1):
