@@ -71,8 +71,6 @@ module sae_calib
   logic port_busy;
   logic in_flight;
   logic cfg_upset;
-  logic cfg_upset_q;
-  logic upset_q;
 
   // ---------------------------------------------------------------------------
   // Register file port
@@ -173,12 +171,14 @@ module sae_calib
 
   // Configuration clock
   assign cfg_upset = (|ped_upset) || (|gain_upset) || qoff_upset;
-  assign cfg_en    = reg_wr_en || cfg_upset || cfg_upset_q || !rst_n;
 
-  sae_clock_gate u_cfg_gate (
-      .clk (unit_clk),
-      .en  (cfg_en),
-      .gclk(cfg_clk)
+  sae_unit_gate u_cfg_gate (
+      .clk   (unit_clk),
+      .rst_n (rst_n),
+      .active(reg_wr_en),
+      .upset (cfg_upset),
+      .en    (cfg_en),
+      .gclk  (cfg_clk)
   );
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
@@ -376,25 +376,17 @@ module sae_calib
   // until the two pipeline stages have drained
   assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
   assign in_flight = |lane_busy;
-  assign unit_en   = clk_en || in_flight || port_busy || upset || upset_q || !rst_n;
 
-  // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
-  // own clock. On a gated clock that edge could be the one opened by a later
-  // mismatch, so we keep the gate open for one more cycle after every mismatch.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_upset_q <= 1'b0;
-      upset_q     <= 1'b0;
-    end else begin
-      cfg_upset_q <= cfg_upset;
-      upset_q     <= upset;
-    end
-  end
-
-  sae_clock_gate u_unit_gate (
-      .clk (clk),
-      .en  (unit_en),
-      .gclk(unit_clk)
+  // The configuration gate keeps its hold flop on the unit clock. Its enable
+  // opens the root as well, so that flop is clocked again and clears even
+  // after an upset of its own while the unit is idle.
+  sae_unit_gate u_unit_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(clk_en || in_flight || port_busy || cfg_en),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
   );
 
 `ifndef SYNTHESIS
