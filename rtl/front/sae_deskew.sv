@@ -116,7 +116,6 @@ module sae_deskew
   logic unit_en;
   logic unit_clk;
   logic in_flight;
-  logic upset_q;
 
   // ---------------------------------------------------------------------------
   // Read schedule
@@ -591,20 +590,14 @@ module sae_deskew
   assign in_flight = (gap_d != gap) || capture_we || resync || (|clear_line) ||
                      (drop_line_d != drop_line) || drop.valid || start_ctrl.valid ||
                      stream.active || beat_ctrl.valid;
-  assign unit_en   = clk_en || in_flight || upset || upset_q || !rst_n;
 
-  // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
-  // own clock. On a gated clock that edge could be the one opened by a later
-  // mismatch, so we keep the gate open for one more cycle after every mismatch.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) upset_q <= 1'b0;
-    else upset_q <= upset;
-  end
-
-  sae_clock_gate u_unit_gate (
-      .clk (clk),
-      .en  (unit_en),
-      .gclk(unit_clk)
+  sae_unit_gate u_unit_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(clk_en || in_flight),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
   );
 
 `ifndef SYNTHESIS
