@@ -61,7 +61,6 @@ module sae_quant
   logic unit_en;
   logic unit_clk;
   logic in_flight;
-  logic upset_q;
 
   // ---------------------------------------------------------------------------
   // Module sum and exponent
@@ -482,22 +481,14 @@ module sae_quant
 
   assign in_flight = xing_start.valid || (|sum_valid) || energy_beat.valid || shift_ctrl.valid ||
                      out_ctrl.valid || info_ctrl.valid || byp_ctrl.valid;
-  // The unit clock also runs in reset, so that a write check started just
-  // before a reset is judged at an edge inside the reset, where it is disabled.
-  assign unit_en   = in_flight || upset || upset_q || !rst_n;
 
-  // Hazard: a_refresh of sae_tmr_reg checks the copies at the next edge of its
-  // own clock. On a gated clock that edge could be the one opened by a later
-  // mismatch, so we keep the gate open for one more cycle after every mismatch.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) upset_q <= 1'b0;
-    else upset_q <= upset;
-  end
-
-  sae_clock_gate u_unit_gate (
-      .clk (clk),
-      .en  (unit_en),
-      .gclk(unit_clk)
+  sae_unit_gate u_unit_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(in_flight),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
   );
 
 `ifndef SYNTHESIS
