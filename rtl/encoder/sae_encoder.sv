@@ -33,23 +33,13 @@ module sae_encoder
   logic array_upset;
   logic out_upset;
 
-  logic upset_q;
-
-  assign unit_en = clk_en || seq_busy || array_busy || out_busy
-                || seq_upset || array_upset || out_upset || upset_q;
-
-  // The refresh check of sae_tmr_reg samples at the next edge of its own
-  // clock, so we keep the gate open one cycle after a mismatch, as in the
-  // front end.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) upset_q <= 1'b0;
-    else upset_q <= seq_upset || array_upset || out_upset;
-  end
-
-  sae_clock_gate u_unit_gate (
-      .clk (clk),
-      .en  (unit_en),
-      .gclk(unit_clk)
+  sae_unit_gate u_unit_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(clk_en || seq_busy || array_busy || out_busy),
+      .upset (seq_upset || array_upset || out_upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
   );
 
   // Period tracking
