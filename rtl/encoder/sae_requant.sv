@@ -67,22 +67,13 @@ module sae_requant
   logic             unit_en;
   logic             unit_clk;
   logic             pipe_en;
-  logic             tag_upset_q;
   logic             pipe_clk;
   logic [LANES-1:0] lane_live;
   logic             ded_change;
 
-  // The pipeline clock also runs in reset. The assertions of its registers
-  // are disabled only at the edges they see, so an attempt started just
-  // before a reset would otherwise be judged at the first edge after it.
-  assign pipe_en = |tag_valid || |tag_upset || tag_upset_q || |lane_live || ded_change || !rst_n;
-
-  // One more edge after a tag mismatch, for the refresh check of sae_tmr_reg
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tag_upset_q <= 1'b0;
-    else tag_upset_q <= |tag_upset;
-  end
-
+  // Every triplicated register of the unit is a tag under the pipeline gate,
+  // so that gate carries the mismatch hold. Its hold flop runs on the unit
+  // clock, which is open whenever the pipeline gate is.
   assign unit_en = clk_en || pipe_en;
 
   sae_clock_gate u_unit_gate (
@@ -91,10 +82,13 @@ module sae_requant
       .gclk(unit_clk)
   );
 
-  sae_clock_gate u_pipe_gate (
-      .clk (unit_clk),
-      .en  (pipe_en),
-      .gclk(pipe_clk)
+  sae_unit_gate u_pipe_gate (
+      .clk   (unit_clk),
+      .rst_n (rst_n),
+      .active(|tag_valid || |lane_live || ded_change),
+      .upset (|tag_upset),
+      .en    (pipe_en),
+      .gclk  (pipe_clk)
   );
 
   assign tag[0] = '{
