@@ -1,8 +1,10 @@
 // Bank roles. Each read class of the array (layer-one weights, layer-two
 // weights, layer-one bias, layer-two bias) has its own triplicated bank bit.
-// After swap_go a class moves to the new bank at its first read of the crossing
-// numbered swap_seq, so one crossing never mixes banks. The old bank drains
-// until the layer-two bias class has moved and its last write-backs landed.
+// After swap_go a class moves to the new bank at its first read of crossing
+// swap_seq or a later one, so one crossing never mixes banks. The old bank is
+// released a fixed number of cycles after the cutoff, when the reads and
+// write-backs of the crossings before swap_seq are over, and any class that
+// has not moved by then moves with it.
 module sae_weight_swap
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -40,14 +42,22 @@ module sae_weight_swap
 );
 
   localparam int unsigned QUIET_CYCLES = 2;  // array write-back lands two cycles after the read
-  localparam int unsigned DRAIN_CYCLES = 4;
-  localparam int unsigned TIMER_W = 3;
+
+  // Draining cycles after the cutoff, with the encoder clock running or off
+  localparam int unsigned DRAIN_ENCODER = 59;
+  localparam int unsigned DRAIN_GATED = 15;
+  localparam int unsigned TIMER_W = $clog2(DRAIN_ENCODER);
+
+  // Crossings before swap_seq that can still read the array after swap_go
+  localparam int unsigned OLD_CROSSINGS = 4;
+
+  // Cycles either side of the release in which reads are checked
+  localparam int unsigned LATE_CYCLES = 6;
 
   typedef enum logic [1:0] {
     SWAP_IDLE   = 2'd0,
     SWAP_CUTOFF = 2'd1,
-    SWAP_SWITCH = 2'd2,
-    SWAP_DRAIN  = 2'd3
+    SWAP_SWITCH = 2'd2
   } swap_state_e;
 
   typedef struct packed {
@@ -67,6 +77,13 @@ module sae_weight_swap
   logic       [N_CLASSES-1:0] bank_now;
   logic                       idle;
   logic                       array_quiet;
+  logic                       release_now;
+
+  function automatic logic old_crossing(seq_t read_seq, seq_t first_new, int unsigned count);
+    seq_t distance;
+    distance = read_seq - first_new;
+    return distance >= seq_t'(2 ** SEQ_W - count);
+  endfunction
 
   // First reads per class
   assign class_first[CLASS_L1_WEIGHT] = wt_first && !wt_layer2;
@@ -78,15 +95,18 @@ module sae_weight_swap
   assign class_seq[CLASS_L1_BIAS]     = bias_seq;
   assign class_seq[CLASS_L2_BIAS]     = bias_seq;
 
-  // A class moves at the first read of crossing swap_seq or a later one. The
-  // later ones cover a schedule move that skipped swap_seq. A gated array
+  // A class moves at its first read of a crossing that is not one of the
+  // OLD_CROSSINGS before swap_seq. We do not use the sign of the 3-bit
+  // distance, because bypass crossings after swap_seq read nothing and the
+  // first one that does can be four or more crossings later. The window holds
+  // since the release comes before the act beat of swap_seq+4. A gated array
   // reads nothing, so its classes move at once.
+  assign release_now = !idle && (regs.state != SWAP_CUTOFF) && (regs.timer == '0);
+
   always_comb begin
     for (int c = 0; c < N_CLASSES; c++) begin
-      seq_t distance;
-      distance = class_seq[c] - regs.seq;
       switch_now[c] = (regs.state == SWAP_SWITCH) && (regs.class_bank[c] != regs.new_bank) &&
-                      (!array_en || (class_first[c] && !distance[SEQ_W-1]));
+                      (!array_en || (class_first[c] && !old_crossing(class_seq[c], regs.seq, OLD_CROSSINGS)));
       bank_now[c] = switch_now[c] ? regs.new_bank : regs.class_bank[c];
     end
   end
@@ -100,31 +120,29 @@ module sae_weight_swap
     regs_next.class_bank    = bank_now;
     regs_next.array_history = {regs.array_history[QUIET_CYCLES-2:0], array_en};
 
+    // The drain length follows the encoder clock of the cutoff cycle
     case (regs.state)
       SWAP_IDLE: begin
         regs_next.new_bank = !regs.class_bank[CLASS_L1_WEIGHT];
-        if (swap_go) begin
-          regs_next.state = SWAP_SWITCH;
-          regs_next.seq   = swap_seq;
-        end else if (swap_cutoff) begin
+        if (swap_cutoff) begin
           regs_next.state = SWAP_CUTOFF;
+          regs_next.timer = array_en ? TIMER_W'(DRAIN_ENCODER - 1) : TIMER_W'(DRAIN_GATED - 1);
         end
       end
       SWAP_CUTOFF: begin
+        regs_next.timer = regs.timer - 1'b1;
         if (swap_go) begin
           regs_next.state = SWAP_SWITCH;
           regs_next.seq   = swap_seq;
         end
       end
-      SWAP_SWITCH: begin
-        if (bank_now == {N_CLASSES{regs.new_bank}}) begin
-          regs_next.state = SWAP_DRAIN;
-          regs_next.timer = TIMER_W'(DRAIN_CYCLES - 1);
-        end
-      end
       default: begin
-        regs_next.timer = regs.timer - 1'b1;
-        if (regs.timer == '0) regs_next.state = SWAP_IDLE;
+        if (release_now) begin
+          regs_next.state      = SWAP_IDLE;
+          regs_next.class_bank = {N_CLASSES{regs.new_bank}};
+        end else begin
+          regs_next.timer = regs.timer - 1'b1;
+        end
       end
     endcase
   end
@@ -174,11 +192,33 @@ module sae_weight_swap
   assert property (@(posedge clk) disable iff (!rst_n)
     regs.state inside {SWAP_IDLE, SWAP_CUTOFF} |->
       regs.class_bank == {N_CLASSES{regs.class_bank[0]}});
-  a_no_swap_in_swap :
+  a_go_before_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-    swap_go |-> regs.state inside {SWAP_IDLE, SWAP_CUTOFF});
+    swap_go |-> regs.state == SWAP_CUTOFF && regs.timer != '0);
   a_status_at_cutoff :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |=> status_bank != $past(active_bank));
+
+  // No crossing reads the old bank just before the release, so the last
+  // write-backs have landed, and no old crossing reads just after it. A read
+  // of swap_seq+4 can come right after the release, so that one is left out.
+  int unsigned since_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_release <= LATE_CYCLES;
+    else if (release_now) since_release <= 0;
+    else if (since_release < LATE_CYCLES) since_release <= since_release + 1;
+  end
+
+  for (genvar c = 0; c < N_CLASSES; c++) begin : g_late_read
+    a_no_late_old_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      array_en && class_first[c] && regs.state == SWAP_SWITCH && regs.timer < TIMER_W'(LATE_CYCLES) |->
+        bank_now[c] == regs.new_bank);
+    a_no_old_read_after_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      array_en && class_first[c] && idle && since_release < LATE_CYCLES |->
+        !old_crossing(class_seq[c], regs.seq, OLD_CROSSINGS - 1));
+  end
 `endif
 
 endmodule
