@@ -72,10 +72,57 @@
              command_text, depth, swap_text, pending_text);
   endtask
 
+  // Bypass crossings on both sides of a cutoff while the encoder clock still
+  // runs, so that the first crossing after the swap that reads the array comes
+  // up to six crossings late. One shadow-bank write meets the end of draining.
+  task automatic bypass_round(int ahead, int behind, int kind);
+    int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
+    int cutoff;
+    lanes.active = 0;
+    latency_armed = 0;
+    make_image(shadow, 0, 0);
+    load_image(shadow, shadow);
+    write_reg(32'h0018, 32'h1);
+    restart_lanes();
+    cutoff = next_cutoff();
+    sae_checks::check(cutoff - sae_dpi_info(INFO_CYCLE) > 10 * ahead + 40, "cutoff too close after the restart");
+
+    while (sae_dpi_info(INFO_CYCLE) < cutoff - 10 * ahead - 12) wait_cycles(1);
+    config_write(32'h0008, 32'($urandom_range(2, 1)));
+    if (behind < 5) begin
+      while (sae_dpi_info(INFO_CYCLE) < cutoff + 10 * behind - 10) wait_cycles(1);
+      config_write(32'h0008, 32'h0);
+    end
+    while (sae_dpi_info(INFO_CYCLE) <= cutoff) wait_cycles(1);
+    race_single(cutoff, cutoff + 57 + kind, kind == 0 ? "end of draining" : "after draining");
+    if (behind >= 5) begin
+      while (sae_dpi_info(INFO_CYCLE) < cutoff + 10 * behind - 10) wait_cycles(1);
+      config_write(32'h0008, 32'h0);
+    end
+    wait_swap();
+    wait_crossings(20);
+    sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff,
+                      $sformatf("no swap at the cutoff in cycle %0d", cutoff));
+    $display("cutoff in cycle %0d, bypass from %0d crossings before it to %0d after", cutoff, ahead, behind);
+  endtask
+
+  task automatic test_swap_bypass();
+    bring_up(20);
+    for (int behind = 1; behind <= 6; behind++)
+      for (int kind = 0; kind < 2; kind++) bypass_round($urandom_range(2, 0), behind, kind);
+    read_image(0);
+    read_image(1);
+    read_counters();
+  endtask
+
   // A round without a SWAP write or command after each folded command shows in
   // the frames whether the design armed a second swap. A command in the cutoff
   // period without an armed swap arms the swap of the following wrap.
   task automatic test_swap_cutoff();
+    if ($test$plusargs("bypass")) begin
+      test_swap_bypass();
+      return;
+    end
     bring_up(20);
     cutoff_round(0, -10, 1, 0);
     cutoff_round(0, NO_COMMAND, 0, 0, 3);

@@ -176,9 +176,7 @@ tree of the trigger, bypass, formatter, timing and clock controller, `make
 synth`, `make gate`, `make power` and `make test-full` on the RTL of this
 state, the unit port budgets of `make synth`, the layouts of `requant`,
 `formatter`, `weight_maintenance`, `weight_csr` and `encoder_out` and of the
-glue of the units past 40,000 cells, the `top.mode_phase` failure on 64/16
-(shadow-bank writes answered SLVERR after the specified end of draining),
-and the CI time on two cores.
+glue of the units past 40,000 cells, and the CI time on two cores.
 
 ## Known issues
 
@@ -260,11 +258,6 @@ Each line is one issue and its reason.
   port's read-tag gate) is not cut yet. Registering the control fields of the
   encoder's result beat one cycle early would start the bias read at a
   register without moving L.
-- `top.mode_phase` fails on 64/16. The design answers SLVERR to three
-  shadow-bank writes passed 75 to 89 cycles after a swap cutoff, where the
-  specification ends draining at C+59 at the latest, so the bank words and
-  three frames after the second swap differ from the model. The mode,
-  lane-count and enable writes all match, and the 32/8 run passes.
 - The model takes writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP,
   reads of the three STATUS registers and the shadow-bank writes of the swap
   races at their pass cycles. Every other access still reaches the model in
