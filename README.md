@@ -258,6 +258,14 @@ Each line is one issue and its reason.
   port's read-tag gate) is not cut yet. Registering the control fields of the
   encoder's result beat one cycle early would start the bias read at a
   register without moving L.
+- The weight store releases the old bank a fixed 59 cycles after a swap
+  cutoff (15 with the encoder clock off), and the assertions of
+  `sae_weight_swap` check that no read of an old crossing comes near the
+  release. The last old-bank read is near C+48 on a running schedule. A move
+  to a later schedule right after the first period on the new bank delays it
+  by up to nine cycles, which no run exercises yet. A `CLK_EN` write that
+  starts the encoder clock within 15 cycles after a cutoff taken with the
+  clock off has not been run either.
 - The model takes writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP,
   reads of the three STATUS registers and the shadow-bank writes of the swap
   races at their pass cycles. Every other access still reaches the model in
