@@ -144,13 +144,14 @@ module sae_weight_store
   // Root clock gate
   // ---------------------------------------------------------------------------
 
-  assign store_en = array_en || init_en || swap_busy || array_busy || maint_busy || scrub_valid ||
-                    counter_busy || csr_busy || upset;
-
-  sae_clock_gate u_gate_store (
-      .clk (clk),
-      .en  (store_en),
-      .gclk(store_clk)
+  sae_unit_gate u_gate_store (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(array_en || init_en || swap_busy || array_busy || maint_busy || scrub_valid ||
+              counter_busy || csr_busy),
+      .upset (upset),
+      .en    (store_en),
+      .gclk  (store_clk)
   );
 
   // ---------------------------------------------------------------------------
