@@ -65,6 +65,8 @@ module sae_bypass
     result_ctl_t result;
   } emit_ctl_t;
 
+  logic                                   unit_clk;
+
   // Input stage
   logic                                   accept;
   logic                                   input_active;
@@ -82,7 +84,7 @@ module sae_bypass
   assign input_active = accept || (clk_en && beat_valid);
 
   sae_clock_gate u_gate_input (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (input_active),
       .gclk(input_clk)
   );
@@ -120,7 +122,7 @@ module sae_bypass
   assign zs_active = clk_en && ((beat_valid && !beat_top) || zs_busy);
 
   sae_clock_gate u_gate_zero_sup (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (zs_active),
       .gclk(zs_clk)
   );
@@ -155,7 +157,7 @@ module sae_bypass
   assign top_active = clk_en && ((beat_valid && beat_top) || sort_busy || |merge_busy);
 
   sae_clock_gate u_gate_top (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (top_active),
       .gclk(top_clk)
   );
@@ -297,7 +299,7 @@ module sae_bypass
       .T(time_t),
       .GATED(1'b0)
   ) u_now (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (1'b1),
       .d        (now_q + time_t'(1)),
@@ -308,7 +310,7 @@ module sae_bypass
   sae_tmr_reg #(
       .T(flight_table_t)
   ) u_flight (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (flight_d != flight_q),
       .d        (flight_d),
@@ -319,7 +321,7 @@ module sae_bypass
   sae_tmr_reg #(
       .T(emit_ctl_t)
   ) u_emit (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (emit_d != emit_q),
       .d        (emit_d),
@@ -343,7 +345,7 @@ module sae_bypass
       .T        (result_data_t),
       .HAS_RESET(1'b0)
   ) u_result (
-      .clk  (clk),
+      .clk  (unit_clk),
       .rst_n(rst_n),
       .en   (top_emit || zs_emit),
       .d    (result_next),
@@ -358,6 +360,25 @@ module sae_bypass
       };
 
   assign upset = |tmr_upset;
+
+  // Unit clock. The booking runs on its own time base, which may stop while no
+  // result is booked, so only the clock enable and pending results keep it open.
+  logic unit_en;
+  logic booked;
+
+  always_comb begin
+    booked = emit_q.deferred.valid || emit_q.result.valid;
+    for (int s = 0; s < SLOTS; s++) booked |= flight_q[s].pending;
+  end
+
+  sae_unit_gate u_unit_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(clk_en || booked),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
+  );
 
   // The tree root keeps only its top entries, and their occupied bits are set
   logic unused_tree;
@@ -405,6 +426,16 @@ module sae_bypass
   a_zero_sup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     !zs_active |=> $stable({zs_energy, zs_map, zs_count}));
+
+  // Gate tree
+  a_tree_input :
+  assert property (@(posedge clk) disable iff (!rst_n) input_active |-> unit_en);
+  a_tree_zero_sup :
+  assert property (@(posedge clk) disable iff (!rst_n) zs_active |-> unit_en);
+  a_tree_top :
+  assert property (@(posedge clk) disable iff (!rst_n) top_active |-> unit_en);
+  a_tree_result :
+  assert property (@(posedge clk) disable iff (!rst_n) top_emit || zs_emit |-> unit_en);
 `endif
 
 endmodule
