@@ -109,6 +109,8 @@ module sae_trigger
   endfunction
 
   logic [9:0] tmr_upset;
+  logic       unit_clk;
+  logic       cfg_clk;
 
   // ---------------------------------------------------------------------------
   // Configuration registers
@@ -128,7 +130,7 @@ module sae_trigger
     .T     (score_t),
     .RESET (THR_RESET)
   ) u_thr_hi (
-    .clk       (clk),
+    .clk       (cfg_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (thr_hi_we),
     .d         (SCORE_W'(write_value)),
@@ -140,7 +142,7 @@ module sae_trigger
     .T     (score_t),
     .RESET (THR_RESET)
   ) u_thr_lo (
-    .clk       (clk),
+    .clk       (cfg_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (thr_lo_we),
     .d         (SCORE_W'(write_value)),
@@ -152,7 +154,7 @@ module sae_trigger
     .T     (prescale_t),
     .RESET (PRESCALE_RESET)
   ) u_prescale (
-    .clk       (clk),
+    .clk       (cfg_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (prescale_we),
     .d         (PRESCALE_W'(write_value)),
@@ -164,7 +166,7 @@ module sae_trigger
     .T     (zs_t),
     .RESET ('0)
   ) u_zs_thr (
-    .clk       (clk),
+    .clk       (cfg_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (zs_thr_we),
     .d         (ENERGY_W'(write_value)),
@@ -198,7 +200,7 @@ module sae_trigger
     .T     (stage_tag_t),
     .RESET ('0)
   ) u_square_tag (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (accept || square_tag.valid),
     .d         (square_tag_next),
@@ -218,7 +220,7 @@ module sae_trigger
     .T         (square_data_t),
     .HAS_RESET (1'b0)
   ) u_square (
-    .clk   (clk),
+    .clk   (unit_clk),
     .rst_n (rst_n),
     .en    (accept),
     .d     (square_next),
@@ -245,7 +247,7 @@ module sae_trigger
     .T     (stage_tag_t),
     .RESET ('0)
   ) u_sum_tag (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (square_tag.valid || sum_tag.valid),
     .d         (square_tag),
@@ -257,7 +259,7 @@ module sae_trigger
     .T         (sum_data_t),
     .HAS_RESET (1'b0)
   ) u_sum (
-    .clk   (clk),
+    .clk   (unit_clk),
     .rst_n (rst_n),
     .en    (clk_en && square_tag.valid),
     .d     (sum_next),
@@ -280,7 +282,7 @@ module sae_trigger
     .T     (result_tag_t),
     .RESET ('0)
   ) u_hold_tag (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (hold_load || (sum_tag.valid && sum_tag.second)),
     .d         (hold_tag_next),
@@ -292,7 +294,7 @@ module sae_trigger
     .T         (sum_data_t),
     .HAS_RESET (1'b0)
   ) u_hold (
-    .clk   (clk),
+    .clk   (unit_clk),
     .rst_n (rst_n),
     .en    (clk_en && hold_load),
     .d     (sum_q),
@@ -326,7 +328,7 @@ module sae_trigger
     .T     (result_tag_t),
     .RESET ('0)
   ) u_result_tag (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (complete || result_tag.valid),
     .d         (result_tag_next),
@@ -343,7 +345,7 @@ module sae_trigger
     .T     (prescale_t),
     .RESET ('0)
   ) u_select (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (complete),
     .d         (select_next),
@@ -363,7 +365,7 @@ module sae_trigger
     .T         (result_data_t),
     .HAS_RESET (1'b0)
   ) u_result (
-    .clk   (clk),
+    .clk   (unit_clk),
     .rst_n (rst_n),
     .en    (clk_en && complete),
     .d     (result_next),
@@ -403,7 +405,7 @@ module sae_trigger
     .wr_req_t (wr_req_t),
     .wr_rsp_t (wr_rsp_t)
   ) u_csr (
-    .clk          (clk),
+    .clk          (unit_clk),
     .rst_n        (rst_n),
     .rst_tmr_n    (rst_tmr_n),
     .rd_req_valid (rd_req_valid),
@@ -482,7 +484,7 @@ module sae_trigger
   sae_control_counter #(
     .STEP_W(1)
   ) u_cnt_hi (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (cnt_hi_clear),
     .step      (result_tag.valid && result_q.hi),
@@ -495,7 +497,7 @@ module sae_trigger
   sae_control_counter #(
     .STEP_W(1)
   ) u_cnt_lo (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (cnt_lo_clear),
     .step      (result_tag.valid && result_q.lo_pass),
@@ -504,6 +506,37 @@ module sae_trigger
   );
 
   assign upset = |tmr_upset || cnt_lo_upset || csr_upset;
+
+  // ---------------------------------------------------------------------------
+  // Clock tree
+  // ---------------------------------------------------------------------------
+
+  logic unit_en;
+  logic cfg_en;
+  logic in_flight;
+  logic port_busy;
+
+  assign in_flight = square_tag.valid || sum_tag.valid || result_tag.valid;
+  assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
+
+  sae_unit_gate u_unit_gate (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .active (clk_en || in_flight || port_busy),
+    .upset  (upset),
+    .en     (unit_en),
+    .gclk   (unit_clk)
+  );
+
+  // Thresholds, prescale and the zero-suppression threshold change only on a write
+  sae_unit_gate u_cfg_gate (
+    .clk    (unit_clk),
+    .rst_n  (rst_n),
+    .active (thr_hi_we || thr_lo_we || prescale_we || zs_thr_we),
+    .upset  (|tmr_upset[3:0]),
+    .en     (cfg_en),
+    .gclk   (cfg_clk)
+  );
 
   // Unused fields
   logic unused_bits;
@@ -523,6 +556,11 @@ module sae_trigger
     clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 |-> q_beat.index < 2'd2);
   a_select_all: assert property (@(posedge clk) disable iff (!rst_n)
     complete && prescale <= 1 |=> select_count == '0);
+
+  // Gate tree
+  a_tree_cfg: assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
+  a_tree_unit: assert property (@(posedge clk) disable iff (!rst_n)
+    accept || complete || hold_load || reg_rd_en || reg_wr_en |-> unit_en);
 `endif
   // verilog_format: on
 
