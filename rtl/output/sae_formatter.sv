@@ -115,6 +115,8 @@ module sae_formatter
     logic [BYP_WORDS-1:0][15:0] payload;
   } byp_data_t;
 
+  logic                                   unit_clk;
+
   // Triplicated state
   time_t                                  now_q;
   booking_table_t                         booking_q;
@@ -151,16 +153,25 @@ module sae_formatter
     read = |due_now;
   end
 
-  // Record buffers, read when the booking falls due
+  // Record buffers, read when the booking falls due. A buffer without a record
+  // for the crossing is left unread, so the encoder buffer rests in the bypass
+  // modes and the bypass buffers in encoder mode.
   info_data_t info_read;
   enc_data_t  enc_read;
   byp_data_t  byp_read;
+  logic       info_rd_en;
+  logic       enc_rd_en;
+  logic       byp_rd_en;
+
+  assign info_rd_en = read && records_q[read_seq].info;
+  assign enc_rd_en  = read && records_q[read_seq].enc;
+  assign byp_rd_en  = read && records_q[read_seq].byp;
 
   sae_regfile #(
       .WORDS(SLOTS),
       .WIDTH($bits(info_data_t))
   ) u_info_buf (
-      .clk(clk),
+      .clk(unit_clk),
       .wr_en(xing_info.valid),
       .wr_addr(xing_info.tag.seq),
       .wr_data({
@@ -171,7 +182,7 @@ module sae_formatter
         xing_info.module_sum,
         xing_info.saturated
       }),
-      .rd_en(read),
+      .rd_en(info_rd_en),
       .rd_addr(read_seq),
       .rd_data(info_read)
   );
@@ -180,11 +191,11 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH($bits(enc_data_t))
   ) u_enc_buf (
-      .clk    (clk),
+      .clk    (unit_clk),
       .wr_en  (enc_result.valid),
       .wr_addr(enc_result.seq),
       .wr_data({enc_result.latent, enc_result.score, enc_result.trig, enc_result.ded}),
-      .rd_en  (read),
+      .rd_en  (enc_rd_en),
       .rd_addr(read_seq),
       .rd_data(enc_read)
   );
@@ -194,11 +205,11 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH(7 + 16 * BYP_LO_WORDS)
   ) u_byp_buf_lo (
-      .clk    (clk),
+      .clk    (unit_clk),
       .wr_en  (byp_result.valid),
       .wr_addr(byp_result.seq),
       .wr_data({byp_result.hits, byp_result.payload[BYP_LO_WORDS-1:0]}),
-      .rd_en  (read),
+      .rd_en  (byp_rd_en),
       .rd_addr(read_seq),
       .rd_data({byp_read.hits, byp_read.payload[BYP_LO_WORDS-1:0]})
   );
@@ -207,11 +218,11 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH(16 * BYP_HI_WORDS)
   ) u_byp_buf_hi (
-      .clk    (clk),
+      .clk    (unit_clk),
       .wr_en  (byp_result.valid),
       .wr_addr(byp_result.seq),
       .wr_data(byp_result.payload[BYP_WORDS-1:BYP_LO_WORDS]),
-      .rd_en  (read),
+      .rd_en  (byp_rd_en),
       .rd_addr(read_seq),
       .rd_data(byp_read.payload[BYP_WORDS-1:BYP_LO_WORDS])
   );
@@ -255,7 +266,7 @@ module sae_formatter
       .T        (enc_data_t),
       .HAS_RESET(1'b0)
   ) u_late (
-      .clk  (clk),
+      .clk  (unit_clk),
       .rst_n(rst_n),
       .en   (enc_at_read),
       .d    (enc_now),
@@ -354,7 +365,7 @@ module sae_formatter
   assign frame_load = fire || short_load || frame_q.active;
 
   sae_clock_gate u_gate_frame (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (frame_load),
       .gclk(frame_clk)
   );
@@ -387,7 +398,7 @@ module sae_formatter
   assign lanes_load = frame_q.active || (|{out_data, trig_bits, trig_bx});
 
   sae_clock_gate u_gate_lanes (
-      .clk (clk),
+      .clk (unit_clk),
       .en  (lanes_load),
       .gclk(lanes_clk)
   );
@@ -498,7 +509,7 @@ module sae_formatter
       .T(time_t),
       .GATED(1'b0)
   ) u_now (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (1'b1),
       .d        (now_q + time_t'(1)),
@@ -509,7 +520,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(booking_table_t)
   ) u_booking (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (booking_d != booking_q),
       .d        (booking_d),
@@ -520,7 +531,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(records_table_t)
   ) u_records (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (records_d != records_q),
       .d        (records_d),
@@ -531,7 +542,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(assembly_t)
   ) u_assembly (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (assembly_d != assembly_q),
       .d        (assembly_d),
@@ -542,7 +553,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(frame_ctl_t)
   ) u_frame (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (frame_d != frame_q),
       .d        (frame_d),
@@ -553,7 +564,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(marker_t)
   ) u_marker (
-      .clk      (clk),
+      .clk      (unit_clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (marker_d != marker_q),
       .d        (marker_d),
@@ -566,6 +577,28 @@ module sae_formatter
   assign out_eof    = marker_q.eof;
   assign trig_valid = marker_q.trig;
   assign upset      = |tmr_upset;
+
+  // Unit clock. With no booking and no frame left the time base can stop,
+  // because every due time is taken relative to it.
+  logic unit_en;
+  logic holds_work;
+  logic arriving;
+
+  always_comb begin
+    holds_work = assembly_q.valid || frame_q.active || (|marker_q) || (|{out_data, trig_bits, trig_bx});
+    for (int s = 0; s < SLOTS; s++) holds_work |= booking_q[s].valid;
+  end
+
+  assign arriving = sched.last || sched.short_end || xing_info.valid || enc_result.valid || byp_result.valid;
+
+  sae_unit_gate u_unit_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(holds_work || arriving),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.orbit, sched.slot};
@@ -619,6 +652,14 @@ module sae_formatter
   a_lanes_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_q.active |=> out_data == '0 && trig_bits == '0 && trig_bx == '0);
+
+  // Gate tree
+  a_tree_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_load |-> unit_en);
+  a_tree_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_load |-> unit_en);
+  a_tree_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read || enc_at_read |-> unit_en);
 `endif
 
 endmodule
