@@ -428,6 +428,20 @@ module sae_timing
   csr_data_t          aligns_count;
   csr_data_t          skips_count;
   logic [2:0]         counter_upset;
+  logic               file_en;
+  logic               file_clk;
+
+  // The schedule counts every cycle and stays on the free clock. The slave and
+  // the event counters only move on an access or an event.
+  sae_unit_gate u_file_gate (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .active (rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid ||
+             events.orbit_zero_miss || events.align || events.skip != '0),
+    .upset  (csr_upset || (|counter_upset)),
+    .en     (file_en),
+    .gclk   (file_clk)
+  );
 
   sae_csr_slave #(
     .rd_req_t (rd_req_t),
@@ -435,7 +449,7 @@ module sae_timing
     .wr_req_t (wr_req_t),
     .wr_rsp_t (wr_rsp_t)
   ) u_csr (
-    .clk          (clk),
+    .clk          (file_clk),
     .rst_n        (rst_n),
     .rst_tmr_n    (rst_tmr_n),
     .rd_req_valid (rd_req_valid),
@@ -497,7 +511,7 @@ module sae_timing
   sae_control_counter #(
     .STEP_W(1)
   ) u_oz_miss (
-    .clk       (clk),
+    .clk       (file_clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (oz_miss_clear),
     .step      (events.orbit_zero_miss),
@@ -508,7 +522,7 @@ module sae_timing
   sae_control_counter #(
     .STEP_W(1)
   ) u_aligns (
-    .clk       (clk),
+    .clk       (file_clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (aligns_clear),
     .step      (events.align),
@@ -519,7 +533,7 @@ module sae_timing
   sae_control_counter #(
     .STEP_W(BX_W)
   ) u_skips (
-    .clk       (clk),
+    .clk       (file_clk),
     .rst_tmr_n (rst_tmr_n),
     .clear     (skips_clear),
     .step      (events.skip),
@@ -563,6 +577,10 @@ module sae_timing
     swap_go |-> !swap_cutoff);
   a_pulse_resync: assert property (@(posedge clk) disable iff (!rst_n)
     resync |=> !resync);
+
+  // Gate tree
+  a_tree_file: assert property (@(posedge clk) disable iff (!rst_n)
+    reg_rd_en || reg_wr_en || events.orbit_zero_miss || events.align || events.skip != '0 |-> file_en);
 `endif
   // verilog_format: on
 
