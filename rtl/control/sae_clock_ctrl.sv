@@ -87,6 +87,7 @@ module sae_clock_ctrl
   endfunction
 
   logic [7:0] tmr_upset;
+  logic       unit_clk;
 
   // ---------------------------------------------------------------------------
   // Slow-control port
@@ -109,7 +110,7 @@ module sae_clock_ctrl
     .wr_req_t (wr_req_t),
     .wr_rsp_t (wr_rsp_t)
   ) u_csr (
-    .clk          (clk),
+    .clk          (unit_clk),
     .rst_n        (rst_n),
     .rst_tmr_n    (rst_tmr_n),
     .rd_req_valid (rd_req_valid),
@@ -160,7 +161,7 @@ module sae_clock_ctrl
     .T     (mode_bits_t),
     .RESET (mode_bits_t'(MODE_ENCODER))
   ) u_mode (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (mode_we),
     .d         (write_value[1:0]),
@@ -174,7 +175,7 @@ module sae_clock_ctrl
     .T     (out_lanes_t),
     .RESET (OUT_LANES_RESET)
   ) u_out_lanes (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (out_lanes_we),
     .d         (write_value[2:0]),
@@ -186,7 +187,7 @@ module sae_clock_ctrl
     .T     (lane_en_t),
     .RESET (LANE_MASK)
   ) u_lane_en (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (lane_en_we),
     .d         (write_value[MAX_LANES-1:0] & LANE_MASK),
@@ -198,7 +199,7 @@ module sae_clock_ctrl
     .T     (clk_en_reg_t),
     .RESET (CLK_EN_RESET)
   ) u_clk_en (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (clk_en_we),
     .d         (write_value[CLK_EN_W-1:0]),
@@ -210,7 +211,7 @@ module sae_clock_ctrl
     .T     (csr_data_t),
     .RESET ('0)
   ) u_scratch (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (scratch_we),
     .d         (write_value),
@@ -222,7 +223,7 @@ module sae_clock_ctrl
     .T     (logic),
     .RESET (1'b0)
   ) u_swap_req (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (swap_write || swap_req),
     .d         (swap_write),
@@ -260,7 +261,7 @@ module sae_clock_ctrl
     .T     (drain_t),
     .RESET (drain_t'(DRAIN))
   ) u_encoder_drain (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (encoder_drain_next != encoder_drain),
     .d         (encoder_drain_next),
@@ -272,7 +273,7 @@ module sae_clock_ctrl
     .T     (drain_t),
     .RESET ('0)
   ) u_bypass_drain (
-    .clk       (clk),
+    .clk       (unit_clk),
     .rst_tmr_n (rst_tmr_n),
     .we        (bypass_drain_next != bypass_drain),
     .d         (bypass_drain_next),
@@ -314,7 +315,7 @@ module sae_clock_ctrl
     sae_control_counter #(
       .STEP_W(1)
     ) u_counter (
-      .clk       (clk),
+      .clk       (unit_clk),
       .rst_tmr_n (rst_tmr_n),
       .clear     (upset_clear[u]),
       .step      (unit_upset[u]),
@@ -407,6 +408,28 @@ module sae_clock_ctrl
 
   assign upset = |tmr_upset || |counter_upset || csr_upset;
 
+  // ---------------------------------------------------------------------------
+  // Unit clock
+  // ---------------------------------------------------------------------------
+
+  // Every register here moves only on an access, a swap request, a drain step
+  // or an upset in some unit, so the unit clock shuts in steady running.
+  logic unit_en;
+  logic port_busy;
+  logic draining;
+
+  assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
+  assign draining  = encoder_drain_next != encoder_drain || bypass_drain_next != bypass_drain;
+
+  sae_unit_gate u_unit_gate (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .active (port_busy || draining || swap_req || (|unit_upset)),
+    .upset  (upset),
+    .en     (unit_en),
+    .gclk   (unit_clk)
+  );
+
   // Unused inputs and fields
   logic unused_bits;
   assign unused_bits = ^{sched, reg_rd_en, write_value[CSR_DATA_W-1:MAX_LANES],
@@ -428,6 +451,10 @@ module sae_clock_ctrl
     swap_req |=> !swap_req || $past(swap_write));
   a_encoder_drain: assert property (@(posedge clk) disable iff (!rst_n)
     encoder_mode |-> encoder_on);
+
+  // Gate tree
+  a_tree_unit: assert property (@(posedge clk) disable iff (!rst_n)
+    reg_rd_en || reg_wr_en || swap_write || (|unit_upset) || draining |-> unit_en);
 `endif
   // verilog_format: on
 
