@@ -41,6 +41,7 @@ UNPROTECTED = {
     "sae_weight_maintenance": "maint",
     "sae_csr_slave": "hold",
     "sae_weight_csr": "hold",
+    "sae_unit_gate": "gate",
 }
 
 # Modules that hold slow-control responses while they wait. Their flops and register
