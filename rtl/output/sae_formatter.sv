@@ -115,8 +115,6 @@ module sae_formatter
     logic [BYP_WORDS-1:0][15:0] payload;
   } byp_data_t;
 
-  logic                                   unit_clk;
-
   // Triplicated state
   time_t                                  now_q;
   booking_table_t                         booking_q;
@@ -171,7 +169,7 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH($bits(info_data_t))
   ) u_info_buf (
-      .clk(unit_clk),
+      .clk(clk),
       .wr_en(xing_info.valid),
       .wr_addr(xing_info.tag.seq),
       .wr_data({
@@ -191,7 +189,7 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH($bits(enc_data_t))
   ) u_enc_buf (
-      .clk    (unit_clk),
+      .clk    (clk),
       .wr_en  (enc_result.valid),
       .wr_addr(enc_result.seq),
       .wr_data({enc_result.latent, enc_result.score, enc_result.trig, enc_result.ded}),
@@ -205,7 +203,7 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH(7 + 16 * BYP_LO_WORDS)
   ) u_byp_buf_lo (
-      .clk    (unit_clk),
+      .clk    (clk),
       .wr_en  (byp_result.valid),
       .wr_addr(byp_result.seq),
       .wr_data({byp_result.hits, byp_result.payload[BYP_LO_WORDS-1:0]}),
@@ -218,7 +216,7 @@ module sae_formatter
       .WORDS(SLOTS),
       .WIDTH(16 * BYP_HI_WORDS)
   ) u_byp_buf_hi (
-      .clk    (unit_clk),
+      .clk    (clk),
       .wr_en  (byp_result.valid),
       .wr_addr(byp_result.seq),
       .wr_data(byp_result.payload[BYP_WORDS-1:BYP_LO_WORDS]),
@@ -266,7 +264,7 @@ module sae_formatter
       .T        (enc_data_t),
       .HAS_RESET(1'b0)
   ) u_late (
-      .clk  (unit_clk),
+      .clk  (clk),
       .rst_n(rst_n),
       .en   (enc_at_read),
       .d    (enc_now),
@@ -365,7 +363,7 @@ module sae_formatter
   assign frame_load = fire || short_load || frame_q.active;
 
   sae_clock_gate u_gate_frame (
-      .clk (unit_clk),
+      .clk (clk),
       .en  (frame_load),
       .gclk(frame_clk)
   );
@@ -398,7 +396,7 @@ module sae_formatter
   assign lanes_load = frame_q.active || (|{out_data, trig_bits, trig_bx});
 
   sae_clock_gate u_gate_lanes (
-      .clk (unit_clk),
+      .clk (clk),
       .en  (lanes_load),
       .gclk(lanes_clk)
   );
@@ -504,12 +502,14 @@ module sae_formatter
     end
   end
 
-  // Triplicated registers
+  // Triplicated registers. The formatter has no unit gate and runs on the
+  // free clock: a frame leaves in every period of every mode and about eight
+  // bookings wait at any time, so such a gate would never shut.
   sae_tmr_reg #(
       .T(time_t),
       .GATED(1'b0)
   ) u_now (
-      .clk      (unit_clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (1'b1),
       .d        (now_q + time_t'(1)),
@@ -520,7 +520,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(booking_table_t)
   ) u_booking (
-      .clk      (unit_clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (booking_d != booking_q),
       .d        (booking_d),
@@ -531,7 +531,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(records_table_t)
   ) u_records (
-      .clk      (unit_clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (records_d != records_q),
       .d        (records_d),
@@ -542,7 +542,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(assembly_t)
   ) u_assembly (
-      .clk      (unit_clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (assembly_d != assembly_q),
       .d        (assembly_d),
@@ -553,7 +553,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(frame_ctl_t)
   ) u_frame (
-      .clk      (unit_clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (frame_d != frame_q),
       .d        (frame_d),
@@ -564,7 +564,7 @@ module sae_formatter
   sae_tmr_reg #(
       .T(marker_t)
   ) u_marker (
-      .clk      (unit_clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (marker_d != marker_q),
       .d        (marker_d),
@@ -577,28 +577,6 @@ module sae_formatter
   assign out_eof    = marker_q.eof;
   assign trig_valid = marker_q.trig;
   assign upset      = |tmr_upset;
-
-  // Unit clock. With no booking and no frame left the time base can stop,
-  // because every due time is taken relative to it.
-  logic unit_en;
-  logic holds_work;
-  logic arriving;
-
-  always_comb begin
-    holds_work = assembly_q.valid || frame_q.active || (|marker_q) || (|{out_data, trig_bits, trig_bx});
-    for (int s = 0; s < SLOTS; s++) holds_work |= booking_q[s].valid;
-  end
-
-  assign arriving = sched.last || sched.short_end || xing_info.valid || enc_result.valid || byp_result.valid;
-
-  sae_unit_gate u_unit_gate (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .active(holds_work || arriving),
-      .upset (upset),
-      .en    (unit_en),
-      .gclk  (unit_clk)
-  );
 
   logic unused_inputs;
   assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.orbit, sched.slot};
@@ -652,14 +630,6 @@ module sae_formatter
   a_lanes_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_q.active |=> out_data == '0 && trig_bits == '0 && trig_bx == '0);
-
-  // Gate tree
-  a_tree_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_load |-> unit_en);
-  a_tree_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) lanes_load |-> unit_en);
-  a_tree_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read || enc_at_read |-> unit_en);
 `endif
 
 endmodule
