@@ -64,16 +64,30 @@ module sae_sort8 #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      for (int l = 0; l < LEVELS; l++) begin
-        if (valid[l]) begin
-          list[l+1]  <= exchanged[l];
-          index[l+1] <= index[l];
-          last[l+1]  <= last[l];
-        end
-      end
-    end
+  // Stage registers, each clocked only when its level takes a list
+  typedef struct packed {
+    logic [2:0] index;
+    logic       last;
+    list_t      list;
+  } stage_t;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_stage
+    stage_t stage_q;
+
+    sae_gated_reg #(
+        .T        (stage_t),
+        .HAS_RESET(1'b0)
+    ) u_stage (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (en && valid[l]),
+        .d    ('{index: index[l], last: last[l], list: exchanged[l]}),
+        .q    (stage_q)
+    );
+
+    assign index[l+1] = stage_q.index;
+    assign last[l+1]  = stage_q.last;
+    assign list[l+1]  = stage_q.list;
   end
 
   assign out_valid = valid[LEVELS];

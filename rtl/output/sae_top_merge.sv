@@ -43,9 +43,16 @@ module sae_top_merge #(
   assign upper = in_index[0] ? held : in_list;
   assign lower = in_index[0] ? in_list : '0;
 
-  always_ff @(posedge clk) begin
-    if (en && in_valid && !in_index[0]) held <= in_list;
-  end
+  sae_gated_reg #(
+      .T        (list_t),
+      .HAS_RESET(1'b0)
+  ) u_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (en && in_valid && !in_index[0]),
+      .d    (in_list),
+      .q    (held)
+  );
 
   assign valid[0] = pair;
   assign index[0] = in_index >> 1;
@@ -80,16 +87,31 @@ module sae_top_merge #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      for (int s = 0; s < STAGES; s++) begin
-        if (valid[s]) begin
-          list[s+1]  <= stage_next[s];
-          index[s+1] <= index[s];
-          last[s+1]  <= last[s];
-        end
-      end
-    end
+  // Stage registers, each clocked only when its stage takes a list, because
+  // the lower tree levels hold a list in only a few cycles of a crossing
+  typedef struct packed {
+    logic [2:0] index;
+    logic       last;
+    list_t      list;
+  } stage_t;
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    stage_t stage_q;
+
+    sae_gated_reg #(
+        .T        (stage_t),
+        .HAS_RESET(1'b0)
+    ) u_stage (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (en && valid[s]),
+        .d    ('{index: index[s], last: last[s], list: stage_next[s]}),
+        .q    (stage_q)
+    );
+
+    assign index[s+1] = stage_q.index;
+    assign last[s+1]  = stage_q.last;
+    assign list[s+1]  = stage_q.list;
   end
 
   assign out_valid = valid[STAGES];
