@@ -503,7 +503,7 @@ module sae_formatter
   end
 
   // Triplicated registers. The formatter has no unit gate and runs on the
-  // free clock: a frame leaves in every period of every mode and about eight
+  // free clock. A frame leaves in every period of every mode, and six or seven
   // bookings wait at any time, so such a gate would never shut.
   sae_tmr_reg #(
       .T(time_t),
