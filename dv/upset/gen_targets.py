@@ -41,6 +41,7 @@ UNPROTECTED = {
     "sae_weight_maintenance": "maint",
     "sae_csr_slave": "hold",
     "sae_weight_csr": "hold",
+    "sae_unit_gate": "gate",
 }
 
 # Modules that hold slow-control responses while they wait. Their flops and register
@@ -260,6 +261,8 @@ def main():
                     group = unprotected_class(state, inner + scope)
                 elif unit in DATAPATH_UNITS and state not in NOT_DATAPATH:
                     group = "datapath"
+                elif kind in UNPROTECTED:
+                    group = UNPROTECTED[kind]
                 else:
                     unclassed.append(target)
                     continue

@@ -151,10 +151,19 @@ module sae_formatter
     read = |due_now;
   end
 
-  // Record buffers, read when the booking falls due
+  // Record buffers, read when the booking falls due. A buffer without a record
+  // for the crossing is left unread, so the encoder buffer rests in the bypass
+  // modes and the bypass buffers in encoder mode.
   info_data_t info_read;
   enc_data_t  enc_read;
   byp_data_t  byp_read;
+  logic       info_rd_en;
+  logic       enc_rd_en;
+  logic       byp_rd_en;
+
+  assign info_rd_en = read && records_q[read_seq].info;
+  assign enc_rd_en  = read && records_q[read_seq].enc;
+  assign byp_rd_en  = read && records_q[read_seq].byp;
 
   sae_regfile #(
       .WORDS(SLOTS),
@@ -171,7 +180,7 @@ module sae_formatter
         xing_info.module_sum,
         xing_info.saturated
       }),
-      .rd_en(read),
+      .rd_en(info_rd_en),
       .rd_addr(read_seq),
       .rd_data(info_read)
   );
@@ -184,7 +193,7 @@ module sae_formatter
       .wr_en  (enc_result.valid),
       .wr_addr(enc_result.seq),
       .wr_data({enc_result.latent, enc_result.score, enc_result.trig, enc_result.ded}),
-      .rd_en  (read),
+      .rd_en  (enc_rd_en),
       .rd_addr(read_seq),
       .rd_data(enc_read)
   );
@@ -198,7 +207,7 @@ module sae_formatter
       .wr_en  (byp_result.valid),
       .wr_addr(byp_result.seq),
       .wr_data({byp_result.hits, byp_result.payload[BYP_LO_WORDS-1:0]}),
-      .rd_en  (read),
+      .rd_en  (byp_rd_en),
       .rd_addr(read_seq),
       .rd_data({byp_read.hits, byp_read.payload[BYP_LO_WORDS-1:0]})
   );
@@ -211,7 +220,7 @@ module sae_formatter
       .wr_en  (byp_result.valid),
       .wr_addr(byp_result.seq),
       .wr_data(byp_result.payload[BYP_WORDS-1:BYP_LO_WORDS]),
-      .rd_en  (read),
+      .rd_en  (byp_rd_en),
       .rd_addr(read_seq),
       .rd_data(byp_read.payload[BYP_WORDS-1:BYP_LO_WORDS])
   );
@@ -493,7 +502,9 @@ module sae_formatter
     end
   end
 
-  // Triplicated registers
+  // Triplicated registers. The formatter has no unit gate and runs on the
+  // free clock. A frame leaves in every period of every mode, and six or seven
+  // bookings wait at any time, so such a gate would never shut.
   sae_tmr_reg #(
       .T(time_t),
       .GATED(1'b0)
