@@ -248,6 +248,18 @@ schedule moves and the calibrated energies of every crossing.
      - Reset values, random strobes, read-only and reserved values, DECERR
        holes and upper address bits, then full queues of concurrent reads and
        writes with back-pressure
+   * - ``registers_modes`` on 64/16 and 32/8
+     - Every register of the map and one hole per region, in zero
+       suppression, top-12 and encoder mode. In each mode, after the drain,
+       ``CLK_EN`` is set to all ones and then to each setting that clears the
+       bit of an idle unit (bypass in encoder mode, encoder, trigger and both
+       in the bypass modes). Calibration (bit 0) and deskew (bit 1) are
+       cleared in every mode too, with ``LANE_EN`` at 0 so that no lane frame
+       is used. Each setting writes a random pattern to every writable
+       register and a shadow-bank word, reads everything back, and repeats
+       with the complement. Every response and read is checked against the
+       model. Then the saved calibration, thresholds and ``SCRUB`` return,
+       and 200 encoder crossings must match the model
    * - ``swap_race``
      - Single shadow-bank writes with empty queues whose pass cycles are
        C-28, C-1 and C, and D and D+1 at the end of draining, then bursts of
@@ -302,6 +314,19 @@ schedule moves and the calibrated energies of every crossing.
        with a probability of 5%, then 200 crossings with one lone nonzero
        channel among channels 0 to 7 (every fifth crossing empty), bit-exact
        against the model
+
+In ``registers_modes`` a write whose effect on the frames would depend on
+the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
+``LANE_EN`` and ``CLK_EN`` get the pattern only outside their fields.
+Pedestals and gains are written only while the lanes are disabled, ``ZS_THR``
+in zero suppression and ``QOFFSET`` in encoder mode likewise. The two trigger
+thresholds get bit 19 as the inverse of bit 18, so both the pattern and its
+complement lie above the largest score (16 x 128^2) and no trigger bit or
+count depends on when they land. ``SWAP`` is written without byte 0, so no
+swap is armed. Before the saved values return, ``PRESCALE`` is set to 1 for
+three encoder crossings, which brings the selection counter of the design and
+of the model back to 0 after pattern writes that may have reached them a
+crossing apart.
 
 The pattern generator's 5% occupancy gives 5% of channels a small nonzero
 energy, and most of those energies fall below their pedestals, so they never
@@ -749,6 +774,28 @@ against its own count of flips instead.
        counter may move, by exactly one per flip. The unit is then woken
        (clock enable set, mode selected, data on the lanes) and every frame
        and every read-back of the flipped registers must match the model.
+   * - ``top.upset_idle_units``
+     - Every configuration register of the target list (two calibration
+       channels of the 64 or 32) and two control registers of every unit,
+       drawn from the list, each in a setting where its unit is idle. The
+       global, timing, link, decoder, bypass and formatter registers are
+       flipped in encoder mode with the bypass clock off, the trigger,
+       encoder, requantization and weight store registers in top-12 with the
+       encoder and trigger clocks off and ``SCRUB`` at 0x4000 or more, and
+       the calibration, deskew and quantizer registers in top-12 with
+       ``LANE_EN`` at 0 and ``CLK_EN`` at 0x10. Each configuration register
+       is first written with a random value and then gets two flips of one
+       bit in two different copies. After each flip the copies must agree
+       two cycles later and again one crossing later, with no access to the
+       unit in between, and then the unit's own upset counter must have risen
+       by exactly one. All 13 counters are compared with the flips after each
+       setting, so no other unit may count. Every register of the map that a
+       flipped register holds, counters included, is read back against the
+       model at once and again after 10 encoder crossings. A run in which
+       the global, timing, link, calibration, trigger, bypass, formatter or
+       weight store unit gets no flip fails. ``top.upset_idle_units_long``
+       in ``make test-full`` takes every control register and three idle
+       crossings per flip.
    * - ``top.upset_scrub_bypass``
      - 32 flips into distinct mapped words, alternately of bank 0 and bank 1,
        one every 8 crossings, in zero-suppression and top-12 mode in turns of

@@ -163,6 +163,7 @@ module tb_top
 
   `include "upset.svh"
   `include "gate_tree.svh"
+  `include "upset_idle_units.svh"
 
   // ---------------------------------------------------------------------------
   // Per-cycle drive and sample
@@ -1256,6 +1257,7 @@ module tb_top
   `include "mode_phase.svh"
   `include "swap_cutoff.svh"
   `include "sparse.svh"
+  `include "registers_modes.svh"
 
   initial begin
     string name;
@@ -1296,6 +1298,8 @@ module tb_top
       "mode_phase": test_mode_phase();
       "swap_cutoff": test_swap_cutoff();
       "sparse": test_sparse();
+      "registers_modes": test_registers_modes();
+      "upset_idle_units": test_upset_idle_units();
       default: upset_run(name);
     endcase
     finish();
