@@ -1035,6 +1035,36 @@ crossings and at most 22 all-zero operand cycles in a row, and ``sparse_32_8``
 saw 1,705 among 38,400 (4.4%) and at most 23 in a row. Each took about 60 s
 of wall time.
 
+The register sweeps and the idle-unit upsets below were run on the RTL of
+3214705, seed 1, on the build of ``--quick``. In that RTL the trigger, bypass,
+formatter, timing unit and clock controller have no root gate yet, so these
+runs check their registers on the free clock and are meant to catch a root
+gate added there later.
+
+.. list-table:: Register sweeps and idle-unit upsets (``make test``)
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - CPU
+   * - ``top.registers_modes``
+     - Passes. 12 clock-enable settings over the three modes, 3,232 writes
+       and 3,528 reads, every response and read equal to the model, 1,814
+       frames without a difference
+     - 41.8 s
+   * - ``top.registers_modes_32_8``
+     - Passes. The same 12 settings, 2,284 writes and 2,592 reads, 1,374
+       frames without a difference
+     - 27.8 s
+   * - ``top.upset_idle_units``
+     - Passes. 60 flips (calibration 12, global 12, trigger 10, link 6,
+       weight store 4, and 2 each in the decoder, bypass, deskew, encoder,
+       formatter, quantizer, requantization and timing units), each repaired
+       within two cycles and counted exactly once in its own unit, 20
+       read-backs during the flips and 17 afterwards equal to the model, 245
+       frames without a difference
+     - 32.8 s
+
 Network check
 -------------
 
