@@ -1065,6 +1065,12 @@ gate added there later.
        frames without a difference
      - 32.8 s
 
+``top.upset_idle_units_long`` of ``make test-full`` was run once by hand with
+the arguments of its line in ``dv/tb/tests.txt``. It passes with 266 flips
+(link 93, weight store 32, calibration 30, trigger 19, global 17, deskew 15,
+decoder 14, timing 14, encoder 10, quantizer 7, requantization 6, formatter 6,
+bypass 3), 1,177 frames without a difference, in 184 s of CPU time.
+
 Network check
 -------------
 
