@@ -1063,7 +1063,7 @@ gate added there later.
        within two cycles and counted exactly once in its own unit, 20
        read-backs during the flips and 17 afterwards equal to the model, 245
        frames without a difference
-     - 32.8 s
+     - 32.8 s, and 46.1 s in a second run on the loaded machine
 
 ``top.upset_idle_units_long`` of ``make test-full`` was run once by hand with
 the arguments of its line in ``dv/tb/tests.txt``. It passes with 266 flips
