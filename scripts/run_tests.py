@@ -28,6 +28,12 @@ VERILATOR = [
     "lint/verilator.vlt", "-f", "rtl/sae.f", "-f", "dv/coverage/coverage.f",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# The testbench's initial process becomes one coroutine of about 300,000 lines
+# (25 MB of C++), which gcc compiles many times slower at -O1 than at -O0. Top
+# builds compile that file at -O0 and the rest of the model at -O1, which runs
+# the simulation about three times as fast. Generated files past this size
+# count as such a coroutine.
+LARGE_SOURCE = 8 * 1024 * 1024
 SEED = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 
 
@@ -80,14 +86,12 @@ def top_runs(full):
         fields = line.split()
         name, channels, latent = fields[0], fields[1], fields[2]
         build_flags, plusargs = split_build_flags(fields[3:])
-        # -O0 compiles about eight times faster than -O2, which outweighs the
-        # slower runs (2,000 crossings take about 25 s)
         runs.append({
             "name": "top." + name,
             "kind": "top",
             "build_key": "top.%s_%s" % (channels, latent) + "".join("." + f.strip("-+") for f in build_flags),
             "build": ["--top-module", "tb_top", "-GCHANNELS=" + channels, "-GLATENT=" + latent,
-                      "-f", "dv/tb/tb.f", "-MAKEFLAGS", "OPT_FAST=-O0"] + build_flags + extra,
+                      "-f", "dv/tb/tb.f", "-MAKEFLAGS", "OPT_FAST=-O1"] + build_flags + extra,
             "top": "tb_top",
             "args": plusargs,
         })
@@ -96,21 +100,13 @@ def top_runs(full):
             if arg.startswith("+timeout="):
                 runs[-1]["timeout"] = int(arg[len("+timeout="):])
         if name.startswith("upset"):
-            upset_build(runs[-1], channels, latent, full)
+            upset_build(runs[-1], channels, latent)
     return runs
 
 
-def upset_build(spec, channels, latent, full):
+def upset_build(spec, channels, latent):
     """Upset runs write design state through VPI, on a build whose targets are listed at build time."""
     key = "top.upset_%s_%s" % (channels, latent)
-    # Public variables make the campaign several times slower than the normal
-    # build, so the long runs of test-full get an optimized build in a folder of
-    # its own. We use -O1 because gcc at -O2 spends minutes on each generated
-    # function of 10,000 lines and more, and had not compiled the testbench's
-    # initial process (one coroutine of over 100,000 lines) after ten minutes.
-    if full:
-        key += ".O1"
-        spec["build"] = ["OPT_FAST=-O1" if flag == "OPT_FAST=-O0" else flag for flag in spec["build"]]
     spec["build_key"] = key
     mdir = os.path.join(BUILD, key)
     spec["build"] += ["--vpi", "dv/upset/upset.vlt", os.path.join(mdir, "upset_datapath.vlt")]
@@ -157,10 +153,24 @@ def call(cmd, log, env=None, pass_fds=(), wall=None):
     return proc.returncode, usage.ru_utime + usage.ru_stime, state["expired"]
 
 
+def large_sources(mdir, top):
+    """Writes a makefile that keeps the largest generated files at -O0, with the plain
+    header instead of the precompiled one, which gcc only takes at the level it was built with."""
+    rules = []
+    for name in sorted(os.listdir(mdir)):
+        path = os.path.join(mdir, name)
+        if name.endswith(".cpp") and not name.endswith("__Slow.cpp") and os.path.getsize(path) > LARGE_SOURCE:
+            target = name[:-len(".cpp")] + ".o"
+            rules.append("%s: override OPT_FAST = -O0\n" % target)
+            rules.append("%s: override VK_PCH_I_FAST = -include V%s__pch.h\n" % (target, top))
+    with open(os.path.join(mdir, "large_sources.mk"), "w") as f:
+        f.write("".join(rules))
+
+
 def build(mdir, top, args, log, env, pool, prepare=None):
     """Verilates, then compiles with make, whose compile jobs draw cores from the pool."""
     verilate = VERILATOR + ["-Mdir", mdir]
-    compile_cmd = ["make", "-C", mdir, "-f", "V%s.mk" % top]
+    compile_cmd = ["make", "-C", mdir, "-f", "V%s.mk" % top, "-f", "large_sources.mk"]
     words = iter(args)
     for word in words:
         if word == "-MAKEFLAGS":
@@ -175,6 +185,8 @@ def build(mdir, top, args, log, env, pool, prepare=None):
     steps = ([(prepare, None)] if prepare else []) + [(verilate, verilate_env), (compile_cmd, env)]
     with open(log, "w") as f:
         for cmd, cmd_env in steps:
+            if cmd is compile_cmd:
+                large_sources(mdir, top)
             f.write(" ".join(cmd) + "\n")
             f.flush()
             code, seconds, _ = call(cmd, f, cmd_env, (pool.read_fd, pool.write_fd))
