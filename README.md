@@ -165,7 +165,7 @@ against the C reference model) unless another target is named.
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
 | Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
-| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s. On c225f0f with eight jobs on 8 cores, shared with a layout and other test runs (load average 6 to 12), lint took 60 s, elab 61 s and `make test` 33.5 minutes (4,776 CPU seconds of builds and 6,011 of runs), and formal (72 s) and mutants (about 17 minutes at six jobs) ran afterwards, about 54 minutes in all. On 3caf496, which compiles the model at -O1, `make ci JOBS=2` under `taskset -c 6,7` (load average 11 to 14) ran lint in 63 s and elab in 66 s and was stopped in `make test` after 34 minutes with one of six top-level builds done; a two-core figure is only predicted (see Known issues) | 30 min on 8 cores, at most 80 min on 2 | `make ci` |
+| `make ci` duration | 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s. On c225f0f with eight jobs on 8 cores, shared with a layout and other test runs (load average 6 to 12), lint took 60 s, elab 61 s and `make test` 33.5 minutes (4,776 CPU seconds of builds and 6,011 of runs), and formal (72 s) and mutants (about 17 minutes at six jobs) ran afterwards, about 54 minutes in all. On 3caf496, which compiles the model at -O1, `make ci JOBS=2` under `taskset -c 6,7` (load average 11 to 14) ran lint in 63 s and elab in 66 s and was stopped in `make test` after 39 minutes with one of six top-level builds done; a two-core figure is only predicted (see Known issues) | 30 min on 8 cores, at most 80 min on 2 | `make ci` |
 
 ## Release state
 
@@ -340,11 +340,11 @@ Each line is one issue and its reason.
   time in builds and 6,011 s in runs), `make test` needs about 6,700 s of
   builds and 2,300 s of runs, at least 75 minutes on two cores, before
   `make mutants` (not measured on two cores) and about 4 minutes of lint,
-  elab and formal (63 s, 66 s and 122 s of CPU time on 3caf496 under
-  `taskset -c 6,7`, load average 11 to 13). The run factor is taken from
+  elab and formal (63 s and 66 s of wall time and 122 s of CPU time on
+  3caf496 under `taskset -c 6,7`, load average 11 to 13). The run factor is taken from
   `top.bitexact` and `top.swap_race` and has not been measured on the upset
   runs. We started `taskset -c 6,7 make ci JOBS=2` on 3caf496 at 10:06 (load
-  average 11 to 14) and stopped it 34 minutes in. Lint had taken 63 s and
+  average 11 to 14) and stopped it 39 minutes in. Lint had taken 63 s and
   elab 66 s. In `make test` the 64/16 build was done (864 s of CPU time,
   1,581 s of wall time, fresh compiler cache), the upset and 32/8 builds
   were under way and no run had finished, since our jobs got about half of
