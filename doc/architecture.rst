@@ -187,51 +187,86 @@ finish.
    * - calibration
      - root
      - its clock enable, a beat or commit in either stage, a register access,
-       or a copy mismatch in this or the previous cycle
+       or the configuration gate below it
    * - calibration
      - pedestal, gain and ``q_offset`` registers, below the root
-     - a register write, or a copy mismatch among them in this or the
-       previous cycle
+     - a register write
    * - deskew
      - root
-     - its clock enable, schedule work in flight (read point, empty period,
-       capture, gap counter, clear, stream), or a copy mismatch
+     - its clock enable, or schedule work in flight (read point, empty period,
+       capture, gap counter, clear, stream)
    * - quantizer
      - root
-     - a crossing is inside the quantizer, or a copy mismatch
+     - a crossing is inside the quantizer
    * - encoder
      - root
      - its clock enable, an issue, a multiply, pair or sum tag, or a result
-       still being serialized, or a copy mismatch
+       still being serialized
    * - encoder
      - array tree and accumulators, below the root
      - a nonzero operand at the multiply stage, a pair or sum activity flag in
        any column, or an accumulator clear
    * - requantization
-     - root, and a pipeline gate below it
-     - any tag or lane live flag, an incoming beat, a change of the weight
-       flags, a tag copy mismatch, or reset
+     - root
+     - its clock enable, or the pipeline gate below it
+   * - requantization
+     - pipeline, below the root
+     - any tag or lane live flag, an incoming beat, or a change of the weight
+       flags
    * - weight store
      - root
      - the encoder enable, init, a swap, array-port or maintenance work in
        flight, a due scrub, a counter event, a slow-control request or a
-       queued response, or a copy mismatch
+       queued response
    * - weight store
      - one write gate per bank, below the root
      - init, a write-back or a maintenance write to that bank
+   * - bypass
+     - root
+     - its clock enable, or a booked result (a flight entry, a deferred or
+       registered emit)
+   * - bypass
+     - each sort and merge stage of the top-12 tree, below the top-12 gate
+     - the stage takes a list
+   * - trigger
+     - root
+     - its clock enable, a square, sum or result tag, or a register access
+   * - trigger
+     - thresholds, prescale and zero-suppression threshold, below the root
+     - a register write
+   * - clock controller
+     - root
+     - a register access, a drain counter step, a swap request, or an upset in
+       any unit, which its upset counters must count
+   * - timing
+     - register file and the three event counters
+     - a register access or a counted event
 
-A copy mismatch anywhere below a gate opens it, so voter refresh and the upset
-counters work while a unit is idle. In calibration, deskew and the quantizer
-the gate also stays open for one cycle after the mismatch, because the refresh
-assertion of ``sae_tmr_reg`` samples on the gated clock and would otherwise
-take its next sample at an edge opened much later by another mismatch. A child's enable implies its
-parent's in the same cycle, and each module checks this with an assertion on
-the free clock. Only what must see every cycle stays on the free clock: the
-link receiver, which must keep lock, counters and window results of a disabled
-lane, the scrub pacing counter of the weight store, whose request opens the
-store's root, and the encoder's period counter and crossing registers. The
-trigger, bypass, formatter, timing and clock controller have no root gate yet,
-so their fine gates still sit on the free clock.
+Every gate in the table except the requantization root is a ``sae_unit_gate``.
+It also opens on a copy mismatch of any triplicated register below it, for one
+more cycle after the mismatch, and while reset is asserted. The mismatch term
+keeps voter refresh and the upset counters working while a unit is idle. The
+extra cycle is there because the refresh and write checks of ``sae_tmr_reg``
+sample on the gated clock, and without it their next sample could fall on an
+edge opened much later by another mismatch. The hold flop of a second-level
+gate runs on its parent's clock, which is open whenever the hold is set. A
+child's enable implies its parent's in the same cycle, and each module checks
+this with an assertion on the free clock.
+
+Only what must see every cycle stays on the free clock:
+
+- the link receiver, which must keep lock, counters and window results of a
+  disabled lane,
+- the scrub pacing counter of the weight store, whose request opens the
+  store's root,
+- the encoder's period counter and crossing registers,
+- the schedule of the timing unit (phase, BX, sequence, orbit, commands,
+  pulses, swap and events), which advances in every cycle,
+- the formatter. A frame leaves in every period of every mode and a booking
+  waits 64 cycles, so six or seven are pending at any time and a root would
+  shut only in the first cycles after reset. Its record buffers are read only
+  when their record is present, so the bypass read registers rest in encoder
+  mode and the encoder's in the bypass modes.
 
 The second level is storage. A word of a ``sae_regfile`` is clocked only when
 it is written, and the read register of the file only when it is read

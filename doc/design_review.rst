@@ -151,7 +151,7 @@ R2-6, and a review of the clock-gate tree added PG-1 to PG-5.
      - High
      - Every copy mismatch below a gate is ORed into that gate's enable, and
        the gate stays open one more cycle after it.
-     - ``top.upset_idle_config``: one copy of each unit's configuration flipped while the unit is idle, the copy repaired and counted exactly, then a second copy flipped. ``unit.front``: a calibration copy refreshed with the unit clock shut. The trigger, bypass and formatter have no unit gate yet (listed in the README).
+     - ``top.upset_idle_config``: one copy of each unit's configuration flipped while the unit is idle, the copy repaired and counted exactly, then a second copy flipped. ``top.upset_idle_units``: configuration and control copies of every unit flipped while that unit is idle, including the bypass, trigger, timing unit and clock controller, each repaired and counted once. ``unit.front``: a calibration copy refreshed with the unit clock shut. The formatter has no unit gate (it works in every cycle).
    * - PG-3
      - The scrub-interval counter sits under the weight store's gate, which
        stays shut in bypass because no scrub is due, so no scrub becomes due.

@@ -358,6 +358,17 @@ after the AR handshake) and up to three in flight in the others. Every read
 is compared with the model at its pass cycle. Two of the rounds run with the
 encoder clock off, where draining ends at C+15.
 
+``swap_bypass`` (64/16 and 32/8, ``swap_cutoff`` with ``+bypass``) covers a
+swap whose first crossings on the new bank are not encoder crossings. Each of
+its 12 rounds resets the links, arms a swap, changes to a bypass mode zero to
+two crossings before the cutoff and returns to encoder mode one to six
+crossings after it. One shadow-bank write is passed in C+59, which must end in
+SLVERR, or in C+60, which must end in OKAY, and every frame is compared with
+the model. An earlier design released the old bank only at the first read of
+an encoder crossing on the new bank, so it answered SLVERR up to C+89 and,
+after four bypass crossings, took the first encoder crossing for an old one
+and computed three frames on the old bank (``mode_phase`` on 64/16 showed it).
+
 Decoder properties
 ------------------
 
@@ -1035,11 +1046,9 @@ crossings and at most 22 all-zero operand cycles in a row, and ``sparse_32_8``
 saw 1,705 among 38,400 (4.4%) and at most 23 in a row. Each took about 60 s
 of wall time.
 
-The register sweeps and the idle-unit upsets below were run on the RTL of
-3214705, seed 1, on the build of ``--quick``. In that RTL the trigger, bypass,
-formatter, timing unit and clock controller have no root gate yet, so these
-runs check their registers on the free clock and are meant to catch a root
-gate added there later.
+The register sweeps and the idle-unit upsets below were first run on the RTL
+of 3214705, seed 1, on the build of ``--quick``, before the bypass, trigger,
+timing unit and clock controller had their gates.
 
 .. list-table:: Register sweeps and idle-unit upsets (``make test``)
    :header-rows: 1

@@ -125,13 +125,18 @@ against the C reference model) unless another target is named.
   registers only when read, and the array port, maintenance pipeline, encoder
   flags, bypass groups, formatter and trigger stages only while they hold
   work.
-- A clock-gate tree in calibration, deskew, quantization, the encoder,
-  requantization and the weight store: a root gate per unit that opens on
-  the unit's clock enable, work in flight, a register access or a copy
-  mismatch, with second-level gates ahead of the calibration registers, the
-  array's adder trees and accumulators, the requantization pipeline and the
-  writes of each weight bank. Scrubs are paced from the free clock. The
-  gates and their enables are described in `doc/architecture.rst`.
+- A clock-gate tree: a root gate per unit in calibration, deskew,
+  quantization, the encoder, requantization, the weight store, the bypass,
+  the trigger and the clock controller, and a gate on the timing unit's
+  register file. A root opens on the unit's clock enable, work in flight, a
+  register access or a copy mismatch below it (and for one cycle after the
+  mismatch). Second-level gates sit ahead of the calibration and trigger
+  configuration registers, the array's adder trees and accumulators, the
+  requantization pipeline, the writes of each weight bank and each stage of
+  the top-12 tree. Scrubs are paced from the free clock. The link receiver,
+  the timing schedule and the formatter stay on the free clock, because they
+  work in every cycle. The gates and their enables are described in
+  `doc/architecture.rst`.
 - Slow-control responses held in a register slave or in the weight store
   are triplicated, so no single upset changes a response (`top.upset_hold`).
 
