@@ -187,23 +187,18 @@ glue of the units past 40,000 cells, and the CI time on two cores.
 
 Each line is one issue and its reason.
 
-- The clock-gate tree of this state has not been measured. `make synth`,
-  `make power` and `make gate` were not run on its RTL, because a synthesis
-  of the previous state took over two and a half hours on this session's
-  loaded machine. `make power` now reports power per unit and instance with
-  the clock-pin share and the channel occupancy of each window, but it has
-  not yet run on a netlist, so no breakdown table exists. The trigger,
-  bypass, formatter, timing and clock controller have no root gate. One was
-  built for them and withdrawn, because `top.upset` then failed: `a_refresh`
-  and `a_write` of `sae_tmr_reg` sample on the gated clock, and after a flip
-  into a gated unit their next sample fell on an edge opened much later.
-  Calibration, deskew and the quantizer avoid this by keeping their gates
-  open one cycle after a mismatch. The real fix is to sample those
-  assertions on the free clock. In encoder mode the encoder's root never
-  shuts, the deskew root is open in almost every cycle while the schedule
-  runs, and with `SCRUB` at its reset value of 2 the weight store's root is
-  open nearly all the time in bypass modes (3 is the largest value that
-  still scrubs both banks within 250 crossings, 221).
+- The clock-gate tree of this state has not been measured with `make
+  power`, and no breakdown table exists yet. Every unit except the link
+  receiver and the formatter now has a root gate (`sae_unit_gate`, which
+  keeps the gate open one cycle after a copy mismatch, because the refresh
+  and write checks of `sae_tmr_reg` sample on the gated clock). That extra
+  cycle is a rule for the checks' sake, and sampling those checks on the
+  free clock would make it unnecessary. In encoder mode the encoder's root
+  never shuts, the deskew root is open in almost every cycle while the
+  schedule runs, and with `SCRUB` at its reset value of 2 the weight store's
+  root is open nearly all the time in bypass modes (3 is the largest value
+  that still scrubs both banks within 250 crossings, 221). The formatter and
+  the timing schedule work in every cycle and stay on the free clock.
 - The energy bus into the deskew register files still drops to zero on a
   zero word, because the lane beat carries no zero flag, and the link
   receiver loads zero words into its energy register.
@@ -230,13 +225,13 @@ Each line is one issue and its reason.
   because a write-back only returns the corrected copy of the word just read.
   The netlist is therefore checked from X over reset alone and compared from
   a seeded random start.
-- The smallest setup margin of `make synth` is +200.3 ps with an ideal clock
-  and no wires, at the gating check of the array port's read tag, whose latch
-  borrows on a 44-cell path from the encoder's layer-two serializer
-  (`u_l2_serial`) through the requantization unit. The worst flop path has
-  +232.2 ps over 48 cells from the same start into the weight banks' read
-  registers. Margins this small are likely to fail once wires and the clock
-  tree are added, and a unit-by-unit layout does not time paths between
+- The smallest setup margin of `make synth` on 4bf744d was +200.3 ps with
+  an ideal clock and no wires, at the gating check of the array port's read
+  tag, whose latch borrows on a 44-cell path from the encoder's layer-two
+  serializer (`u_l2_serial`) through the requantization unit. The worst flop
+  path had +232.2 ps over 48 cells from the same start into the weight banks'
+  read registers. Margins this small are likely to fail once wires and the
+  clock tree are added, and a unit-by-unit layout does not time paths between
   units.
 - The synthesized design is about 686,000 cells, three times the planned
   200,000 to 250,000. The weight store is 272,000 and the encoder 165,000.
@@ -248,21 +243,24 @@ Each line is one issue and its reason.
   derived clock and the multiclock flow rejects the latch path. The gates of
   the decoder's triplicated registers and their enables are therefore checked
   only in simulation (`a_write`, `a_refresh` and the bound decoder checker).
-- `make synth` now checks the port budgets of every laid-out unit and part,
+- `make synth` checks the port budgets of every laid-out unit and part,
   and the check fails. Its timing step ran once on its own, on the netlist of
   83199f4 (`syn/sta.tcl` at WC, ideal clock, no wires): of the 4,273 port
-  bits of the eight unit instances that the netlist keeps, 786 use more than
+  bits of the eight unit instances that the netlist kept, 786 use more than
   the 500 ps that the layout of the unit on the other side assumes
   (`requant` 281, `quant` 209, `link_rx` 127, `axil_decoder` 121,
   `clock_ctrl` 23, `timing` 19, `trigger` 6, at most 1,504 ps), so the unit
-  layouts are not yet a sound split of the top. The check also cannot pass on today's flow, because
-  synthesis flattens every module below the units, so 247 of the 255 laid-out
-  instances are not in the netlist and the check names them as missing.
-  `syn/keep.tcl` must keep those modules first. The worst known crossing path
-  (the encoder's layer-two serializer through requantization into the array
-  port's read-tag gate) is not cut yet. Registering the control fields of the
-  encoder's result beat one cycle early would start the bias read at a
-  register without moving L.
+  layouts are not yet a sound split of the top. `syn/keep.tcl` now keeps
+  every module that `syn/pnr` names, and all 255 laid-out instances survive
+  the flow's hierarchy steps in a Yosys run of those steps. The encoder's
+  result beats now leave a register (`sae_encoder_out`), which cuts the
+  encoder side of the worst known crossing path. Estimated on each module
+  synthesized alone (Yosys and OpenSTA, WC, ideal clock, no wires), the
+  requantization side of `bias_rd` still has about 750 ps of logic before
+  the array port's read-tag gate, and the pair adder that now sits in front
+  of the beat register puts about 620 ps behind the encoder columns' `total`
+  outputs. Cutting `bias_rd` needs the next beat's control one cycle early
+  on a new port, or one more bias stage with a cycle taken back elsewhere.
 - The weight store releases the old bank a fixed 59 cycles after a swap
   cutoff (15 with the encoder clock off), and the assertions of
   `sae_weight_swap` check that no read of an old crossing comes near the
@@ -354,7 +352,11 @@ Each line is one issue and its reason.
   elab 66 s. In `make test` the 64/16 build was done (864 s of CPU time,
   1,581 s of wall time, fresh compiler cache), the upset and 32/8 builds
   were under way and no run had finished, since our jobs got about half of
-  each core.
+  each core. Each of the six top-level builds compiles one coroutine of
+  309,000 lines (25 MB of C++) made from the testbench's initial block,
+  because Verilator inlines the testbench tasks at each call site, and that
+  file alone takes about 250 s of CPU time at -O0. Moving the bus and check
+  tasks into a class, whose methods are compiled once, has not been tried.
   On 5158968 we ran it
   with `taskset -c 6,7` on the shared machine (load average 14 at the start
   and 24 when we stopped it after 40 minutes, so that the changed upset runs
