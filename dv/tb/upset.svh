@@ -387,6 +387,7 @@
   bit  upset_frame_excused;
   int  upset_spoiled_frames[string];
   int  upset_datapath_flips[string];
+  int  upset_datapath_skipped[string];
   string upset_datapath_unit;
 
   // Called at the first difference of a frame or of its trigger word
@@ -403,6 +404,19 @@
 
   function automatic bit upset_in_tree(string name);
     return upset_starts(name, "u_dut.u_bypass.g_level[") || upset_starts(name, "u_dut.u_bypass.u_sort8.");
+  endfunction
+
+  // Whether the clock gate above a datapath unit's flops opens at the next edge
+  function automatic bit upset_root_open(string unit);
+    case (unit)
+      "deskew": return u_dut.u_deskew.u_unit_gate.en;
+      "quant": return u_dut.u_quant.u_unit_gate.en;
+      "encoder": return u_dut.u_encoder.u_unit_gate.en;
+      "requant": return u_dut.u_requant.u_pipe_gate.en;
+      "trigger": return u_dut.u_trigger.u_unit_gate.en;
+      "bypass": return u_dut.u_bypass.u_unit_gate.en;
+      default: return 1'b1;
+    endcase
   endfunction
 
   // Cycles with assertions off after a tree flip. A diagnostic run can set 2 and
@@ -446,6 +460,16 @@
       index = by_unit[unit][$urandom_range(by_unit[unit].size() - 1, 0)];
       bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
       wait_cycles($urandom_range(9, 0));
+
+      // A flop under a shut root keeps its flip until the unit runs again, and the
+      // hold check of a gated register would then compare it with the value from
+      // before the flip, long after the assertion window. So we flip only while
+      // the unit's root is open, and skip the flip if it stays shut.
+      for (int w = 0; w < 1000 && !upset_root_open(unit); w++) wait_cycles(1);
+      if (!upset_root_open(unit)) begin
+        upset_datapath_skipped[unit]++;
+        continue;
+      end
       upset_spoiled_bx = -1;
       upset_datapath_unit = unit;
 
@@ -470,6 +494,7 @@
       string line = "";
       foreach (upset_datapath_flips[unit])
         line = {line, $sformatf(" %s %0d/%0d", unit, upset_datapath_flips[unit], upset_spoiled_frames[unit])};
+      foreach (upset_datapath_skipped[unit]) line = {line, $sformatf(", %s skipped %0d", unit, upset_datapath_skipped[unit])};
       $display("upset datapath: crossings %0d, flips/spoiled frames by unit%s", (cycle - first_cycle) / 10, line);
       $display("upset datapath: frames %0d, latency checks %0d, mismatching output cycles %0d", frames_seen,
                latency_checks, mismatch_cycles);
