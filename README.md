@@ -162,10 +162,11 @@ against the C reference model) unless another target is named.
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
 | Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (c6767b6; M30 was moved to the old-crossing window of the released bank after its earlier line no longer existed, and the moved mutant was caught in its own run) | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this round's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | 686,472 cells, 103,158 um2, 123,191 flops, 5,961 latches; 99 minutes on a machine shared with four layouts and CI (4bf744d, the RTL of this state) | none | `make synth` |
-| Worst setup slack at WC (SS), ideal clock, no wires | +232.2 ps to flops, 0 ps to latches (met by borrowing), +200.3 ps at the clock-gating checks, +1,648.2 ps to outputs (4bf744d) | no negative slack | `make synth` |
-| Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (4bf744d) | no negative slack after layout | `make synth` |
-| Redundant copies kept by synthesis | 375 triplicated registers with 20,709 copies (6,903 bits x 3), 3 x 2 synchronizer flops, 1,987 clock gates with 5,961 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (4bf744d) | every copy | `make synth` |
+| Synthesis, default build | 704,964 cells, 107,132 um2, 124,906 flops, 6,177 latches, with every laid-out module kept as its own hierarchy; 82 minutes on a machine shared with `make ci` and a layout (9e267c1, the RTL of this state) | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | +541.0 ps to flops, 0 ps to latches (met by borrowing), +396.2 ps at the clock-gating checks, +1,649.5 ps to outputs (9e267c1) | no negative slack | `make synth` |
+| Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (9e267c1) | no negative slack after layout | `make synth` |
+| Redundant copies kept by synthesis | 387 triplicated registers with 21,669 copies (7,223 bits x 3), 3 x 2 synchronizer flops, 2,059 clock gates with 6,177 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (9e267c1) | every copy | `make synth` |
+| Unit port budgets | all 255 laid-out instances of 23 modules are in the netlist; 21,068 port bits on 128 buses use more than the 500 ps that the layout of the other side assumes, most of them at the weight banks' register files (12,665), the weight store's slow-control child (2,731) and the SECDED decoders (2,704); the worst far side is 1,878.5 ps, from the quantizer's `act_beat` into the weight store's root gate (9e267c1) | no port over budget | `make synth` |
 | Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7), `top_merge` (13,907, +963.0, +39.1; 83199f4, whose RTL of this part is unchanged here). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
@@ -176,12 +177,12 @@ against the C reference model) unless another target is named.
 
 This state is not named release 1.0. A release must have every feature of
 the requirements, no known data corruption or hang, and every check run on
-its own RTL. Still open are the two missed power targets and the clock-gate
-tree of the trigger, bypass, formatter, timing and clock controller, `make
-synth`, `make gate`, `make power` and `make test-full` on the RTL of this
-state, the unit port budgets of `make synth`, the layouts of `requant`,
-`formatter`, `weight_maintenance`, `weight_csr` and `encoder_out` and of the
-glue of the units past 40,000 cells, and the CI time on two cores.
+its own RTL. Still open are the two power targets, which have not been
+measured on the gate tree, `make power`, `make gate` and `make test-full` on
+the RTL of this state, the unit port budgets of `make synth`, the layouts of
+`requant`, `formatter`, `weight_maintenance`, `weight_csr` and `encoder_out`
+and of the glue of the units past 40,000 cells, and the CI time on two
+cores.
 
 ## Known issues
 
@@ -234,16 +235,15 @@ Each line is one issue and its reason.
   because a write-back only returns the corrected copy of the word just read.
   The netlist is therefore checked from X over reset alone and compared from
   a seeded random start.
-- The smallest setup margin of `make synth` on 4bf744d was +200.3 ps with
-  an ideal clock and no wires, at the gating check of the array port's read
-  tag, whose latch borrows on a 44-cell path from the encoder's layer-two
-  serializer (`u_l2_serial`) through the requantization unit. The worst flop
-  path had +232.2 ps over 48 cells from the same start into the weight banks'
-  read registers. Margins this small are likely to fail once wires and the
-  clock tree are added, and a unit-by-unit layout does not time paths between
-  units.
-- The synthesized design is about 686,000 cells, three times the planned
-  200,000 to 250,000. The weight store is 272,000 and the encoder 165,000.
+- The smallest setup margin of `make synth` on 9e267c1 is +396.2 ps with an
+  ideal clock and no wires, at the gating check of the weight store's root
+  gate, whose latch borrows on a 27-cell path from the decoder's write queue.
+  The worst flop path has +541.0 ps over 46 cells from the quantizer's output
+  control into the weight banks' read registers. These margins may not hold
+  once wires and the clock tree are added, and a unit-by-unit layout does not
+  time paths between units.
+- The synthesized design is about 705,000 cells, three times the planned
+  200,000 to 250,000. The weight store is 268,000 and the encoder 178,000.
   Units past 40,000 cells (weight bank, array port, encoder array, bypass,
   deskew) are not laid out whole, and paths that cross units are timed only
   by `make synth`.
@@ -253,23 +253,26 @@ Each line is one issue and its reason.
   the decoder's triplicated registers and their enables are therefore checked
   only in simulation (`a_write`, `a_refresh` and the bound decoder checker).
 - `make synth` checks the port budgets of every laid-out unit and part,
-  and the check fails. Its timing step ran once on its own, on the netlist of
-  83199f4 (`syn/sta.tcl` at WC, ideal clock, no wires): of the 4,273 port
-  bits of the eight unit instances that the netlist kept, 786 use more than
-  the 500 ps that the layout of the unit on the other side assumes
-  (`requant` 281, `quant` 209, `link_rx` 127, `axil_decoder` 121,
-  `clock_ctrl` 23, `timing` 19, `trigger` 6, at most 1,504 ps), so the unit
-  layouts are not yet a sound split of the top. `syn/keep.tcl` now keeps
-  every module that `syn/pnr` names, and all 255 laid-out instances survive
-  the flow's hierarchy steps in a Yosys run of those steps. The encoder's
-  result beats now leave a register (`sae_encoder_out`), which cuts the
-  encoder side of the worst known crossing path. Estimated on each module
-  synthesized alone (Yosys and OpenSTA, WC, ideal clock, no wires), the
-  requantization side of `bias_rd` still has about 750 ps of logic before
-  the array port's read-tag gate, and the pair adder that now sits in front
-  of the beat register puts about 620 ps behind the encoder columns' `total`
-  outputs. Cutting `bias_rd` needs the next beat's control one cycle early
-  on a new port, or one more bias stage with a cycle taken back elsewhere.
+  and the check fails, so the unit layouts are not yet a sound split of the
+  top. `syn/keep.tcl` now keeps every module that `syn/pnr` names, and the
+  synthesis of 9e267c1 holds all 255 laid-out instances. Of their port bits,
+  21,068 on 128 buses use more than the 500 ps that the layout of the unit
+  on the other side assumes. Most are inside the weight store: the read
+  addresses and enables of the 148 register files arrive up to 1,632 ps
+  after the clock, their read data feed up to 1,516 ps of logic, and the
+  slow-control child (2,731 bits) and the 42 SECDED decoders (2,704 bits)
+  sit between long paths on both sides. The enables of the root gates are
+  the other large group: the weight store's root enable collects the
+  quantizer's `act_beat`, the decoder's write request, the encoder's read
+  requests and beats, requantization's `bias_rd` and the clock controller's
+  enables, and ends up to 1,878.5 ps after the clock edge. The encoder's
+  result beats now leave a register (`sae_encoder_out`), which cut the
+  encoder side of the earlier worst path, but the pair adder in front of
+  that register puts logic behind the columns' `total` outputs (694 port bits
+  of the 32 columns are over budget). Registering the unit outputs that feed
+  root-gate enables and register-file addresses, or giving the layouts the
+  budgets that the block actually needs, are the two ways ahead, and
+  neither is done.
 - The weight store releases the old bank a fixed 59 cycles after a swap
   cutoff (15 with the encoder clock off), and the assertions of
   `sae_weight_swap` check that no read of an old crossing comes near the
