@@ -207,11 +207,10 @@ the hierarchy of the synthesis (not on a full ``make synth``):
        three units. ``units.rpt`` named every laid-out instance by the path of
        the elaboration, nested ones included (``u_regs/u_csr_slave``).
 
-A full synthesis has not yet run with this ``syn/keep.tcl``. A kept boundary
-stops constant propagation and the removal of unused logic between a part
-and its unit, so the cell count is likely to rise. In two more runs of the
-formatter alone without the 1,000-gate rule, it had 30,308 cells with its
-four register files kept and 24,778 with them flattened.
+The first full synthesis with this ``syn/keep.tcl`` (9e267c1) came to 704,964
+cells, against 686,472 for 4bf744d with the parts flattened, since a kept
+boundary stops constant propagation and the removal of unused logic between
+a part and its unit.
 
 ``syn/unit_budget.tcl`` runs at the end of the WC session and writes two times
 for every port bit into ``units.rpt``:
@@ -278,61 +277,172 @@ from an earlier ``make synth`` (the Makefile's own steps)::
 The summary then also fails on the missing BC reports unless the BC session
 is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 
-The timing step of the check has run once on the netlist of the design, the
-synthesis of 83199f4, with ``syn/sta.tcl`` at WC on its own (the report script
-was not run on it). The design that the flow keeps after flattening has 14
-modules, ``sae_top`` and its 13 units, so every part is flattened into its
-unit and the netlist holds only 8 of the 255 instances that ``syn/pnr``
-names. The check therefore fails on the other 247 instances. Of the 4,273
-port bits of the eight that remain, 786 use more than the 500 ps budget on
-the far side:
+The synthesis of 9e267c1 is the first with every laid-out module kept. All
+255 instances are in the netlist, and 21,068 port bits on 128 buses use more
+than the 500 ps budget on the far side. The summary lists each bus with the
+worst path through its worst bit. Most of the paths end at the enable latch
+of a clock gate (the weight store's root gate collects requests from five
+units) or run through the address and read-data ports of the weight banks'
+register files, so the unit layouts are not yet a sound split of the top.
 
-.. list-table:: Ports over budget on 83199f4 (``make synth`` timing step)
+.. list-table:: Unit ports on 9e267c1 (``make synth``)
    :header-rows: 1
 
-   * - Unit
+   * - Module
+     - Instances
+     - Port bits timed
+     - Latest output arrival (ps)
+     - Longest path from an input (ps)
      - Port bits over budget
-     - Largest time on the far side (ps)
-   * - ``requant``
-     - 281
-     - 1,278
-   * - ``quant``
-     - 209
-     - 1,343
-   * - ``link_rx``
-     - 127
-     - 1,504
-   * - ``axil_decoder``
-     - 121
-     - 906
-   * - ``clock_ctrl``
-     - 23
-     - 1,380
-   * - ``timing``
-     - 19
-     - 1,067
-   * - ``trigger``
-     - 6
-     - 802
-   * - ``formatter``
+   * - ``sae_axil_decoder``
+     - 1
+     - 485
+     - 716.7
+     - 1130.1
+     - 89
+   * - ``sae_clock_ctrl``
+     - 1
+     - 207
+     - 867.7
+     - 600.0
+     - 24
+   * - ``sae_csr_slave``
+     - 5
+     - 1,079
+     - 978.2
+     - 932.9
+     - 234
+   * - ``sae_encoder_column``
+     - 32
+     - 5,248
+     - 1170.2
+     - 1244.7
+     - 694
+   * - ``sae_encoder_hidden``
+     - 1
+     - 222
+     - 680.7
+     - 1189.6
+     - 16
+   * - ``sae_encoder_out``
+     - 1
+     - 978
+     - 316.8
+     - 591.1
+     - 776
+   * - ``sae_encoder_seq``
+     - 1
+     - 416
+     - 821.1
+     - 1758.3
+     - 187
+   * - ``sae_formatter``
+     - 1
+     - 959
+     - 661.0
+     - 1093.5
      - 0
-     -
-
-The worst path of each of the 33 buses over budget ends at a clock-gate latch
-or a triplicated register of the neighbouring unit, for example the
-layer-two serializer of the encoder through ``bias_rd`` of ``requant`` into the
-array port's read-tag gate. The unit layouts are therefore not yet a sound
-split of the top. The ports of the parts will be measured by the first
-``make synth`` with the new ``syn/keep.tcl``.
+   * - ``sae_link_align``
+     - 1
+     - 229
+     - 505.4
+     - 892.5
+     - 18
+   * - ``sae_link_lane``
+     - 8
+     - 776
+     - 674.4
+     - 730.0
+     - 229
+   * - ``sae_link_rx``
+     - 1
+     - 623
+     - 966.1
+     - 703.5
+     - 120
+   * - ``sae_quant``
+     - 1
+     - 585
+     - 533.3
+     - 938.0
+     - 209
+   * - ``sae_regfile``
+     - 148
+     - 16,476
+     - 101.9
+     - 415.7
+     - 12,665
+   * - ``sae_requant``
+     - 1
+     - 806
+     - 445.8
+     - 1660.2
+     - 80
+   * - ``sae_secded_dec``
+     - 42
+     - 8,820
+     - 1037.4
+     - 1439.2
+     - 2,704
+   * - ``sae_sort8``
+     - 1
+     - 348
+     - 185.1
+     - 514.0
+     - 1
+   * - ``sae_timing``
+     - 1
+     - 200
+     - 867.7
+     - 1499.0
+     - 21
+   * - ``sae_top_merge``
+     - 3
+     - 1,595
+     - 175.4
+     - 554.4
+     - 2
+   * - ``sae_trigger``
+     - 1
+     - 359
+     - 870.2
+     - 761.8
+     - 6
+   * - ``sae_weight_counters``
+     - 1
+     - 166
+     - 1375.4
+     - 1001.1
+     - 134
+   * - ``sae_weight_csr``
+     - 1
+     - 3,072
+     - 1399.1
+     - 1684.5
+     - 2,731
+   * - ``sae_weight_maintenance``
+     - 1
+     - 5,986
+     - 1261.5
+     - 1082.4
+     - 128
+   * - ``sae_zero_sup``
+     - 1
+     - 734
+     - 121.4
+     - 426.6
+     - 0
 
 Results
 ~~~~~~~
 
 These figures come from ``make synth`` at the default build on commit
-4bf744d, which has the clock gates, the registers written in every cycle
-built without a gate, ``sae_gated_reg`` and the STATUS change at a bank
-swap. Every netlist check passed. Timing uses ideal clocks and no wire load,
-so it says nothing yet about clock skew or routing.
+9e267c1, which has the clock-gate tree in every unit but the link receiver
+and the formatter, the registered result beats of the encoder and every
+laid-out module kept as its own hierarchy. Every netlist check passed, and
+the unit port budget check failed (see `Unit port budgets`_). Timing uses
+ideal clocks and no wire load, so it says nothing yet about clock skew or
+routing.
 
 .. list-table::
    :header-rows: 1
@@ -340,45 +450,40 @@ so it says nothing yet about clock skew or routing.
    * - Result
      - Figure
    * - Cells
-     - 686,472
+     - 704,964
    * - Area
-     - 103,158 um2
+     - 107,132 um2
    * - Flops, latches
-     - 123,191 flops, 5,961 latches (all in clock gates)
+     - 124,906 flops, 6,177 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +232.2 ps to flops, 0 ps to latches (met by borrowing), +200.3 ps at
-       the gating checks, +1,648.2 ps to outputs
+     - +541.0 ps to flops, 0 ps to latches (met by borrowing), +396.2 ps at
+       the gating checks, +1,649.5 ps to outputs
    * - Worst hold slack
      - +32.3 ps at BC, +35.3 ps at WC
    * - Worst setup slack at BC
-     - +187.8 ps
+     - +341.9 ps
    * - Unconstrained data pins or outputs
      - none
    * - Redundant copies found
-     - all 20,709 register copies (375 ``sae_tmr_reg``, 6,903 bits), 3 x 2
+     - all 21,669 register copies (387 ``sae_tmr_reg``, 7,223 bits), 3 x 2
        synchronizer flops, 52,992 weight-store flops
    * - Clock-gate latches found
-     - 3 latches in each of the 1,987 ``sae_clock_gate`` instances
+     - 3 latches in each of the 2,059 ``sae_clock_gate`` instances
    * - Run time
-     - 99 minutes (5,933 s) on a machine shared with four layouts and a CI
-       run, most of it in ABC
+     - 82 minutes (4,918 s) on a machine shared with a ``make ci`` run and a
+       layout, most of it in ABC
 
-The worst paths start at the layer-two serializer of the encoder
-(``u_encoder/u_out.u_l2_serial``). One reaches the enable latches of the
-clock gate of the array port's read tag
-(``u_weight_store/u_array_port.u_read_tag``) in 44 cells, through the
-requantization unit's bias read. That latch borrows 957.5 ps, and the gating
-check behind it is left with +200.3 ps, the smallest setup margin in the
-design. The other ends at the read registers of the weight banks, 48 cells
-deep, with +232.2 ps. Both paths cross three units, so only ``make synth``
-times them, and they are the first to watch once wires and the clock tree
-are added.
+The smallest margin is now at the root gate of the weight store. Its enable
+latch borrows on a 27-cell path from the decoder's write queue, and the
+gating check behind it keeps +396.2 ps. The worst flop paths run 46 cells
+from the quantizer's output control into the read registers of the weight
+banks (+544.5 ps) and 24 cells from the array's multiply tag into the pair
+registers of the columns (+541.0 ps). The earlier worst path, from the
+encoder's layer-two serializer through requantization into the array port's
+read-tag gate (+200.3 ps on 4bf744d), now starts at the registered result
+beat.
 
-The earlier run on b7dccd1 failed the latch check, because 29 clock gates of
-registers written in every cycle came out of synthesis without their
-latches. Those registers are now built without a gate.
-
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, 4bf744d)
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, 9e267c1)
    :header-rows: 1
 
    * - Unit
@@ -392,75 +497,75 @@ latches. Those registers are now built without a gate.
      - 6
      - 0
    * - ``u_axil_decoder``
-     - 5,190
-     - 899
+     - 5,166
+     - 903
      - 1,290
      - 42
    * - ``u_bypass``
-     - 49,833
-     - 6,953
-     - 8,162
-     - 18
+     - 57,912
+     - 8,021
+     - 8,827
+     - 93
    * - ``u_calib``
-     - 39,467
-     - 5,884
-     - 6,772
-     - 483
+     - 39,225
+     - 5,900
+     - 6,864
+     - 492
    * - ``u_clock_ctrl``
-     - 6,511
-     - 1,107
-     - 1,484
-     - 57
+     - 6,712
+     - 1,156
+     - 1,558
+     - 63
    * - ``u_deskew``
-     - 48,848
-     - 8,158
-     - 12,719
-     - 1,995
+     - 48,428
+     - 8,346
+     - 12,936
+     - 1,998
    * - ``u_encoder``
-     - 164,628
-     - 19,764
-     - 6,295
-     - 168
+     - 177,617
+     - 21,155
+     - 6,131
+     - 180
    * - ``u_formatter``
-     - 27,883
-     - 5,201
-     - 9,037
+     - 26,925
+     - 5,179
+     - 9,049
      - 132
    * - ``u_link_rx``
-     - 24,539
-     - 4,196
-     - 5,592
-     - 132
+     - 26,119
+     - 4,350
+     - 5,665
+     - 135
    * - ``u_quant``
-     - 3,865
-     - 598
-     - 734
-     - 39
+     - 4,359
+     - 658
+     - 759
+     - 114
    * - ``u_requant``
-     - 33,341
-     - 4,003
-     - 1,912
-     - 42
+     - 33,368
+     - 4,009
+     - 1,913
+     - 51
    * - ``u_timing``
-     - 3,429
-     - 526
-     - 620
-     - 24
+     - 3,711
+     - 575
+     - 694
+     - 30
    * - ``u_trigger``
-     - 7,013
-     - 995
-     - 1,047
-     - 45
+     - 7,502
+     - 1,073
+     - 1,123
+     - 54
    * - ``u_weight_store``
-     - 271,910
-     - 44,872
-     - 67,521
-     - 2,784
+     - 267,905
+     - 45,804
+     - 68,091
+     - 2,793
    * - total
-     - 686,472
-     - 103,158
-     - 123,191
-     - 5,961
+     - 704,964
+     - 107,132
+     - 124,906
+     - 6,177
 
 Limitations
 ~~~~~~~~~~~
