@@ -368,7 +368,11 @@ Each line is one issue and its reason.
   309,000 lines (25 MB of C++) made from the testbench's initial block,
   because Verilator inlines the testbench tasks at each call site, and that
   file alone takes about 250 s of CPU time at -O0. Moving the bus and check
-  tasks into a class, whose methods are compiled once, has not been tried.
+  tasks into a class, whose methods are compiled once, was tried outside
+  this state: it cut the coroutine to about 103,000 lines and the upset
+  build from 1,284 to 791 CPU seconds, and nine runs passed with it, but it
+  changed the random stimulus of `top.upset` for a reason not yet found, so
+  it is not merged.
   On 5158968 we ran it
   with `taskset -c 6,7` on the shared machine (load average 14 at the start
   and 24 when we stopped it after 40 minutes, so that the changed upset runs
