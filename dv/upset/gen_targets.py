@@ -262,6 +262,7 @@ def main():
                 elif unit in DATAPATH_UNITS and state not in NOT_DATAPATH:
                     group = "datapath"
                 elif kind in UNPROTECTED:
+                    # a unit gate's hold flop in a unit without a class of its own
                     group = UNPROTECTED[kind]
                 else:
                     unclassed.append(target)

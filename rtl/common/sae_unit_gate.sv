@@ -1,5 +1,6 @@
-// Root clock gate of a unit. It opens on the unit's own activity, on a copy
-// mismatch of any triplicated register below it and while reset is asserted.
+// Clock gate of a unit, or of a group inside it that holds triplicated
+// registers. It opens on the group's own activity, on a copy mismatch of any
+// triplicated register below it and while reset is asserted.
 // After a mismatch it stays open for one more cycle, so the refresh is always
 // followed by an edge at which the copies are seen to agree.
 module sae_unit_gate (
