@@ -9,15 +9,8 @@ setattr -set keep 1 a:keep %ci1 t:* %i
 setattr -unset keep w:* a:keep %i
 
 # Laid-out modules
-set laid_out {}
-foreach config [glob -nocomplain [file join [file dirname [info script]] pnr *.mk]] {
-  set handle [open $config]
-  if {[regexp -line {^export DESIGN_NAME\s*=\s*(\S+)} [read $handle] -> name]} {
-    lappend laid_out $name
-  }
-  close $handle
-}
-if {![llength $laid_out]} {
+source [file join [file dirname [info script]] units.tcl]
+if {![llength $unit_modules]} {
   error "keep.tcl: no DESIGN_NAME in syn/pnr/*.mk"
 }
 
@@ -32,7 +25,7 @@ if {![llength $laid_out]} {
 set top $::env(DESIGN_NAME)
 foreach module [tee -q -s result.string select -list-mod *] {
   set unit [regexp "^\[^\$\]+\\\$${top}\\.\[^.\]+\$" $module]
-  set part [expr {[regexp {^([^$]+)\$} $module -> definition] && $definition in $laid_out}]
+  set part [expr {[regexp {^([^$]+)\$} $module -> definition] && $definition in $unit_modules}]
   if {$unit || $part} {
     rtlil::set_attr -mod -uint $module keep_hierarchy 1
   }

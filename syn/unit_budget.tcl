@@ -4,15 +4,8 @@ set budget_in  $::in_max
 set budget_out $::out_max
 set period [get_property [get_clocks clk] period]
 
-# Laid-out modules
-set unit_modules {}
-foreach config [lsort [glob -nocomplain [file join [file dirname [info script]] pnr *.mk]]] {
-  set handle [open $config]
-  if {[regexp -line {^export DESIGN_NAME\s*=\s*(\S+)} [read $handle] -> module]} {
-    lappend unit_modules $module
-  }
-  close $handle
-}
+# Laid-out modules and their port budgets
+source [file join [file dirname [info script]] units.tcl]
 if {![llength $unit_modules]} {
   puts "Error: no unit settings in syn/pnr"
   exit 1
