@@ -410,7 +410,8 @@ UNIT_LINE_RES = {
     "module": re.compile(r"^module (\S+)$"),
     "instance": re.compile(r"^instance (\S+) (\S+)$"),
     "port": re.compile(r"^port (\S+) (\S+) (input|output) (cell|port|clock|open|drivers=\d+) "
-                       + TIME + " " + TIME + "$"),
+                       + TIME + " " + TIME + r" (\d+(?:\.\d+)?)$"),
+    "link": re.compile(r"^link (\S+) (\S+)$"),
     "path": re.compile(r"^path (\S+) (\S+) (\S+)$"),
 }
 
@@ -433,7 +434,7 @@ def time_or_none(text):
 
 
 def read_units(directory, modules, elab, top):
-    """Parse units.rpt and return (budgets, instances, ports, paths)."""
+    """Parse units.rpt and return (default budgets, instances, ports, links, paths)."""
     lines = read_report(directory, "units.rpt")
     if lines is None:
         return None
@@ -441,6 +442,7 @@ def read_units(directory, modules, elab, top):
     listed = []
     instances = {}
     ports = []
+    links = []
     paths = {}
     for number, line in enumerate(lines[1:-1], 2):
         kind = line.split(" ", 1)[0]
@@ -455,13 +457,16 @@ def read_units(directory, modules, elab, top):
         elif kind == "instance":
             instances[match.group(1)] = match.group(2)
         elif kind == "port":
-            instance, name, direction, source, before, after = match.groups()
+            instance, name, direction, source, before, after, limit = match.groups()
             if instance not in instances:
                 fail(f"units.rpt:{number}: port of unlisted instance {instance}")
                 continue
             ports.append({"instance": instance, "module": instances[instance], "name": name,
                           "direction": direction, "source": source,
-                          "before": time_or_none(before), "after": time_or_none(after)})
+                          "before": time_or_none(before), "after": time_or_none(after),
+                          "budget": float(limit)})
+        elif kind == "link":
+            links.append(match.groups())
         else:
             pin, start, end = match.groups()
             paths[pin] = (start, end)
@@ -482,20 +487,33 @@ def read_units(directory, modules, elab, top):
         if missing:
             fail(f"units: {len(missing)} of {len(expected[module])} instances of {module} are "
                  f"not in the netlist (flattened by synthesis?), for example {missing[0]}")
-    return budget, instances, ports, paths
+    return budget, instances, ports, links, paths
 
 
-def over_budget(port, budget_in, budget_out):
-    """Time the far side of a port uses beyond the budget the layout assumes."""
+def port_sides(port):
+    """Far and near side of a port (None where it has no path or is not checked)."""
+    if port["source"] == "clock":
+        return None, None
     if port["direction"] == "input":
-        if port["source"] != "cell" or port["before"] is None:
-            return None
-        used = port["before"] - budget_in
-    else:
-        if port["after"] is None:
-            return None
-        used = port["after"] - budget_out
-    return used if used > 0.05 else None
+        far = port["before"] if port["source"] == "cell" else None
+        return far, port["after"]
+    return port["after"], port["before"]
+
+
+def port_margins(port, period):
+    """Margin of the far side to the budget and of the near side to the rest of the period."""
+    far, near = port_sides(port)
+    far_margin = None if far is None else port["budget"] - far
+    near_margin = None if near is None else period - port["budget"] - near
+    return far_margin, near_margin
+
+
+def smaller(first, second):
+    if first is None:
+        return second
+    if second is None:
+        return first
+    return min(first, second)
 
 
 def bus_name(name):
@@ -503,69 +521,132 @@ def bus_name(name):
 
 
 def report_units(units):
-    (budget_in, budget_out, period), instances, ports, paths = units
+    (budget_in, budget_out, period), instances, ports, links, paths = units
+    default = {"input": budget_in, "output": budget_out}
     modules = defaultdict(lambda: {"instances": set(), "ports": 0, "timed": 0, "clock": 0,
-                                   "out_arrival": None, "in_path": None, "over": 0})
-    groups = {}
+                                   "listed": 0, "budgets": set(), "far": None, "near": None,
+                                   "over": 0})
+    buses = {}
+    budgets = {}
     for port in ports:
         row = modules[port["module"]]
         row["instances"].add(port["instance"])
         row["ports"] += 1
+        budgets[f"{port['instance']}/{port['name']}"] = (port["direction"], port["budget"])
         if port["source"] == "clock":
             row["clock"] += 1
             continue
         if port["before"] is not None or port["after"] is not None:
             row["timed"] += 1
-        inner = port["before"] if port["direction"] == "output" else port["after"]
-        key = "out_arrival" if port["direction"] == "output" else "in_path"
-        if inner is not None and (row[key] is None or inner > row[key]):
-            row[key] = inner
-        used = over_budget(port, budget_in, budget_out)
-        if used is None:
+        if port["budget"] != default[port["direction"]]:
+            row["listed"] += 1
+        row["budgets"].add(port["budget"])
+        far_margin, near_margin = port_margins(port, period)
+        row["far"] = smaller(row["far"], far_margin)
+        row["near"] = smaller(row["near"], near_margin)
+        if far_margin is None and near_margin is None:
             continue
-        row["over"] += 1
-        group = groups.setdefault((port["module"], bus_name(port["name"]), port["direction"]),
-                                  {"bits": 0, "instances": set(), "worst": None})
-        group["bits"] += 1
-        group["instances"].add(port["instance"])
-        if group["worst"] is None or used > group["worst"][0]:
-            group["worst"] = (used, port)
+        key = (port["module"], bus_name(port["name"]), port["direction"])
+        bus = buses.setdefault(key, {"bits": 0, "over": 0, "instances": set(), "budgets": set(),
+                                     "far": None, "near": None, "worst": None})
+        bus["bits"] += 1
+        bus["budgets"].add(port["budget"])
+        bus["far"] = smaller(bus["far"], far_margin)
+        bus["near"] = smaller(bus["near"], near_margin)
+        margin = smaller(far_margin, near_margin)
+        if margin < -0.05:
+            row["over"] += 1
+            bus["over"] += 1
+            bus["instances"].add(port["instance"])
+            if bus["worst"] is None or margin < bus["worst"][0]:
+                bus["worst"] = (margin, port)
 
     def show(value):
         return "-" if value is None else f"{value:.1f}"
 
-    print(f"Unit ports: {len(instances)} instances of {len(modules)} laid-out modules, "
-          f"budget {budget_in:.0f} ps before an input and {budget_out:.0f} ps after an output")
+    def span(values):
+        low, high = min(values), max(values)
+        return f"{low:.0f}" if low == high else f"{low:.0f} to {high:.0f}"
+
+    print(f"Unit ports: {len(instances)} instances of {len(modules)} laid-out modules. "
+          f"A port takes its budget from syn/budgets.tcl, or {budget_in:.0f} ps before an input "
+          f"and {budget_out:.0f} ps after an output. The far side must fit in the budget and "
+          f"the near side in the rest of the {period:.0f} ps period.")
     print()
-    print("| Module | Instances | Ports | Timed | Latest output arrival (ps) "
-          "| Longest path from an input (ps) | Ports over budget |")
-    print("|---|---:|---:|---:|---:|---:|---:|")
+    print("| Module | Instances | Ports | Timed | Listed | Budgets (ps) "
+          "| Far-side margin (ps) | Near-side margin (ps) | Ports over budget |")
+    print("|---|---:|---:|---:|---:|---:|---:|---:|---:|")
     for module in sorted(modules):
         row = modules[module]
+        budget_span = span(row["budgets"]) if row["budgets"] else "-"
         print(f"| {module} | {len(row['instances'])} | {row['ports']} | {row['timed']} "
-              f"| {show(row['out_arrival'])} | {show(row['in_path'])} | {row['over']} |")
+              f"| {row['listed']} | {budget_span} | {show(row['far'])} | {show(row['near'])} "
+              f"| {row['over']} |")
     print()
-    if not groups:
+
+    # Tightest buses
+    tightest = sorted(buses.items(), key=lambda item: smaller(item[1]["far"], item[1]["near"]))
+    print("Ports with the smallest margin on either side, by bus:")
+    print()
+    print("| Module | Port | Direction | Bits | Budget (ps) | Far-side margin (ps) "
+          "| Near-side margin (ps) |")
+    print("|---|---|---|---:|---:|---:|---:|")
+    for (module, bus_label, direction), bus in tightest[:10]:
+        print(f"| {module} | {bus_label} | {direction} | {bus['bits']} | {span(bus['budgets'])} "
+              f"| {show(bus['far'])} | {show(bus['near'])} |")
+    print()
+
+    # Nets between two units
+    #
+    # Both ends of a net take their budgets from the same times, so the driver
+    # must be ready (period less its output budget) no later than the receiver
+    # assumes (its input budget). Only nets without glue are compared. A net
+    # with the SDC's values at both ends is counted but not checked. There the
+    # two layouts may claim 1,500 ps of the same period, and only the far-side
+    # check above holds each of them to its share.
+    late = []
+    uniform = 0
+    for driver, receiver in links:
+        if driver not in budgets or receiver not in budgets:
+            fail(f"units.rpt: link {driver} {receiver} names an unlisted port")
+            continue
+        if budgets[driver][1] == budget_out and budgets[receiver][1] == budget_in:
+            uniform += 1
+            continue
+        gap = period - budgets[driver][1] - budgets[receiver][1]
+        if gap > 0.05:
+            late.append((gap, driver, receiver))
+    print(f"Nets from a unit output straight to a unit input: {len(links)}. "
+          f"{len(links) - uniform} have a listed budget at one end or both, and on "
+          f"{len(late)} of them the driver may be later than the receiver assumes. "
+          f"{uniform} keep the SDC's values at both ends and are not compared.")
+    print()
+    for gap, driver, receiver in sorted(late, reverse=True)[:10]:
+        fail(f"unit budget: {driver} may be ready {gap:.0f} ps after {receiver} assumes")
+
+    over = [(key, bus) for key, bus in buses.items() if bus["over"]]
+    if not over:
         return
-    print("Unit ports whose far side uses more than the budget, by bus, with the worst path "
-          "through the worst bit (times before and after that port):")
+    print("Unit ports over budget on either side, by bus, with the worst path through the "
+          "worst bit (times before and after that port):")
     print()
-    print("| Module | Port | Direction | Bits | Instances | Worst port | Before (ps) | After (ps) "
-          "| Start point | End point |")
-    print("|---|---|---|---:|---:|---|---:|---:|---|---|")
-    ordered = sorted(groups.items(), key=lambda item: -item[1]["worst"][0])
-    for (module, bus, direction), group in ordered:
-        used, port = group["worst"]
+    print("| Module | Port | Direction | Bits | Instances | Worst port | Budget (ps) | Before (ps) "
+          "| After (ps) | Far-side margin (ps) | Near-side margin (ps) | Start point | End point |")
+    print("|---|---|---|---:|---:|---|---:|---:|---:|---:|---:|---|---|")
+    for (module, bus_label, direction), bus in sorted(over, key=lambda item: item[1]["worst"][0]):
+        margin, port = bus["worst"]
+        far_margin, near_margin = port_margins(port, period)
         pin = f"{port['instance']}/{port['name']}"
         if pin not in paths:
             fail(f"units.rpt: no path through {pin}")
         start, end = paths.get(pin, ("-", "-"))
-        print(f"| {module} | {bus} | {direction} | {group['bits']} | {len(group['instances'])} "
-              f"| {pin} | {show(port['before'])} | {show(port['after'])} | {start} | {end} |")
-        side, limit = ("before", budget_in) if direction == "input" else ("after", budget_out)
-        fail(f"unit budget: {module} {direction} {bus} ({group['bits']} bits in "
-             f"{len(group['instances'])} instances) has up to {used + limit:.1f} ps {side} "
-             f"the port, budget {limit:.0f} ps")
+        print(f"| {module} | {bus_label} | {direction} | {bus['over']} | {len(bus['instances'])} "
+              f"| {pin} | {port['budget']:.0f} | {show(port['before'])} | {show(port['after'])} "
+              f"| {show(far_margin)} | {show(near_margin)} | {start} | {end} |")
+        side = "far" if far_margin is not None and far_margin <= margin else "near"
+        fail(f"unit budget: {module} {direction} {bus_label} ({bus['over']} bits in "
+             f"{len(bus['instances'])} instances) is {-margin:.1f} ps over on its {side} side "
+             f"at {pin}, budget {port['budget']:.0f} ps")
     print()
 
 

@@ -16,15 +16,70 @@ set out_max 500
 set out_min 0
 
 set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
 
+# Budgets of a laid-out unit
+#
+# A unit laid out alone takes the maximum delays of its listed ports from
+# syn/budgets.tcl, which make synth derives from the whole netlist. The flow
+# reads a copy of this file from its results folder, so the table is found
+# next to SDC_FILE. The block itself (sae_top) has no entries.
+set input_groups [dict create]
+set output_groups [dict create]
+if {[info exists ::env(DESIGN_NAME)] && [info exists ::env(SDC_FILE)]} {
+  source [file join [file dirname $::env(SDC_FILE)] budgets.tcl]
+  foreach entry $port_budgets {
+    lassign $entry module direction name first last budget
+    if {$module ne $::env(DESIGN_NAME)} {
+      continue
+    }
+    if {$first eq "-"} {
+      set names [list $name]
+    } else {
+      set names {}
+      for {set bit $first} {$bit <= $last} {incr bit} {
+        lappend names "$name\[$bit\]"
+      }
+    }
+    set ports {}
+    foreach port_name $names {
+      lappend ports {*}[get_ports -quiet $port_name]
+    }
+    if {[llength $ports]} {
+      dict lappend ${direction}_groups $budget {*}$ports
+      puts "constraints: $direction $name $first $last budget $budget ps on [llength $ports] ports"
+    }
+  }
+}
+
+proc group_ports {groups all default} {
+  set listed [dict create]
+  dict for {budget ports} $groups {
+    foreach port $ports { dict set listed [get_full_name $port] 1 }
+  }
+  set rest {}
+  foreach port $all {
+    if {![dict exists $listed [get_full_name $port]]} { lappend rest $port }
+  }
+  if {[llength $rest]} {
+    dict lappend groups $default {*}$rest
+  }
+  return $groups
+}
+set input_groups [group_ports $input_groups $inputs $in_max]
+set output_groups [group_ports $output_groups $outputs $out_max]
+
+dict for {budget ports} $input_groups {
+  set_input_delay -clock clk -max $budget $ports
+}
 if {[llength $inputs]} {
-  set_input_delay -clock clk -max $in_max $inputs
   set_input_delay -clock clk -min $in_min $inputs
 }
 
-set outputs [all_outputs]
+dict for {budget ports} $output_groups {
+  set_output_delay -clock clk -max $budget $ports
+}
 if {[llength $outputs]} {
-  set_output_delay -clock clk -max $out_max $outputs
   set_output_delay -clock clk -min $out_min $outputs
 }
 
@@ -102,12 +157,16 @@ if {[info exists ::env(SAE_TIME_RESETS)] && $::env(SAE_TIME_RESETS) == 1
 
   if {[llength $reference_pin]} {
     puts "constraints: port delays from [get_full_name $reference_pin]"
+    dict for {budget ports} $input_groups {
+      set_input_delay -clock clk -max $budget -reference_pin $reference_pin $ports
+    }
     if {[llength $inputs]} {
-      set_input_delay -clock clk -max $in_max -reference_pin $reference_pin $inputs
       set_input_delay -clock clk -min $in_min -reference_pin $reference_pin $inputs
     }
+    dict for {budget ports} $output_groups {
+      set_output_delay -clock clk -max $budget -reference_pin $reference_pin $ports
+    }
     if {[llength $outputs]} {
-      set_output_delay -clock clk -max $out_max -reference_pin $reference_pin $outputs
       set_output_delay -clock clk -min $out_min -reference_pin $reference_pin $outputs
     }
   }

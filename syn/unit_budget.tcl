@@ -11,6 +11,26 @@ if {![llength $unit_modules]} {
   exit 1
 }
 
+source [file join [file dirname [info script]] budgets.tcl]
+set budgets [dict create]
+foreach entry $port_budgets {
+  lassign $entry module direction name first last budget
+  if {$first eq "-"} {
+    dict set budgets [list $module $direction $name] $budget
+    continue
+  }
+  for {set bit $first} {$bit <= $last} {incr bit} {
+    dict set budgets [list $module $direction "$name\[$bit\]"] $budget
+  }
+}
+
+proc port_budget {module direction name} {
+  global budgets budget_in budget_out
+  set key [list $module $direction $name]
+  if {[dict exists $budgets $key]} { return [dict get $budgets $key] }
+  return [expr {$direction eq "input" ? $budget_in : $budget_out}]
+}
+
 # get_property parses its options on every call, which took most of the run
 # time over some 50,000 port bits, so the loops read properties directly.
 proc property {object name} {
@@ -210,6 +230,28 @@ proc find_units {parent} {
   return $found
 }
 
+# Unit outputs on the net of a unit input, when no glue sits between them
+proc driving_ports {port} {
+  global unit_instances
+  set found {}
+  set iterator [$port connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {[$other is_hierarchical] && [property $other direction] eq "output"
+        && [dict exists $unit_instances [property [$other instance] full_name]]} {
+      lappend found [property $other full_name]
+    }
+  }
+  $iterator finish
+  return $found
+}
+
+set units [find_units [sta::top_instance]]
+set unit_instances [dict create]
+foreach entry $units {
+  dict set unit_instances [property [lindex $entry 0] full_name] [lindex $entry 1]
+}
+
 write_report units.rpt {
   puts "budget $budget_in $budget_out period $period"
   foreach module $unit_modules {
@@ -217,7 +259,7 @@ write_report units.rpt {
   }
 
   set worst [dict create]
-  foreach entry [find_units [sta::top_instance]] {
+  foreach entry $units {
     lassign $entry instance module
     set inside [property $instance full_name]
     puts "instance $inside $module"
@@ -227,17 +269,32 @@ write_report units.rpt {
       set port [$iterator next]
       set direction [property $port direction]
       set name [property $port name]
+      set budget [port_budget $module $direction $name]
       lassign [port_times $port $inside] source before after driver load
       set before [format_time $before]
       set after [format_time $after]
-      puts "port $inside $name $direction $source $before $after"
+      puts "port $inside $name $direction $source $before $after $budget"
 
-      # Worst bit of each bus and side
-      if {$direction eq "input"} {
-        set used [expr {$source ne "cell" || $before eq "-" ? 0 : $before - $budget_in}]
-      } else {
-        set used [expr {$after eq "-" ? 0 : $after - $budget_out}]
+      if {$direction eq "input" && $source eq "cell"} {
+        foreach other [driving_ports $port] {
+          if {[string first "[file dirname $other]/" $inside/] != 0} {
+            puts "link $other $inside/$name"
+          }
+        }
       }
+
+      # Worst bit of each bus over either side
+      if {$source eq "clock"} { continue }
+      if {$direction eq "input"} {
+        set far [expr {$source ne "cell" ? "-" : $before}]
+        set near $after
+      } else {
+        set far $after
+        set near $before
+      }
+      set used 0
+      if {$far ne "-"} { set used [expr {max($used, $far - $budget)}] }
+      if {$near ne "-"} { set used [expr {max($used, $near - ($period - $budget))}] }
       if {$used > 0} {
         set key [list $inside [regsub {\[\d+\]$} $name {}]]
         if {![dict exists $worst $key] || $used > [lindex [dict get $worst $key] 0]} {
@@ -250,7 +307,7 @@ write_report units.rpt {
 
   dict for {key value} $worst {
     lassign $value used port driver load
-    set start [property [path_start $driver] full_name]
+    set start [expr {$driver eq {} ? "-" : [property [path_start $driver] full_name]}]
     set end [expr {$load eq {} ? "-" : [property [path_end $load] full_name]}]
     puts "path [property $port full_name] $start $end"
   }
