@@ -532,7 +532,7 @@ def report_units(units):
         row = modules[port["module"]]
         row["instances"].add(port["instance"])
         row["ports"] += 1
-        budgets[f"{port['instance']}/{port['name']}"] = (port["direction"], port["budget"])
+        budgets[f"{port['instance']}/{port['name']}"] = port
         if port["source"] == "clock":
             row["clock"] += 1
             continue
@@ -585,8 +585,10 @@ def report_units(units):
     print()
 
     # Tightest buses
-    tightest = sorted(buses.items(), key=lambda item: smaller(item[1]["far"], item[1]["near"]))
-    print("Ports with the smallest margin on either side, by bus:")
+    listed_buses = [item for item in buses.items()
+                    if item[1]["budgets"] != {default[item[0][2]]}]
+    tightest = sorted(listed_buses, key=lambda item: smaller(item[1]["far"], item[1]["near"]))
+    print("Listed ports with the smallest margin on either side, by bus:")
     print()
     print("| Module | Port | Direction | Bits | Budget (ps) | Far-side margin (ps) "
           "| Near-side margin (ps) |")
@@ -603,23 +605,31 @@ def report_units(units):
     # assumes (its input budget). Only nets without glue are compared. A net
     # with the SDC's values at both ends is counted but not checked. There the
     # two layouts may claim 1,500 ps of the same period, and only the far-side
-    # check above holds each of them to its share.
+    # check above holds each of them to its share. A net is also only
+    # counted, and so is a net without a timed path from the driver into the
+    # receiver, which neither layout times.
     late = []
     uniform = 0
+    untimed = 0
     for driver, receiver in links:
         if driver not in budgets or receiver not in budgets:
             fail(f"units.rpt: link {driver} {receiver} names an unlisted port")
             continue
-        if budgets[driver][1] == budget_out and budgets[receiver][1] == budget_in:
+        driver_port, receiver_port = budgets[driver], budgets[receiver]
+        if driver_port["before"] is None or receiver_port["after"] is None:
+            untimed += 1
+            continue
+        if driver_port["budget"] == budget_out and receiver_port["budget"] == budget_in:
             uniform += 1
             continue
-        gap = period - budgets[driver][1] - budgets[receiver][1]
+        gap = period - driver_port["budget"] - receiver_port["budget"]
         if gap > 0.05:
             late.append((gap, driver, receiver))
-    print(f"Nets from a unit output straight to a unit input: {len(links)}. "
-          f"{len(links) - uniform} have a listed budget at one end or both, and on "
-          f"{len(late)} of them the driver may be later than the receiver assumes. "
-          f"{uniform} keep the SDC's values at both ends and are not compared.")
+    compared = len(links) - uniform - untimed
+    print(f"Nets from a unit output straight to a unit input: {len(links)}. On {compared} "
+          f"with a listed budget at one end or both, the driver may be later than the "
+          f"receiver assumes on {len(late)}. {uniform} keep the SDC's values at both ends "
+          f"and {untimed} have no timed path into the receiver, and these are not compared.")
     print()
     for gap, driver, receiver in sorted(late, reverse=True)[:10]:
         fail(f"unit budget: {driver} may be ready {gap:.0f} ps after {receiver} assumes")
