@@ -141,10 +141,11 @@ Unit port budgets
 ~~~~~~~~~~~~~~~~~
 
 Each unit layout (see the layout document) is timed with the port delays of
-``syn/constraints.sdc``. Its inputs arrive 500 ps after the clock edge, and
-its outputs must be ready 500 ps before the next one. A layout signs off its
-unit only under these budgets, so the layouts add up to a timed block only if
-the logic around every unit keeps to them. Only the whole netlist shows
+``syn/constraints.sdc``. The budget of a port is the time that the unit leaves
+to the logic outside it on that port. An input arrives that long after the
+clock edge, and an output must be ready that long before the next one. A
+layout signs off its unit only under these budgets, so the layouts add up to a
+timed block only if the logic around every unit keeps to them. Only the whole netlist shows
 whether it does, and ``make synth`` therefore splits the paths at every port
 of every laid-out unit and measures both sides.
 
@@ -220,21 +221,71 @@ for every port bit into ``units.rpt``:
 
    * - Time
      - Measured as
-     - Limit
+     - Limit at an input
+     - Limit at an output
    * - Before the port
      - the latest arrival at the driver of the port's net
-     - 500 ps at an input
+     - B (far side)
+     - 2500 ps - B (near side)
    * - After the port
-     - the period less the earliest required time at the loads on the far
-       side of the port, which includes their setup time
-     - 500 ps at an output
+     - the period less the earliest required time at the loads downstream of
+       the port, which includes their setup time
+     - 2500 ps - B (near side)
+     - B (far side)
 
-Both are the worst over all paths through the bit, so the two sides may come
-from different paths. The time before an output and the time after an input
-are spent inside the unit and are left to its own layout. The summary prints
-the largest of each per module, and for every bus over budget it lists the
-worst bit with the path through it. That path is found by walking back from
-the port along the latest arrivals and forward along the smallest slacks.
+Here B is the port's budget. Both times are the worst over all paths through
+the bit, so the two sides may come from different paths. The far side is
+spent outside the unit and must fit in the budget. The near side is spent
+inside the unit and must fit in the rest of the period, which is what the
+unit's layout will be held to. The summary prints per module the listed port
+bits, the range of budgets and the smallest margin on each side, the ten
+buses with the smallest margins, and for every bus over budget the worst bit
+with the path through it. That path is found by walking back from the port
+along the latest arrivals and forward along the smallest slacks.
+
+Budget table
+^^^^^^^^^^^^
+
+Most ports keep 500 ps on each side, which is also what the block's own ports
+get as the concentrator budget of the requirements. A port whose neighbours
+need more is listed in ``syn/budgets.tcl`` with its own budget, for a whole
+bus or for a range of its bits. The SDC applies the table only when the
+layout flow constrains one laid-out module (the flow exports ``DESIGN_NAME``
+and ``SDC_FILE``), and only as maximum delays. The minimum delays stay, and
+the whole-block synthesis keeps the uniform values since ``sae_top`` has no
+entries.
+
+The table is written by ``scripts/derive_budgets.py`` from the ``units.rpt``
+of a ``make synth`` and names the commit of that netlist in its first line::
+
+   python3 scripts/derive_budgets.py build/synth/units.rpt --commit 9e267c1
+
+For every port the script takes, over all instances and bits of the bus, the
+largest far side F and the largest near side N. A port with F of 500 ps or
+less is not listed. Otherwise its budget is
+
+   B = F + (2500 ps - F - N) / 2, rounded to 10 ps,
+
+so both sides keep the same margin. A bus with less than 100 ps left to share
+is split into single bits, and a bit that still has less than 100 ps is
+listed with B = F rounded up and left failing, with a comment in the table.
+
+Both ends of a net between two units must agree as well. The driving output
+must be ready at 2500 ps less its budget, and the receiving input is laid
+out for an arrival at its own budget, so the two layouts fit together only if
+the first is no later than the second. The far side of the driver is the
+near side of the receiver and the other way round, so for one net the rule
+above puts both at the same time. Across a bus the worst bits of the two ends
+may differ, and the other end may keep 500 ps. For example, the read data of
+a weight bank's register file (``sae_regfile`` ``rd_data``) takes up to
+1,483 ps outside the file and gets B = 1,960 ps, so it is ready 540 ps after
+the clock, while the maintenance unit's ``bank_rd_data`` input would have
+assumed 500 ps. For every net from a unit output straight to a unit input
+(``link`` lines in ``units.rpt``), where either end is listed, the script
+moves the driver no later and the receiver no earlier than the middle of the
+times that fit both ends, and lists the other end too. The receiver in the
+example gets B = 540 ps. Nets with glue logic between the two units are not
+matched this way.
 
 Note that a port over budget is not a failing path in the block. The path may
 still have slack in ``make synth``, but no layout covers it, because the unit
@@ -242,8 +293,9 @@ on one side was signed off with less logic outside than the block puts there.
 
 A few ports are treated apart:
 
-- An input driven straight from an input of ``sae_top`` is not checked,
-  because the unit layout sees the same input delay and driving cell.
+- An input driven straight from an input of ``sae_top`` has no far side to
+  check, because the unit layout sees the same input delay and driving cell.
+  Its near side is checked like any other.
 - ``clk`` and the ports without a timed path (tie-offs, unused outputs) are
   listed but not checked.
 - A path into a clock-gate enable latch is timed through the open latch to
@@ -259,7 +311,11 @@ A few ports are treated apart:
 
 The report fails on a missing or truncated ``units.rpt``, a line it cannot
 parse, a module list that differs from ``syn/pnr``, an instance of the
-elaboration that is not in the netlist, and every port over budget. Like the
+elaboration that is not in the netlist, every port over budget on either
+side, and every net from one unit straight to another where the driver may be
+ready later than the receiver assumes. A net with 500 ps at both ends is only
+counted, because the uniform values let the two layouts claim 1,500 ps of the
+same period and only the far-side check holds each of them to its share. Like the
 rest of ``make synth``, the times assume an ideal clock and no wires.
 
 The check can be run on an existing netlist without a new synthesis. From the
@@ -278,14 +334,14 @@ The summary then also fails on the missing BC reports unless the BC session
 is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 
 The synthesis of 9e267c1 is the first with every laid-out module kept. All
-255 instances are in the netlist, and 21,068 port bits on 128 buses use more
-than the 500 ps budget on the far side. The summary lists each bus with the
-worst path through its worst bit. Most of the paths end at the enable latch
-of a clock gate (the weight store's root gate collects requests from five
-units) or run through the address and read-data ports of the weight banks'
-register files, so the unit layouts are not yet a sound split of the top.
+255 instances are in the netlist, and with 500 ps on every port 21,068 port
+bits on 128 buses use more than the budget on the far side. Most of these
+paths end at the enable latch of a clock gate (the weight store's root gate
+collects requests from five units) or run through the address and read-data
+ports of the weight banks' register files. The table below gives these
+figures.
 
-.. list-table:: Unit ports on 9e267c1 (``make synth``)
+.. list-table:: Unit ports on 9e267c1 with 500 ps on every port (``make synth``)
    :header-rows: 1
 
    * - Module
@@ -432,6 +488,39 @@ register files, so the unit layouts are not yet a sound split of the top.
      - 121.4
      - 426.6
      - 0
+
+The budget table in the repository was derived from the same netlist. It
+has 225 entries on 13,635 bits of module ports, the 128 buses above and the
+other ends of their nets. We ran the WC session of ``make synth`` alone on
+that netlist (the Makefile's ``synth_sta`` step, with the BC reports of the
+same synthesis) and then ``scripts/synth_report.py``, once with the table and
+once with an empty table:
+
+.. list-table:: Unit port check on the netlist of 9e267c1
+   :header-rows: 1
+
+   * - Table
+     - Port bits over budget
+     - Unit-to-unit nets compared
+     - Smallest margin of a listed port
+     - Result
+   * - ``syn/budgets.tcl``
+     - 0
+     - 11,163, none with a late driver
+     - 51.0 ps far side, 58.9 ps near side (``sae_encoder_seq`` ``wt_rd``,
+       B = 1,620 ps)
+     - pass
+   * - empty
+     - 21,068 on 128 buses
+     - none, every net keeps 500 ps at both ends
+     - none listed
+     - fail
+
+The far-side margin of 0 ps that the summary shows for ``sae_axil_decoder``
+and ``sae_formatter`` belongs to outputs that drive a block output straight,
+whose far side is the block's own 500 ps output delay. Ports just under
+500 ps are not listed and keep little margin (2.0 ps on ``read_done_resp``
+of ``sae_weight_maintenance``).
 
 Results
 ~~~~~~~

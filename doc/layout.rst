@@ -42,9 +42,14 @@ placement and the sign-off figures must include them.
 Port delays in layout
 ---------------------
 
-``syn/constraints.sdc`` gives every input a delay of 50 ps (min) to 500 ps
-(max) and every output 0 ps to 500 ps. ``make synth`` measures them from the
-ideal clock edge. Once the clock tree is built, though, a flop that captures
+``syn/constraints.sdc`` gives every input a minimum delay of 50 ps and every
+output 0 ps. The maximum delay is the port's budget, which is 500 ps unless
+``syn/budgets.tcl`` lists the port for the unit being laid out (see "Unit
+port budgets" in the implementation document). Each listed port that was
+applied is named in the synthesis log of the run, for example
+``constraints: output data 0 63 budget 1110 ps on 64 ports`` in
+``logs/asap7/secded_dec/base/1_synth.log``. ``make synth`` measures the
+delays from the ideal clock edge. Once the clock tree is built, though, a flop that captures
 straight from an input port sees the whole insertion delay of its tree, while
 the neighbour that drives the port in the block sits on the same tree and
 launches just as late. Measured from the ideal edge, the 50 ps minimum delay
@@ -116,8 +121,12 @@ formatter.
 
 ``sae_secded_dec`` is purely combinational. Its layout has no clock tree,
 and the SDC clock becomes a virtual clock, so only the paths from the
-codeword inputs to the outputs are timed. They get the 1,500 ps that the
-input and output budgets leave of the period.
+codeword inputs to the outputs are timed. The inputs keep 500 ps and the
+outputs are listed with 1,090 ps to 1,170 ps, so the decoder gets 830 ps
+(to ``err_double``) to 910 ps (to ``err_single``) of the period. With
+these budgets ``make pnr PNR_UNITS=secded_dec`` on 293a0e4 met setup at WC
+with 70.4 ps of slack, on the path from ``code[59]`` to ``err_double``
+(760 ps in the decoder).
 
 .. list-table::
    :header-rows: 1
@@ -776,13 +785,20 @@ takes the channel and latent counts as plain parameters, as ``sae_top`` does.
 Limits of a unit-by-unit layout
 -------------------------------
 
-Each unit is timed against the port budgets of ``syn/constraints.sdc``
-(500 ps on each side of a port), not against its real neighbours. The unit
-layouts only stand for the block where the logic around every unit keeps to
-these budgets. ``make synth`` checks this at every port of every laid-out
-unit and part, and fails where the far side of a port takes more than
-500 ps (see "Unit port budgets" in the implementation document, which also
-gives the ports over budget). A path that runs combinationally through
+Each unit is timed against the port budgets of ``syn/constraints.sdc`` and
+``syn/budgets.tcl``, not against its real neighbours. The unit layouts only
+stand for the block where the logic around every unit keeps to these
+budgets. ``make synth`` checks this at every port of every laid-out unit and
+part, and fails where the far side of a port takes more than the budget or
+the near side more than the rest of the period (see "Unit port budgets" in
+the implementation document). The table is derived from one netlist, so it
+must be generated again when the logic around a unit changes.
+
+A path that runs combinationally through a unit, from an input to an output
+as in the SECDED decoder, is held in layout to the period less both budgets.
+That is tighter than what ``make synth`` checks at either port, because the
+near side of the output contains the real far side of the input rather than
+its full budget. A path that runs combinationally through
 several units is otherwise only timed in ``make synth``, without wires. The
 longest such path in the synthesized netlist runs from the encoder output
 stage through requantization and the weight store's capture logic to the

@@ -48,6 +48,8 @@ if {[info exists ::env(DESIGN_NAME)] && [info exists ::env(SDC_FILE)]} {
     if {[llength $ports]} {
       dict lappend ${direction}_groups $budget {*}$ports
       puts "constraints: $direction $name $first $last budget $budget ps on [llength $ports] ports"
+    } else {
+      puts "constraints: no port $name of $module for its budget"
     }
   }
 }
