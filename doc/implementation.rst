@@ -277,9 +277,9 @@ the first is no later than the second. The far side of the driver is the
 near side of the receiver and the other way round, so for one net the rule
 above puts both at the same time. Across a bus the worst bits of the two ends
 may differ, and the other end may keep 500 ps. For example, the read data of
-a weight bank's register file (``sae_regfile`` ``rd_data``) takes up to
-1,483 ps outside the file and gets B = 1,960 ps, so it is ready 540 ps after
-the clock, while the maintenance unit's ``bank_rd_data`` input would have
+the register files (``sae_regfile`` ``rd_data``) takes up to 1,515.6 ps
+outside a file and up to 101.9 ps inside, so it gets B = 1,960 ps and must be
+ready 540 ps after the clock, while the maintenance unit's ``bank_rd_data`` input would have
 assumed 500 ps. For every net from a unit output straight to a unit input
 (``link`` lines in ``units.rpt``), where either end is listed, the script
 moves the driver no later and the receiver no earlier than the middle of the
