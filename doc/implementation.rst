@@ -520,7 +520,11 @@ The far-side margin of 0 ps that the summary shows for ``sae_axil_decoder``
 and ``sae_formatter`` belongs to outputs that drive a block output straight,
 whose far side is the block's own 500 ps output delay. Ports just under
 500 ps are not listed and keep little margin (2.0 ps on ``read_done_resp``
-of ``sae_weight_maintenance``).
+of ``sae_weight_maintenance``). Of the 30,288 unit input bits with a timed
+path on both sides, 18,136 are driven through glue logic or by logic outside
+the units (11,319 of them listed, mostly register file and encoder column
+inputs). For these only the far-side check holds, and the driving layout is
+not matched against the receiving one.
 
 Results
 ~~~~~~~
