@@ -314,6 +314,24 @@ schedule moves and the calibrated energies of every crossing.
        with a probability of 5%, then 200 crossings with one lone nonzero
        channel among channels 0 to 7 (every fifth crossing empty), bit-exact
        against the model
+   * - ``swap_move`` on 64/16 and 32/8
+     - A swap between two different random images, with one lane d cycles
+       behind the others and left out of the schedule until a resync near the
+       orbit wrap. The resync is timed so that the move to the later schedule
+       is applied at the end of the first period on the new bank, which puts
+       d added cycles right behind it, for d = 1 to 9, and in one more round
+       (d = 9) one period later. Every round reads the weight store STATUS
+       with pass cycles C, C+1 and C+57 to C+61 and writes the old bank twice,
+       passed in C+59 and C+61 or in C+58 and C+60. A round fails when the
+       model's move or a pass cycle is not where it was aimed
+   * - ``swap_clock_on`` on 64/16 and 32/8
+     - A swap taken in zero suppression or top-12 with ``CLK_EN`` bit 2
+       clear, and a write that sets the bit passed in C+1, C+5, C+10, C+14,
+       C+15 or C+16 (one round each). STATUS reads are passed in C, C+1 and
+       C+13 to C+17, and two old-bank writes per round in C+15 and C+17 or in
+       C+14 and C+16, leaving out one that would meet the ``CLK_EN`` write.
+       In these modes the encoder clock counts as off with the bit set too,
+       so draining must end at C+15
 
 In ``registers_modes`` a write whose effect on the frames would depend on
 the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,

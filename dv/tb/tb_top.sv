@@ -1258,6 +1258,8 @@ module tb_top
   `include "swap_cutoff.svh"
   `include "sparse.svh"
   `include "registers_modes.svh"
+  `include "swap_move.svh"
+  `include "swap_clock_on.svh"
 
   initial begin
     string name;
@@ -1300,6 +1302,8 @@ module tb_top
       "sparse": test_sparse();
       "registers_modes": test_registers_modes();
       "upset_idle_units": test_upset_idle_units();
+      "swap_move": test_swap_move();
+      "swap_clock_on": test_swap_clock_on();
       default: upset_run(name);
     endcase
     finish();
