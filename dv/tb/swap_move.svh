@@ -3,6 +3,7 @@
   localparam int PLAN_READ = 0;
   localparam int PLAN_WRITE = 1;
   localparam int PLAN_COMMAND = 2;
+  localparam int NOT_PASSED = -1000000;
 
   typedef struct {
     int          kind;
@@ -41,7 +42,7 @@
 
   function automatic void note_passes();
     foreach (plan_ops[i])
-      if (plan_passes[i] == -1000000 && plan_ops[i].seen)
+      if (plan_passes[i] == NOT_PASSED && plan_ops[i].seen)
         plan_passes[i] = plan_ops[i].write ? last_write_pass : last_read_pass;
   endfunction
 
@@ -70,7 +71,7 @@
           if (plan[i].kind == PLAN_WRITE) timed_ops.push_back(op);
           plan_ops.push_back(op);
           plan_offsets.push_back(plan[i].handshake - cutoff);
-          plan_passes.push_back(-1000000);
+          plan_passes.push_back(NOT_PASSED);
         end
       end
     end
@@ -203,7 +204,7 @@
     int kinds[3] = '{1, 2, 4};
     bring_up(20);
     lanes.pattern.occupancy = 100;
-    // the longest stretch last, so that a failing round costs no other round
+    // d = 1 to 8, then nine cycles one period late, then nine cycles in the first period
     for (int round = 0; round < 10; round++) begin
       int distance = round < 8 ? round + 1 : 9;
       lanes.pattern.kind = kinds[$urandom_range(2, 0)];
