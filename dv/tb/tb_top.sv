@@ -562,92 +562,6 @@ module tb_top
   // ---------------------------------------------------------------------------
   // Test helpers
 
-  task automatic wait_cycles(int n);
-    repeat (n) @(negedge clk);
-  endtask
-
-  task automatic reset_design(int hold);
-    @(negedge clk);
-    rst_n = 1'b0;
-    running = 0;
-    releasing = 0;
-    aw_queue.delete();
-    w_queue.delete();
-    b_queue.delete();
-    ar_queue.delete();
-    r_queue.delete();
-    b_seq.delete();
-    r_seq.delete();
-    timed_ops.delete();
-    foreach (outstanding[i]) outstanding[i].done = 1;
-    outstanding.delete();
-    fc_queue.delete();
-    b_was_waiting = 0;
-    r_was_waiting = 0;
-    in_expected_frame = 0;
-    have_last_sof = 0;
-    latency_armed = 0;
-    wait_cycles(hold);
-    #0.2ns;
-    rst_n = 1'b1;
-    edges_since_release = 0;
-    releasing = 1;
-    wait (running);
-  endtask
-
-  function automatic sae_axi_op post(bit write, logic [31:0] addr, logic [31:0] data = 0,
-                                     logic [3:0] strb = 4'hF);
-    sae_axi_op op = new(write, addr, data, strb);
-    op.posted = cycle;
-    if (write) begin
-      aw_queue.push_back(op);
-      w_queue.push_back(op);
-    end else begin
-      ar_queue.push_back(op);
-    end
-    outstanding.push_back(op);
-    return op;
-  endfunction
-
-  task automatic wait_op(sae_axi_op op);
-    wait (op.done);
-  endtask
-
-  task automatic write_reg(logic [31:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-    sae_axi_op op = post(1, addr, data, strb);
-    wait_op(op);
-  endtask
-
-  task automatic read_reg(logic [31:0] addr, output logic [31:0] data);
-    sae_axi_op op = post(0, addr);
-    wait_op(op);
-    data = op.rdata;
-  endtask
-
-  task automatic drain_axi();
-    wait (outstanding.size() == 0 || (outstanding.size() > 0 && outstanding[$].done));
-    wait_cycles(2);
-  endtask
-
-  // Writes a register that crossings sample at read-out, between two read-outs
-  task automatic config_write(logic [31:0] addr, logic [31:0] data);
-    sae_axi_op op;
-    bit saved_rush = rush;
-    drain_axi();
-    while (sae_dpi_info(INFO_LAST_READOUT) != cycle - 1) wait_cycles(1);
-    rush = 1;
-    op = post(1, addr, data);
-    wait_op(op);
-    if (sae_dpi_info(INFO_LAST_READOUT) > op.posted)
-      $display("[%0t] note: write %h straddled a read-out", $time, addr);
-    rush = saved_rush;
-  endtask
-
-  task automatic fast_command(int command);
-    fc_queue.push_back(command);
-    wait (fc_queue.size() == 0);
-  endtask
-
   task automatic finish();
     $display("%0d passed, %0d failed", sae_checks::passed, sae_checks::failed);
     $display("frames %0d (%0d short), latency checks %0d, mismatching output cycles %0d",
@@ -661,180 +575,372 @@ module tb_top
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Weight images
-
   logic [63:0] image[2][40][16];
 
-  function automatic bit word_mapped(int slice, int word);
-    if (slice < 32) begin
-      int group = slice % 4;
-      int first = group < 2 ? 8 * group : 8 * (group - 2);
-      return word < int'(N_LANES) || ((word == 8 || word == 9) && first < int'(LATENT));
-    end
-    if (word < 4) return 1;
-    if (word == 4 || word == 5) return 8 * (word - 4) + (slice - 32) < int'(LATENT);
-    return 0;
-  endfunction
+  // The helpers are static methods of a class, because a module task is inlined at
+  // each of its hundreds of calls and made the initial process one huge coroutine.
+  class helpers;
 
-  function automatic logic [31:0] bank_addr(int bank, int slice, int word, int half);
-    return 32'(bank != 0 ? 32'hA000 : 32'h8000) + 32'(slice * 'h80 + word * 8 + half * 4);
-  endfunction
+    static task automatic wait_cycles(int n);
+      repeat (n) @(negedge clk);
+    endtask
 
-  function automatic logic [63:0] bias_word(int bias, int mult, int shift, bit relu);
-    logic [63:0] word;
-    word = {$urandom, $urandom};
-    word[23:0] = 24'(bias);
-    word[39:24] = 16'(mult);
-    word[44:40] = 5'(shift);
-    word[45] = relu;
-    return word;
-  endfunction
+    static task automatic reset_design(int hold);
+      @(negedge clk);
+      rst_n = 1'b0;
+      running = 0;
+      releasing = 0;
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      ar_queue.delete();
+      r_queue.delete();
+      b_seq.delete();
+      r_seq.delete();
+      timed_ops.delete();
+      foreach (outstanding[i]) outstanding[i].done = 1;
+      outstanding.delete();
+      fc_queue.delete();
+      b_was_waiting = 0;
+      r_was_waiting = 0;
+      in_expected_frame = 0;
+      have_last_sof = 0;
+      latency_armed = 0;
+      wait_cycles(hold);
+      #0.2ns;
+      rst_n = 1'b1;
+      edges_since_release = 0;
+      releasing = 1;
+      wait (running);
+    endtask
 
-  // kind 0 random, 1 constant latent values (weights zero, score known)
-  function automatic void make_image(int bank, int kind, int constant_z);
-    for (int slice = 0; slice < 40; slice++)
-      for (int word = 0; word < 16; word++) begin
-        logic [63:0] value;
-        value = '0;
-        if (word_mapped(slice, word)) begin
-          if (slice < 32) value = kind == 0 ? {$urandom, $urandom} : 64'h0;
-          else if (kind == 1) value = word < 4 ? bias_word(0, 0, 0, 0) : bias_word(constant_z, 1, 0, 0);
-          else if (word < 4) value = bias_word($urandom_range(8000, 0) - 4000, $urandom_range(3000, 1),
-                                               $urandom_range(17, 12), 1'($urandom));
-          else value = bias_word($urandom_range(2000, 0) - 1000, $urandom_range(3000, 1),
-                                 $urandom_range(12, 8), 1'($urandom));
-        end
-        image[bank][slice][word] = value;
+    static function automatic sae_axi_op post(bit write, logic [31:0] addr, logic [31:0] data = 0,
+                                              logic [3:0] strb = 4'hF);
+      sae_axi_op op = new(write, addr, data, strb);
+      op.posted = cycle;
+      if (write) begin
+        aw_queue.push_back(op);
+        w_queue.push_back(op);
+      end else begin
+        ar_queue.push_back(op);
       end
-  endfunction
+      outstanding.push_back(op);
+      return op;
+    endfunction
 
-  task automatic load_image(int bank, int image_index);
-    sae_axi_op op;
-    for (int slice = 0; slice < 40; slice++)
-      for (int word = 0; word < 16; word++)
-        if (word_mapped(slice, word))
+    static task automatic wait_op(sae_axi_op op);
+      wait (op.done);
+    endtask
+
+    static task automatic write_reg(logic [31:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+      sae_axi_op op = post(1, addr, data, strb);
+      wait_op(op);
+    endtask
+
+    static task automatic read_reg(logic [31:0] addr, output logic [31:0] data);
+      sae_axi_op op = post(0, addr);
+      wait_op(op);
+      data = op.rdata;
+    endtask
+
+    static task automatic drain_axi();
+      wait (outstanding.size() == 0 || (outstanding.size() > 0 && outstanding[$].done));
+      wait_cycles(2);
+    endtask
+
+    // Writes a register that crossings sample at read-out, between two read-outs
+    static task automatic config_write(logic [31:0] addr, logic [31:0] data);
+      sae_axi_op op;
+      bit saved_rush = rush;
+      drain_axi();
+      while (sae_dpi_info(INFO_LAST_READOUT) != cycle - 1) wait_cycles(1);
+      rush = 1;
+      op = post(1, addr, data);
+      wait_op(op);
+      if (sae_dpi_info(INFO_LAST_READOUT) > op.posted)
+        $display("[%0t] note: write %h straddled a read-out", $time, addr);
+      rush = saved_rush;
+    endtask
+
+    static task automatic fast_command(int command);
+      fc_queue.push_back(command);
+      wait (fc_queue.size() == 0);
+    endtask
+
+
+    // Weight images
+
+
+    static function automatic bit word_mapped(int slice, int word);
+      if (slice < 32) begin
+        int group = slice % 4;
+        int first = group < 2 ? 8 * group : 8 * (group - 2);
+        return word < int'(N_LANES) || ((word == 8 || word == 9) && first < int'(LATENT));
+      end
+      if (word < 4) return 1;
+      if (word == 4 || word == 5) return 8 * (word - 4) + (slice - 32) < int'(LATENT);
+      return 0;
+    endfunction
+
+    static function automatic logic [31:0] bank_addr(int bank, int slice, int word, int half);
+      return 32'(bank != 0 ? 32'hA000 : 32'h8000) + 32'(slice * 'h80 + word * 8 + half * 4);
+    endfunction
+
+    static function automatic logic [63:0] bias_word(int bias, int mult, int shift, bit relu);
+      logic [63:0] word;
+      word = {$urandom, $urandom};
+      word[23:0] = 24'(bias);
+      word[39:24] = 16'(mult);
+      word[44:40] = 5'(shift);
+      word[45] = relu;
+      return word;
+    endfunction
+
+    // kind 0 random, 1 constant latent values (weights zero, score known)
+    static function automatic void make_image(int bank, int kind, int constant_z);
+      for (int slice = 0; slice < 40; slice++)
+        for (int word = 0; word < 16; word++) begin
+          logic [63:0] value;
+          value = '0;
+          if (word_mapped(slice, word)) begin
+            if (slice < 32) value = kind == 0 ? {$urandom, $urandom} : 64'h0;
+            else if (kind == 1) value = word < 4 ? bias_word(0, 0, 0, 0) : bias_word(constant_z, 1, 0, 0);
+            else if (word < 4) value = bias_word($urandom_range(8000, 0) - 4000, $urandom_range(3000, 1),
+                                                 $urandom_range(17, 12), 1'($urandom));
+            else value = bias_word($urandom_range(2000, 0) - 1000, $urandom_range(3000, 1),
+                                   $urandom_range(12, 8), 1'($urandom));
+          end
+          image[bank][slice][word] = value;
+        end
+    endfunction
+
+    static task automatic load_image(int bank, int image_index);
+      sae_axi_op op;
+      for (int slice = 0; slice < 40; slice++)
+        for (int word = 0; word < 16; word++)
+          if (word_mapped(slice, word))
+            for (int half = 0; half < 2; half++) begin
+              while (outstanding.size() > 16) begin
+                wait_cycles(1);
+                while (outstanding.size() > 0 && outstanding[0].done) void'(outstanding.pop_front());
+              end
+              op = post(1, bank_addr(bank, slice, word, half),
+                        half != 0 ? image[image_index][slice][word][63:32] : image[image_index][slice][word][31:0]);
+            end
+      drain_axi();
+    endtask
+
+    static task automatic read_image(int bank);
+      for (int slice = 0; slice < 40; slice++)
+        for (int word = 0; word < 10; word++)
           for (int half = 0; half < 2; half++) begin
             while (outstanding.size() > 16) begin
               wait_cycles(1);
               while (outstanding.size() > 0 && outstanding[0].done) void'(outstanding.pop_front());
             end
-            op = post(1, bank_addr(bank, slice, word, half),
-                      half != 0 ? image[image_index][slice][word][63:32] : image[image_index][slice][word][31:0]);
+            void'(post(0, bank_addr(bank, slice, word, half)));
           end
-    drain_axi();
+      drain_axi();
+    endtask
+
+    // Scenarios
+
+    // Runs in zero-suppression mode, so that the prescaler stands still while PRESCALE changes
+    static task automatic configure_random();
+      int qoffset;
+      write_reg(32'h0008, 32'h1);
+      wait_crossings(10);
+      for (int ch = 0; ch < int'(CHANNELS); ch++) begin
+        void'(post(1, 32'h1400 + 32'(4 * ch), 32'($urandom_range(80, 0))));
+        void'(post(1, 32'h1500 + 32'(4 * ch), 32'($urandom_range(400, 180))));
+      end
+      qoffset = $urandom_range(4, 0);
+      void'(post(1, 32'h1600, 32'(qoffset)));
+      void'(post(1, 32'h1800, 32'($urandom_range(20000, 200))));
+      void'(post(1, 32'h1804, 32'($urandom_range(5000, 50))));
+      void'(post(1, 32'h1808, 32'($urandom_range(5, 0))));
+      void'(post(1, 32'h1814, 32'($urandom_range(400, 0))));
+      drain_axi();
+    endtask
+
+    // Starts the senders so that the schedule lands a few crossings before the orbit wrap
+    static task automatic start_lanes(int spread, int unsigned first_bx = 3480);
+      lanes.first_bx = first_bx;
+      lanes.start_cycle = tick + 5;
+      for (int l = 0; l < 8; l++) lanes.delay[l] = $urandom_range(spread, 0);
+      reference_lanes = 8'((1 << N_LANES) - 1);
+      lanes.active = 1;
+      lanes.idle_garbage = 0;
+    endtask
+
+    static task automatic wait_aligned();
+      int limit = cycle + 3000;
+      // a command takes effect at the next period start
+      wait_cycles(12);
+      while ((sae_dpi_info(INFO_ALIGNED) == 0 || sae_dpi_info(INFO_ALIGN_BUSY) != 0) && cycle < limit) wait_cycles(1);
+      sae_checks::check(cycle < limit, "model never aligned");
+      // frames of crossings read before the move still leave on the old schedule
+      wait_cycles(110);
+      latency_armed = 1;
+    endtask
+
+    // New sender BX near the orbit end, then a link-reset so that the schedule follows
+    static task automatic restart_lanes();
+      latency_armed = 0;
+      start_lanes(20);
+      wait_crossings(2);
+      fast_command(2);
+      wait_aligned();
+    endtask
+
+    static task automatic wait_crossings(int n);
+      wait_cycles(10 * n);
+    endtask
+
+    static task automatic wait_swap();
+      int limit = cycle + 10 * ORBIT_LEN + 200;
+      while (sae_dpi_info(INFO_SWAP_PENDING) != 0 && cycle < limit) wait_cycles(1);
+      sae_checks::check(cycle < limit, "swap never took effect");
+      wait_cycles(80);
+    endtask
+
+    // Reset, configuration, weights into bank 1, swap, aligned traffic
+    static task automatic bring_up(int spread, int weight_kind = 0, int constant_z = 0);
+      reset_design(4);
+      lanes.active = 0;
+      configure_random();
+      make_image(1, weight_kind, constant_z);
+      load_image(1, 1);
+      write_reg(32'h0018, 32'h1);
+      start_lanes(spread);
+      wait_aligned();
+      wait_swap();
+      config_write(32'h0008, 32'h0);
+    endtask
+
+    // Counters are read in a bypass mode, where the trigger counters stand still
+    static task automatic read_counters();
+      config_write(32'h0008, 32'h1);
+      wait_crossings(12);
+      for (int l = 0; l < int'(N_LANES); l++)
+        for (int r = 0; r < 5; r++) void'(post(0, 32'h1100 + 32'(32 * l + 4 * r)));
+      for (int a = 'h800; a <= 'h814; a += 4) void'(post(0, 32'(a)));
+      for (int a = 'h1800; a <= 'h1814; a += 4) void'(post(0, 32'(a)));
+      for (int a = 'h2000; a <= 'h2014; a += 4) void'(post(0, 32'(a)));
+      for (int u = 0; u < 13; u++) void'(post(0, 32'h400 + 32'(4 * u)));
+      void'(post(0, 32'h1008));
+      drain_axi();
+    endtask
+
+    static task automatic mixed_traffic(int crossings);
+      for (int done = 0; done < crossings; done += 100) begin
+        lanes.pattern.kind = $urandom_range(4, 0);
+        lanes.pattern.occupancy = ($urandom_range(3, 0) == 0) ? 5 : ($urandom_range(1, 0) != 0 ? 100 : 30);
+        wait_crossings(100);
+      end
+    endtask
+
+  endclass
+
+  // Module names of the helpers, for the tests
+
+  task automatic wait_cycles(int n);
+    helpers::wait_cycles(n);
+  endtask
+
+  task automatic reset_design(int hold);
+    helpers::reset_design(hold);
+  endtask
+
+  function automatic sae_axi_op post(bit write, logic [31:0] addr, logic [31:0] data = 0,
+                                     logic [3:0] strb = 4'hF);
+    return helpers::post(write, addr, data, strb);
+  endfunction
+
+  task automatic wait_op(sae_axi_op op);
+    helpers::wait_op(op);
+  endtask
+
+  task automatic write_reg(logic [31:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    helpers::write_reg(addr, data, strb);
+  endtask
+
+  task automatic read_reg(logic [31:0] addr, output logic [31:0] data);
+    helpers::read_reg(addr, data);
+  endtask
+
+  task automatic drain_axi();
+    helpers::drain_axi();
+  endtask
+
+  task automatic config_write(logic [31:0] addr, logic [31:0] data);
+    helpers::config_write(addr, data);
+  endtask
+
+  task automatic fast_command(int command);
+    helpers::fast_command(command);
+  endtask
+
+  function automatic bit word_mapped(int slice, int word);
+    return helpers::word_mapped(slice, word);
+  endfunction
+
+  function automatic logic [31:0] bank_addr(int bank, int slice, int word, int half);
+    return helpers::bank_addr(bank, slice, word, half);
+  endfunction
+
+  function automatic logic [63:0] bias_word(int bias, int mult, int shift, bit relu);
+    return helpers::bias_word(bias, mult, shift, relu);
+  endfunction
+
+  function automatic void make_image(int bank, int kind, int constant_z);
+    helpers::make_image(bank, kind, constant_z);
+  endfunction
+
+  task automatic load_image(int bank, int image_index);
+    helpers::load_image(bank, image_index);
   endtask
 
   task automatic read_image(int bank);
-    for (int slice = 0; slice < 40; slice++)
-      for (int word = 0; word < 10; word++)
-        for (int half = 0; half < 2; half++) begin
-          while (outstanding.size() > 16) begin
-            wait_cycles(1);
-            while (outstanding.size() > 0 && outstanding[0].done) void'(outstanding.pop_front());
-          end
-          void'(post(0, bank_addr(bank, slice, word, half)));
-        end
-    drain_axi();
+    helpers::read_image(bank);
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Scenarios
-
-  // Runs in zero-suppression mode, so that the prescaler stands still while PRESCALE changes
   task automatic configure_random();
-    int qoffset;
-    write_reg(32'h0008, 32'h1);
-    wait_crossings(10);
-    for (int ch = 0; ch < int'(CHANNELS); ch++) begin
-      void'(post(1, 32'h1400 + 32'(4 * ch), 32'($urandom_range(80, 0))));
-      void'(post(1, 32'h1500 + 32'(4 * ch), 32'($urandom_range(400, 180))));
-    end
-    qoffset = $urandom_range(4, 0);
-    void'(post(1, 32'h1600, 32'(qoffset)));
-    void'(post(1, 32'h1800, 32'($urandom_range(20000, 200))));
-    void'(post(1, 32'h1804, 32'($urandom_range(5000, 50))));
-    void'(post(1, 32'h1808, 32'($urandom_range(5, 0))));
-    void'(post(1, 32'h1814, 32'($urandom_range(400, 0))));
-    drain_axi();
+    helpers::configure_random();
   endtask
 
-  // Starts the senders so that the schedule lands a few crossings before the orbit wrap
   task automatic start_lanes(int spread, int unsigned first_bx = 3480);
-    lanes.first_bx = first_bx;
-    lanes.start_cycle = tick + 5;
-    for (int l = 0; l < 8; l++) lanes.delay[l] = $urandom_range(spread, 0);
-    reference_lanes = 8'((1 << N_LANES) - 1);
-    lanes.active = 1;
-    lanes.idle_garbage = 0;
+    helpers::start_lanes(spread, first_bx);
   endtask
 
   task automatic wait_aligned();
-    int limit = cycle + 3000;
-    // a command takes effect at the next period start
-    wait_cycles(12);
-    while ((sae_dpi_info(INFO_ALIGNED) == 0 || sae_dpi_info(INFO_ALIGN_BUSY) != 0) && cycle < limit) wait_cycles(1);
-    sae_checks::check(cycle < limit, "model never aligned");
-    // frames of crossings read before the move still leave on the old schedule
-    wait_cycles(110);
-    latency_armed = 1;
+    helpers::wait_aligned();
   endtask
 
-  // New sender BX near the orbit end, then a link-reset so that the schedule follows
   task automatic restart_lanes();
-    latency_armed = 0;
-    start_lanes(20);
-    wait_crossings(2);
-    fast_command(2);
-    wait_aligned();
+    helpers::restart_lanes();
   endtask
 
   task automatic wait_crossings(int n);
-    wait_cycles(10 * n);
+    helpers::wait_crossings(n);
   endtask
 
   task automatic wait_swap();
-    int limit = cycle + 10 * ORBIT_LEN + 200;
-    while (sae_dpi_info(INFO_SWAP_PENDING) != 0 && cycle < limit) wait_cycles(1);
-    sae_checks::check(cycle < limit, "swap never took effect");
-    wait_cycles(80);
+    helpers::wait_swap();
   endtask
 
-  // Reset, configuration, weights into bank 1, swap, aligned traffic
   task automatic bring_up(int spread, int weight_kind = 0, int constant_z = 0);
-    reset_design(4);
-    lanes.active = 0;
-    configure_random();
-    make_image(1, weight_kind, constant_z);
-    load_image(1, 1);
-    write_reg(32'h0018, 32'h1);
-    start_lanes(spread);
-    wait_aligned();
-    wait_swap();
-    config_write(32'h0008, 32'h0);
+    helpers::bring_up(spread, weight_kind, constant_z);
   endtask
 
-  // Counters are read in a bypass mode, where the trigger counters stand still
   task automatic read_counters();
-    config_write(32'h0008, 32'h1);
-    wait_crossings(12);
-    for (int l = 0; l < int'(N_LANES); l++)
-      for (int r = 0; r < 5; r++) void'(post(0, 32'h1100 + 32'(32 * l + 4 * r)));
-    for (int a = 'h800; a <= 'h814; a += 4) void'(post(0, 32'(a)));
-    for (int a = 'h1800; a <= 'h1814; a += 4) void'(post(0, 32'(a)));
-    for (int a = 'h2000; a <= 'h2014; a += 4) void'(post(0, 32'(a)));
-    for (int u = 0; u < 13; u++) void'(post(0, 32'h400 + 32'(4 * u)));
-    void'(post(0, 32'h1008));
-    drain_axi();
+    helpers::read_counters();
   endtask
 
   task automatic mixed_traffic(int crossings);
-    for (int done = 0; done < crossings; done += 100) begin
-      lanes.pattern.kind = $urandom_range(4, 0);
-      lanes.pattern.occupancy = ($urandom_range(3, 0) == 0) ? 5 : ($urandom_range(1, 0) != 0 ? 100 : 30);
-      wait_crossings(100);
-    end
+    helpers::mixed_traffic(crossings);
   endtask
+
 
   // ---------------------------------------------------------------------------
   // Tests
