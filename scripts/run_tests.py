@@ -30,11 +30,10 @@ VERILATOR = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # The testbench's initial process becomes one coroutine of about 100,000 lines
 # (8 MB of C++), which gcc compiles many times slower at -O1 than at -O0. Top
-# builds compile that file at -O0 and the rest of the model at -O1, which runs
-# the simulation about three times as fast. Generated files past the first size,
-# or past the second and holding coroutines, count as such a file.
-LARGE_SOURCE = 8 * 1024 * 1024
-LARGE_COROUTINES = 2 * 1024 * 1024
+# builds compile the file that holds it at -O0 and the rest of the model at -O1,
+# which runs the simulation about three times as fast. The coroutines of the
+# per-cycle forks stay below 2,000 lines, so their files are optimized.
+LARGE_COROUTINE = 20000
 SEED = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 
 
@@ -154,23 +153,28 @@ def call(cmd, log, env=None, pass_fds=(), wall=None):
     return proc.returncode, usage.ru_utime + usage.ru_stime, state["expired"]
 
 
-def is_large(path):
-    size = os.path.getsize(path)
-    if size > LARGE_SOURCE:
-        return True
-    if size <= LARGE_COROUTINES:
-        return False
+def longest_coroutine(path):
+    """Lines of the longest coroutine that a generated file defines."""
+    longest = 0
+    start = None
     with open(path, errors="replace") as f:
-        return any(line.startswith("VlCoroutine ") and line.rstrip().endswith("{") for line in f)
+        for number, line in enumerate(f):
+            if start is None:
+                if line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                    start = number
+            elif line.startswith("}"):
+                longest = max(longest, number - start)
+                start = None
+    return longest
 
 
 def large_sources(mdir, top):
-    """Writes a makefile that keeps the largest generated files at -O0, with the plain
+    """Writes a makefile that keeps the files with a long coroutine at -O0, with the plain
     header instead of the precompiled one, which gcc only takes at the level it was built with."""
     rules = []
     for name in sorted(os.listdir(mdir)):
         path = os.path.join(mdir, name)
-        if name.endswith(".cpp") and not name.endswith("__Slow.cpp") and is_large(path):
+        if name.endswith(".cpp") and not name.endswith("__Slow.cpp") and longest_coroutine(path) > LARGE_COROUTINE:
             target = name[:-len(".cpp")] + ".o"
             rules.append("%s: override OPT_FAST = -O0\n" % target)
             rules.append("%s: override VK_PCH_I_FAST = -include V%s__pch.h\n" % (target, top))
