@@ -105,6 +105,7 @@ module tb_top
   sae_axi_op ar_queue[$];
   sae_axi_op r_queue[$];
   sae_axi_op outstanding[$];
+  int unsigned completions;
   int  valid_percent = 60;
   int  ready_percent = 60;
   bit  rush;          // drive AW, W and AR at once and keep READY high
@@ -226,6 +227,7 @@ module tb_top
   function automatic void complete_write(sae_axi_op op, logic [1:0] resp);
     op.resp = resp;
     op.done = 1;
+    completions <= completions + 1;
     vectors_response(op);
     if (op.check) begin
       sae_checks::check(int'(resp) == op.exp_resp,
@@ -239,6 +241,7 @@ module tb_top
     op.resp = resp;
     op.rdata = data;
     op.done = 1;
+    completions <= completions + 1;
     vectors_response(op);
     if (op.check) begin
       sae_checks::check(int'(resp) == op.exp_resp &&
@@ -598,7 +601,10 @@ module tb_top
       b_seq.delete();
       r_seq.delete();
       timed_ops.delete();
-      foreach (outstanding[i]) outstanding[i].done = 1;
+      foreach (outstanding[i]) begin
+        outstanding[i].done = 1;
+        completions <= completions + 1;
+      end
       outstanding.delete();
       fc_queue.delete();
       b_was_waiting = 0;
@@ -628,8 +634,12 @@ module tb_top
       return op;
     endfunction
 
+    // We wait on a module counter instead of op.done, because a wait on a member of an
+    // argument becomes a dynamic trigger, which Verilator resumes ahead of a waiter in
+    // drain_axi. The counter moves by a nonblocking assignment, so that a waiter in
+    // drain_axi still runs first when the last operation completes, as with module tasks.
     static task automatic wait_op(sae_axi_op op);
-      wait (op.done);
+      while (!op.done) @(completions);
     endtask
 
     static task automatic write_reg(logic [31:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
