@@ -190,6 +190,22 @@ mode, where the trigger counters do not move.
 Every run prints the check counts as ``N passed, N failed`` and then
 ``RESULT: PASS`` or ``RESULT: FAIL``, and exits nonzero on failure.
 
+The bus, weight image and scenario helpers (``write_reg``, ``config_write``,
+``load_image``, ``bring_up`` and the others) are static methods of a class
+``helpers`` inside ``tb_top``, and module tasks of the same names and
+arguments call them, so tests are written against the module tasks as
+before. Verilator inlines a module task at every call, and with hundreds of
+calls the initial process became one very large coroutine, while a class
+method is compiled once.
+
+A helper must not wait on a member of an AXI operation (``wait (op.done)``)
+inside the class. Verilator turns such a wait into a dynamic trigger, which
+is resumed before a process waiting in ``drain_axi``, and the bus traffic of
+concurrent processes then comes in a different order. ``wait_op`` waits on
+the module counter ``completions`` instead, which a nonblocking assignment
+moves whenever an operation completes or a reset drops it, so that a process
+in ``drain_axi`` still resumes first, as it did with module tasks.
+
 Building and running
 --------------------
 
