@@ -172,6 +172,7 @@ module sae_weight_array_port
 
   // Tags of the reads, one cycle later
   typedef struct packed {
+    logic              active;     // any slice read
     logic [SLICES-1:0] read;
     logic [SLICES-1:0] used;       // the operand asked for it
     logic              wt_bank;
@@ -185,8 +186,9 @@ module sae_weight_array_port
   logic      read_tag_upset;
 
   always_comb begin
-    read_tag_next      = read_tag;
-    read_tag_next.read = {bias_read, wt_read};
+    read_tag_next        = read_tag;
+    read_tag_next.active = (wt_read != '0) || (bias_read != '0);
+    read_tag_next.read   = {bias_read, wt_read};
     read_tag_next.used = {bias_read & bias_rd.en, wt_read & wt_rd.en};
     if (wt_read != '0) begin
       read_tag_next.wt_bank = wt_bank;
@@ -264,6 +266,7 @@ module sae_weight_array_port
 
   // Write-back and counting tags
   typedef struct packed {
+    logic              active;
     logic [SLICES-1:0] single;
     logic [SLICES-1:0] uncorrectable;
     logic              wt_ded;
@@ -283,6 +286,7 @@ module sae_weight_array_port
   logic        [SLICES-1:0] repeat_read;
 
   typedef struct packed {
+    logic              active;
     logic [SLICES-1:0] single;
     logic              wt_bank;
     logic              bias_bank;
@@ -332,6 +336,7 @@ module sae_weight_array_port
   end
 
   assign written_tag_next = '{
+          active: result_tag.active,
           single: result_tag.single,
           wt_bank: result_tag.wt_bank,
           bias_bank: result_tag.bias_bank,
@@ -352,6 +357,7 @@ module sae_weight_array_port
   );
 
   always_comb begin
+    result_tag_next.active = read_tag.active;
     result_tag_next.single = wb_load;
     result_tag_next.uncorrectable = read_tag.read & err_double;
     result_tag_next.wt_ded = |(read_tag.used[WT_SLICES-1:0] & err_double[WT_SLICES-1:0]);
@@ -447,8 +453,10 @@ module sae_weight_array_port
   assign corr_we        = corr_next != corr_inc;
   assign ded_we         = ded_next != ded_inc;
 
-  assign busy = refresh_we || read_tag_we || result_tag_we || written_tag_we || corr_we || ded_we ||
-                (read_tag.used != '0) || (wb_load != '0);
+  // Reads issue only while array_on is high, and the root gate sees that as
+  // array_en. After the last read the active bits walk down the three tag
+  // stages, which also covers the event counts and the write-back codewords.
+  assign busy = read_tag.active || result_tag.active || written_tag.active;
 
   assign upset = refresh_upset || read_tag_upset || result_tag_upset || written_tag_upset ||
                  corr_upset || ded_upset;
@@ -458,6 +466,12 @@ module sae_weight_array_port
   assert property (@(posedge clk) disable iff (!rst_n) (wb_en[0] & wb_en[1]) == '0);
   a_no_read_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
+  a_busy_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_tag_we || result_tag_we || written_tag_we || corr_we || ded_we ||
+     read_tag.used != '0 || wb_load != '0) |-> busy || array_on);
+  a_refresh_needs_array :
+  assert property (@(posedge clk) disable iff (!rst_n) refresh_we |-> array_on);
 `endif
 
 endmodule

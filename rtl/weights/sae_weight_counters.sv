@@ -14,7 +14,6 @@ module sae_weight_counters
     input  logic [BANKS-1:0]              clear_ded,
     output logic [BANKS-1:0][COUNT_W-1:0] corr,
     output logic [BANKS-1:0][COUNT_W-1:0] ded,
-    output logic                          busy,
     output logic                          upset
 );
 
@@ -65,7 +64,6 @@ module sae_weight_counters
     );
   end
 
-  assign busy  = |count_we;
   assign upset = |count_upset;
 
 `ifndef SYNTHESIS

@@ -12,27 +12,44 @@ module sae_weight_init
     output logic        upset
 );
 
-  word_t count;
+  typedef struct packed {
+    logic  running;
+    word_t count;
+  } progress_t;
+
+  localparam progress_t PROGRESS_RESET = '{running: 1'b1, count: '0};
+
+  progress_t progress;
+  progress_t progress_next;
+
+  // The running bit is kept in a flop because init_en feeds the root gate and
+  // every write port of the banks, and a compare on the count would sit in
+  // front of both.
+  assign progress_next.count   = progress.count + 1'b1;
+  assign progress_next.running = int'(progress.count) < WT_WORDS - 1;
 
   sae_tmr_reg #(
-      .T    (word_t),
-      .RESET(word_t'(0))
+      .T    (progress_t),
+      .RESET(PROGRESS_RESET)
   ) u_count (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (init_en),
-      .d        (count + 1'b1),
-      .q        (count),
+      .d        (progress_next),
+      .q        (progress),
       .upset    (upset)
   );
 
-  assign init_en   = int'(count) < WT_WORDS;
-  assign init_word = count;
-  assign init_done = !init_en;
+  assign init_en   = progress.running;
+  assign init_word = progress.count;
+  assign init_done = !progress.running;
 
 `ifndef SYNTHESIS
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= WT_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(progress.count) <= WT_WORDS);
+  a_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    progress.running == (int'(progress.count) < WT_WORDS));
 `endif
 
 endmodule

@@ -377,8 +377,9 @@ module sae_weight_maintenance
   assign bank_wr_word  = op.addr.word;
   assign bank_wr_data  = write_code;
 
-  // Last cycle's write, for the read stage
-  assign history_next  = '{valid: write_fire, addr: op.addr};
+  // Last cycle's write, for the read stage. The address is held while no
+  // write fires, so the history is clocked only around a write.
+  assign history_next  = '{valid: write_fire, addr: write_fire ? op.addr : history.addr};
   assign history_we    = history_next != history;
   assign staging_we    = staging_next != staging;
 
@@ -414,8 +415,9 @@ module sae_weight_maintenance
   assign write_done_entry = op.entry;
   assign write_done_resp = write_resp;
 
-  assign busy = issue.valid || read_stage.valid || correct_stage.valid || final_stage.valid ||
-                staging_we || history_we;
+  // Requests come from the slow-control queues and the scrub pacing, which
+  // hold the root gate open themselves, so only the stages count here
+  assign busy = read_stage.valid || correct_stage.valid || final_stage.valid || history.valid;
   assign upset = last_upset || read_stage_upset || correct_stage_upset || final_stage_upset ||
                  staging_upset || history_upset;
 
@@ -427,6 +429,10 @@ module sae_weight_maintenance
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!read_grant || read_valid) && (!write_grant || write_valid) && (!scrub_grant || scrub_valid));
+  a_busy_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_stage.valid || correct_stage.valid || final_stage.valid || staging_we || history_we ||
+     write_fire) |-> busy);
   a_write_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
     final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);

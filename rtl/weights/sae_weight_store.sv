@@ -135,7 +135,6 @@ module sae_weight_store
   logic                                          swap_busy;
   logic                                          array_busy;
   logic                                          maint_busy;
-  logic                                          counter_busy;
   logic                                          csr_busy;
 
   assign array_on = array_en && init_done;
@@ -144,11 +143,16 @@ module sae_weight_store
   // Root clock gate
   // ---------------------------------------------------------------------------
 
+  // Every term is a port valid, array_en or a few gates after a flop. The
+  // counters ask for no clock of their own, because their increments come
+  // from registered events of busy children and their clears from a write
+  // request. Scrub requests are covered by the due flag, which only stays up
+  // without a grant while init or a swap keeps the gate open anyway.
   sae_unit_gate u_gate_store (
       .clk   (clk),
       .rst_n (rst_n),
-      .active(array_en || init_en || swap_busy || array_busy || maint_busy || scrub_valid ||
-              counter_busy || csr_busy),
+      .active(array_en || init_en || swap_busy || array_busy || maint_busy || scrub_due ||
+              csr_busy),
       .upset (upset),
       .en    (store_en),
       .gclk  (store_clk)
@@ -370,7 +374,6 @@ module sae_weight_store
       .clear_ded (clear_ded),
       .corr      (corr),
       .ded       (ded),
-      .busy      (counter_busy),
       .upset     (counter_upset)
   );
 
@@ -459,6 +462,25 @@ module sae_weight_store
     (array_rd_en != '0 || maint_rd_en != '0) |-> store_en);
   a_tree_scrub :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_grant |-> store_en);
+
+  // Exact register writes below the root, each of which needs the root open
+  logic array_writes;
+  logic maint_writes;
+  logic counter_writes;
+
+  assign array_writes = u_array_port.refresh_we || u_array_port.read_tag_we ||
+                        u_array_port.result_tag_we || u_array_port.written_tag_we ||
+                        u_array_port.corr_we || u_array_port.ded_we ||
+                        u_array_port.read_tag.used != '0 || u_array_port.wb_load != '0;
+  assign maint_writes = u_maintenance.issue.valid || u_maintenance.read_stage.valid ||
+                        u_maintenance.correct_stage.valid || u_maintenance.final_stage.valid ||
+                        u_maintenance.staging_we || u_maintenance.history_we;
+  assign counter_writes = u_counters.count_we != '0;
+
+  a_root_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (init_en || u_swap.regs_we || array_writes || maint_writes || scrub_valid || counter_writes ||
+     csr_busy) |-> store_en);
 
   // Maintenance never issues on a bank that the array may read, so an array
   // read and a scrub correction cannot meet on one word

@@ -69,8 +69,13 @@ module sae_weight_swap
     logic [QUIET_CYCLES-1:0] array_history;
   } swap_regs_t;
 
+  // The reset and the release both leave new_bank on the other bank, so the
+  // idle state never rewrites it and an idle swap needs no clock
+  localparam swap_regs_t REGS_RESET = '{state: SWAP_IDLE, new_bank: 1'b1, default: '0};
+
   swap_regs_t                 regs;
   swap_regs_t                 regs_next;
+  logic                       regs_we;
   logic       [N_CLASSES-1:0] class_first;
   seq_t       [N_CLASSES-1:0] class_seq;
   logic       [N_CLASSES-1:0] switch_now;
@@ -140,6 +145,7 @@ module sae_weight_swap
         if (release_now) begin
           regs_next.state      = SWAP_IDLE;
           regs_next.class_bank = {N_CLASSES{regs.new_bank}};
+          regs_next.new_bank   = !regs.new_bank;
         end else begin
           regs_next.timer = regs.timer - 1'b1;
         end
@@ -149,17 +155,21 @@ module sae_weight_swap
 
   sae_tmr_reg #(
       .T    (swap_regs_t),
-      .RESET(swap_regs_t'(0))
+      .RESET(REGS_RESET)
   ) u_regs (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (busy),
+      .we       (regs_we),
       .d        (regs_next),
       .q        (regs),
       .upset    (upset)
   );
 
-  assign busy = regs_next != regs;
+  assign regs_we = regs_next != regs;
+
+  // Clock request from registered state and the cutoff port only. Outside a
+  // swap the registers change only with the array history.
+  assign busy = !idle || swap_cutoff || array_en || (regs.array_history != '0);
 
   // Roles
   assign idle = regs.state == SWAP_IDLE;
@@ -186,6 +196,11 @@ module sae_weight_swap
   end
 
 `ifndef SYNTHESIS
+  a_busy_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_we |-> busy);
+  a_idle_new_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle |-> regs.new_bank != regs.class_bank[CLASS_L1_WEIGHT]);
   a_go_after_cutoff :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |-> regs.state == SWAP_IDLE);
   a_classes_agree :
