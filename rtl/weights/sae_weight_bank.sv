@@ -30,6 +30,7 @@ module sae_weight_bank
     input slice_t    maint_rd_slice,
     input word_t     maint_rd_word,
     input logic      maint_wr_en,
+    input logic      maint_wr_sel,
     input slice_t    maint_wr_slice,
     input word_t     maint_wr_word,
     input codeword_t maint_wr_data,
@@ -39,6 +40,7 @@ module sae_weight_bank
 
   logic [SLICES-1:0] maint_rd_hit;
   logic [SLICES-1:0] maint_wr_hit;
+  logic [SLICES-1:0] maint_wr_pick;
   logic [SLICES-1:0] slice_wr_en;
   logic              write_clk;
 
@@ -62,6 +64,7 @@ module sae_weight_bank
 
     assign maint_rd_hit[s] = maint_rd_en && (maint_rd_slice == slice_t'(s));
     assign maint_wr_hit[s] = maint_wr_en && (maint_wr_slice == slice_t'(s));
+    assign maint_wr_pick[s] = maint_wr_sel && (maint_wr_slice == slice_t'(s));
 
     if (s < WT_SLICES) begin : g_weight
       assign array_word = array_wt_word;
@@ -71,29 +74,32 @@ module sae_weight_bank
       assign wb_word    = array_wb_bias_word;
     end
 
-    // Read port
+    // Read port. The address is picked per bank by the maintenance read,
+    // which never shares a bank with the array, so that the deep array read
+    // enables stay off the address path.
     assign rd_en   = array_rd_en[s] || maint_rd_hit[s];
-    assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
+    assign rd_addr = maint_rd_en ? ADDR_W'(maint_rd_word) : array_word;
 
     // Write port. Address and data stay at zero outside the slice's write
-    // cycles, so the word flops do not see the traffic of other slices.
+    // cycles, so the word flops do not see the traffic of other slices. The
+    // maintenance source is picked before its kill is known, so its address
+    // and data can also appear in a killed cycle, with wr_en low.
     always_comb begin
-      wr_en   = 1'b0;
       wr_addr = '0;
       wr_data = '0;
       if (init_en) begin
-        wr_en   = int'(init_word) < WORDS;
-        wr_addr = wr_en ? ADDR_W'(init_word) : '0;
+        wr_addr = (int'(init_word) < WORDS) ? ADDR_W'(init_word) : '0;
       end else if (array_wb_en[s]) begin
-        wr_en   = 1'b1;
         wr_addr = wb_word;
         wr_data = array_wb_data[s];
-      end else if (maint_wr_hit[s]) begin
-        wr_en   = 1'b1;
+      end else if (maint_wr_pick[s]) begin
         wr_addr = ADDR_W'(maint_wr_word);
         wr_data = maint_wr_data;
       end
     end
+
+    // Init excludes the other writers
+    assign wr_en = (init_en && int'(init_word) < WORDS) || array_wb_en[s] || maint_wr_hit[s];
 
     assign slice_wr_en[s] = wr_en;
 

@@ -32,6 +32,7 @@ module sae_weight_maintenance
     output word_t                             bank_rd_word,
     input  codeword_t [BANKS-1:0][SLICES-1:0] bank_rd_data,
     output logic      [BANKS-1:0]             bank_wr_en,
+    output logic      [BANKS-1:0]             bank_wr_sel,
     output slice_t                            bank_wr_slice,
     output word_t                             bank_wr_word,
     output codeword_t                         bank_wr_data,
@@ -367,8 +368,23 @@ module sae_weight_maintenance
       .upset    (staging_upset)
   );
 
+  // Bank write enables. They equal write_fire on the addressed bank, but
+  // take kill_bank last because it follows array_en of this cycle. The
+  // select picks the write address and data in the banks from registered
+  // state only, so a killed scrub write may drive them with wr_en low.
+  logic write_sure;
+  logic write_unless_killed;
+  logic write_armed;
+
+  assign write_sure = final_stage.valid && (op.op == OP_WRITE) &&
+                      (!final_stage.double_err || (full_strb && pair));
+  assign write_unless_killed = final_stage.valid && (op.op != OP_WRITE) && final_stage.single_err;
+  assign write_armed = final_stage.valid && ((op.op == OP_WRITE) || final_stage.single_err);
+
   for (genvar b = 0; b < BANKS; b++) begin : g_wr_en
-    assign bank_wr_en[b] = write_fire && (op.addr.bank == 1'(b));
+    assign bank_wr_en[b]  = (op.addr.bank == 1'(b)) &&
+                            (write_sure || (write_unless_killed && !kill_bank[b]));
+    assign bank_wr_sel[b] = write_armed && (op.addr.bank == 1'(b));
     assign corr_event[b] = final_stage.single_err && !killed && (op.addr.bank == 1'(b));
     assign ded_event[b]  = final_stage.double_err && (op.addr.bank == 1'(b));
   end
@@ -433,6 +449,11 @@ module sae_weight_maintenance
   assert property (@(posedge clk) disable iff (!rst_n)
     (read_stage.valid || correct_stage.valid || final_stage.valid || staging_we || history_we ||
      write_fire) |-> busy);
+  a_wr_en_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_wr_en == (write_fire ? BANKS'(1) << op.addr.bank : '0));
+  a_wr_sel_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_wr_en & ~bank_wr_sel) == '0);
   a_write_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
     final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);

@@ -101,6 +101,7 @@ module sae_weight_store
   slice_t                                        maint_rd_slice;
   word_t                                         maint_rd_word;
   logic           [      BANKS-1:0]              maint_wr_en;
+  logic           [      BANKS-1:0]              maint_wr_sel;
   slice_t                                        maint_wr_slice;
   word_t                                         maint_wr_word;
   codeword_t                                     maint_wr_data;
@@ -260,6 +261,7 @@ module sae_weight_store
         .maint_rd_slice    (maint_rd_slice),
         .maint_rd_word     (maint_rd_word),
         .maint_wr_en       (maint_wr_en[b]),
+        .maint_wr_sel      (maint_wr_sel[b]),
         .maint_wr_slice    (maint_wr_slice),
         .maint_wr_word     (maint_wr_word),
         .maint_wr_data     (maint_wr_data),
@@ -342,6 +344,7 @@ module sae_weight_store
       .bank_rd_word    (maint_rd_word),
       .bank_rd_data    (bank_rd_data),
       .bank_wr_en      (maint_wr_en),
+      .bank_wr_sel     (maint_wr_sel),
       .bank_wr_slice   (maint_wr_slice),
       .bank_wr_word    (maint_wr_word),
       .bank_wr_data    (maint_wr_data),
