@@ -189,7 +189,7 @@ module sae_weight_array_port
     read_tag_next        = read_tag;
     read_tag_next.active = (wt_read != '0) || (bias_read != '0);
     read_tag_next.read   = {bias_read, wt_read};
-    read_tag_next.used = {bias_read & bias_rd.en, wt_read & wt_rd.en};
+    read_tag_next.used   = {bias_read & bias_rd.en, wt_read & wt_rd.en};
     if (wt_read != '0) begin
       read_tag_next.wt_bank = wt_bank;
       read_tag_next.wt_word = wt_rd.word;

@@ -62,8 +62,8 @@ module sae_weight_bank
     logic      [ADDR_W-1:0] array_word;
     logic      [ADDR_W-1:0] wb_word;
 
-    assign maint_rd_hit[s] = maint_rd_en && (maint_rd_slice == slice_t'(s));
-    assign maint_wr_hit[s] = maint_wr_en && (maint_wr_slice == slice_t'(s));
+    assign maint_rd_hit[s]  = maint_rd_en && (maint_rd_slice == slice_t'(s));
+    assign maint_wr_hit[s]  = maint_wr_en && (maint_wr_slice == slice_t'(s));
     assign maint_wr_pick[s] = maint_wr_sel && (maint_wr_slice == slice_t'(s));
 
     if (s < WT_SLICES) begin : g_weight

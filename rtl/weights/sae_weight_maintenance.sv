@@ -386,7 +386,7 @@ module sae_weight_maintenance
                             (write_sure || (write_unless_killed && !kill_bank[b]));
     assign bank_wr_sel[b] = write_armed && (op.addr.bank == 1'(b));
     assign corr_event[b] = final_stage.single_err && !killed && (op.addr.bank == 1'(b));
-    assign ded_event[b]  = final_stage.double_err && (op.addr.bank == 1'(b));
+    assign ded_event[b] = final_stage.double_err && (op.addr.bank == 1'(b));
   end
 
   assign bank_wr_slice = op.addr.slice;
