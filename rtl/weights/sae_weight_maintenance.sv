@@ -32,6 +32,7 @@ module sae_weight_maintenance
     output word_t                             bank_rd_word,
     input  codeword_t [BANKS-1:0][SLICES-1:0] bank_rd_data,
     output logic      [BANKS-1:0]             bank_wr_en,
+    output logic      [BANKS-1:0]             bank_wr_sel,
     output slice_t                            bank_wr_slice,
     output word_t                             bank_wr_word,
     output codeword_t                         bank_wr_data,
@@ -367,18 +368,34 @@ module sae_weight_maintenance
       .upset    (staging_upset)
   );
 
+  // Bank write enables. They equal write_fire on the addressed bank, but
+  // take kill_bank last because it follows array_en of this cycle. The
+  // select picks the write address and data in the banks from registered
+  // state only, so a killed scrub write may drive them with wr_en low.
+  logic write_sure;
+  logic write_unless_killed;
+  logic write_armed;
+
+  assign write_sure = final_stage.valid && (op.op == OP_WRITE) &&
+                      (!final_stage.double_err || (full_strb && pair));
+  assign write_unless_killed = final_stage.valid && (op.op != OP_WRITE) && final_stage.single_err;
+  assign write_armed = final_stage.valid && ((op.op == OP_WRITE) || final_stage.single_err);
+
   for (genvar b = 0; b < BANKS; b++) begin : g_wr_en
-    assign bank_wr_en[b] = write_fire && (op.addr.bank == 1'(b));
+    assign bank_wr_en[b]  = (op.addr.bank == 1'(b)) &&
+                            (write_sure || (write_unless_killed && !kill_bank[b]));
+    assign bank_wr_sel[b] = write_armed && (op.addr.bank == 1'(b));
     assign corr_event[b] = final_stage.single_err && !killed && (op.addr.bank == 1'(b));
-    assign ded_event[b]  = final_stage.double_err && (op.addr.bank == 1'(b));
+    assign ded_event[b] = final_stage.double_err && (op.addr.bank == 1'(b));
   end
 
   assign bank_wr_slice = op.addr.slice;
   assign bank_wr_word  = op.addr.word;
   assign bank_wr_data  = write_code;
 
-  // Last cycle's write, for the read stage
-  assign history_next  = '{valid: write_fire, addr: op.addr};
+  // Last cycle's write, for the read stage. The address is held while no
+  // write fires, so the history is clocked only around a write.
+  assign history_next  = '{valid: write_fire, addr: write_fire ? op.addr : history.addr};
   assign history_we    = history_next != history;
   assign staging_we    = staging_next != staging;
 
@@ -414,8 +431,9 @@ module sae_weight_maintenance
   assign write_done_entry = op.entry;
   assign write_done_resp = write_resp;
 
-  assign busy = issue.valid || read_stage.valid || correct_stage.valid || final_stage.valid ||
-                staging_we || history_we;
+  // Requests come from the slow-control queues and the scrub pacing, which
+  // hold the root gate open themselves, so only the stages count here
+  assign busy = read_stage.valid || correct_stage.valid || final_stage.valid || history.valid;
   assign upset = last_upset || read_stage_upset || correct_stage_upset || final_stage_upset ||
                  staging_upset || history_upset;
 
@@ -427,6 +445,15 @@ module sae_weight_maintenance
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!read_grant || read_valid) && (!write_grant || write_valid) && (!scrub_grant || scrub_valid));
+  a_busy_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_stage.valid || correct_stage.valid || final_stage.valid || staging_we || history_we ||
+     write_fire) |-> busy);
+  a_wr_en_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_wr_en == (write_fire ? BANKS'(1) << op.addr.bank : '0));
+  a_wr_sel_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_wr_en & ~bank_wr_sel) == '0);
   a_write_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
     final_stage.valid && op.op == OP_WRITE |-> !kill_bank[op.addr.bank]);
