@@ -15,6 +15,7 @@ module sae_encoder
     input  logic          [          2:0]             rst_tmr_n,
     input  logic                                      clk_en,
     input  sae_act_beat_t                             act_beat,
+    input  sae_act_beat_t                             act_next,
     input  sae_q_beat_t                               hidden_beat,
     output sae_wt_rd_t                                wt_rd,
     input  logic          [WT_SLICES-1:0][DATA_W-1:0] wt_data,
@@ -43,25 +44,29 @@ module sae_encoder
   );
 
   // Period tracking
-  logic [CYCLE_W-1:0] cycle_now;
-  sae_pending_t       xing_due;
-  logic               period_upset;
+  logic         [CYCLE_W-1:0] cycle_next;
+  sae_pending_t               xing_next;
+  logic                       period_upset;
 
   sae_encoder_period #(
       .CFG(CFG)
   ) u_period (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rst_tmr_n(rst_tmr_n),
-      .act_beat (act_beat),
-      .cycle_now(cycle_now),
-      .xing_due (xing_due),
-      .upset    (period_upset)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_tmr_n (rst_tmr_n),
+      .act_beat  (act_beat),
+      .act_next  (act_next),
+      .cycle_next(cycle_next),
+      .xing_next (xing_next),
+      .upset     (period_upset)
   );
 
   // Hidden buffer
+  logic                       hidden_read;
   logic                       hidden_buffer;
   logic                       hidden_cycle;
+  logic [ROWS-1:0]            hidden_next_low_nonzero;
+  logic [ROWS-1:0]            hidden_next_high_nonzero;
   logic [ROWS-1:0][ACT_W-1:0] hidden_low;
   logic [ROWS-1:0][ACT_W-1:0] hidden_high;
   logic [ROWS-1:0]            hidden_low_nonzero;
@@ -69,17 +74,20 @@ module sae_encoder
   logic                       hidden_ded;
 
   sae_encoder_hidden u_hidden (
-      .clk            (unit_clk),
-      .rst_n          (rst_n),
-      .clk_en         (clk_en),
-      .hidden_beat    (hidden_beat),
-      .rd_buffer      (hidden_buffer),
-      .rd_cycle       (hidden_cycle),
-      .rd_low         (hidden_low),
-      .rd_high        (hidden_high),
-      .rd_low_nonzero (hidden_low_nonzero),
-      .rd_high_nonzero(hidden_high_nonzero),
-      .rd_ded         (hidden_ded)
+      .clk              (unit_clk),
+      .rst_n            (rst_n),
+      .clk_en           (clk_en),
+      .hidden_beat      (hidden_beat),
+      .rd_en            (hidden_read),
+      .rd_buffer        (hidden_buffer),
+      .rd_cycle         (hidden_cycle),
+      .next_low_nonzero (hidden_next_low_nonzero),
+      .next_high_nonzero(hidden_next_high_nonzero),
+      .rd_low           (hidden_low),
+      .rd_high          (hidden_high),
+      .rd_low_nonzero   (hidden_low_nonzero),
+      .rd_high_nonzero  (hidden_high_nonzero),
+      .rd_ded           (hidden_ded)
   );
 
   // Sequencer
@@ -90,26 +98,30 @@ module sae_encoder
   sae_encoder_seq #(
       .CFG(CFG)
   ) u_seq (
-      .clk                (unit_clk),
-      .rst_n              (rst_n),
-      .rst_tmr_n          (rst_tmr_n),
-      .clk_en             (clk_en),
-      .act_beat           (act_beat),
-      .cycle_now          (cycle_now),
-      .xing_due           (xing_due),
-      .hidden_buffer      (hidden_buffer),
-      .hidden_cycle       (hidden_cycle),
-      .hidden_low         (hidden_low),
-      .hidden_high        (hidden_high),
-      .hidden_low_nonzero (hidden_low_nonzero),
-      .hidden_high_nonzero(hidden_high_nonzero),
-      .hidden_ded         (hidden_ded),
-      .wt_rd              (wt_rd),
-      .issue_tag          (issue_tag),
-      .issue_operands     (issue_operands),
-      .issue_ded          (issue_ded),
-      .busy               (seq_busy),
-      .upset              (seq_upset)
+      .clk                     (unit_clk),
+      .rst_n                   (rst_n),
+      .rst_tmr_n               (rst_tmr_n),
+      .clk_en                  (clk_en),
+      .act_beat                (act_beat),
+      .act_next                (act_next),
+      .cycle_next              (cycle_next),
+      .xing_next               (xing_next),
+      .hidden_read             (hidden_read),
+      .hidden_buffer           (hidden_buffer),
+      .hidden_cycle            (hidden_cycle),
+      .hidden_next_low_nonzero (hidden_next_low_nonzero),
+      .hidden_next_high_nonzero(hidden_next_high_nonzero),
+      .hidden_low              (hidden_low),
+      .hidden_high             (hidden_high),
+      .hidden_low_nonzero      (hidden_low_nonzero),
+      .hidden_high_nonzero     (hidden_high_nonzero),
+      .hidden_ded              (hidden_ded),
+      .wt_rd                   (wt_rd),
+      .issue_tag               (issue_tag),
+      .issue_operands          (issue_operands),
+      .issue_ded               (issue_ded),
+      .busy                    (seq_busy),
+      .upset                   (seq_upset)
   );
 
   // MAC array
@@ -170,7 +182,11 @@ module sae_encoder
   a_hidden_hazard :
   assert property (@(posedge clk) disable iff (!rst_n)
     hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2 && wt_rd.layer2
-    |-> hidden_beat.seq[0] != hidden_buffer);
+    |-> hidden_beat.seq[0] != wt_rd.seq[0]);
+
+  // Registers loaded a cycle ahead see an open unit clock
+  a_read_ahead_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) hidden_read |-> unit_en);
 
   // Weight flags only come with a read
   a_ded_read :
@@ -193,9 +209,11 @@ module sae_encoder
 
     // A nonzero product reaches the accumulator stage two enabled cycles later
     a_product_lands :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $past(clk_en && |u_array.g_col[j].active, 2) && $past(clk_en)
-      |-> u_array.g_col[j].u_column.sum_active && u_array.sum_tag.valid);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        clk_en && |u_array.g_col[j].active, 2
+    ) && $past(
+        clk_en
+    ) |-> u_array.g_col[j].u_column.sum_active && u_array.sum_tag.valid);
   end
 `endif
 

@@ -1,7 +1,9 @@
 // Layer-two hidden buffer. We keep two buffers, chosen by the low bit of the
 // crossing seq, because across a stretched period the next crossing's hidden
 // values arrive before the layer two that still needs the current ones. A zero
-// value only clears its flag.
+// value only clears its flag. Each layer-two half-row is read a cycle ahead,
+// its zero flags go straight to the weight read and its values wait in a
+// read register.
 module sae_encoder_hidden
   import sae_pkg::*;
 (
@@ -11,8 +13,11 @@ module sae_encoder_hidden
 
     input sae_q_beat_t hidden_beat,
 
+    input  logic                       rd_en,
     input  logic                       rd_buffer,
     input  logic                       rd_cycle,
+    output logic [ROWS-1:0]            next_low_nonzero,
+    output logic [ROWS-1:0]            next_high_nonzero,
     output logic [ROWS-1:0][ACT_W-1:0] rd_low,
     output logic [ROWS-1:0][ACT_W-1:0] rd_high,
     output logic [ROWS-1:0]            rd_low_nonzero,
@@ -78,25 +83,61 @@ module sae_encoder_hidden
     end
   end
 
-  // Half-rows of one layer-two cycle
+  // Half-rows of the next layer-two cycle
+  logic [ROWS-1:0][ACT_W-1:0] low_d;
+  logic [ROWS-1:0][ACT_W-1:0] high_d;
+
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     localparam int unsigned LOW0 = r;
     localparam int unsigned HIGH0 = r + 8;
     localparam int unsigned LOW1 = r + 16;
     localparam int unsigned HIGH1 = r + 24;
 
-    assign rd_low[r] = rd_cycle ? value_q[rd_buffer][LOW1] : value_q[rd_buffer][LOW0];
-    assign rd_high[r] = rd_cycle ? value_q[rd_buffer][HIGH1] : value_q[rd_buffer][HIGH0];
-    assign rd_low_nonzero[r] = rd_cycle ? nonzero_q[rd_buffer][LOW1] : nonzero_q[rd_buffer][LOW0];
-    assign rd_high_nonzero[r] = rd_cycle ? nonzero_q[rd_buffer][HIGH1] : nonzero_q[rd_buffer][HIGH0];
+    assign low_d[r] = rd_cycle ? value_q[rd_buffer][LOW1] : value_q[rd_buffer][LOW0];
+    assign high_d[r] = rd_cycle ? value_q[rd_buffer][HIGH1] : value_q[rd_buffer][HIGH0];
+    assign next_low_nonzero[r] = rd_cycle ? nonzero_q[rd_buffer][LOW1] : nonzero_q[rd_buffer][LOW0];
+    assign next_high_nonzero[r] = rd_cycle ? nonzero_q[rd_buffer][HIGH1] : nonzero_q[rd_buffer][HIGH0];
   end
 
-  assign rd_ded = ded_q[rd_buffer];
+  // Read register
+  // The flags and the weight flag keep their reset, the values follow their
+  // flags.
+  logic [2*ROWS:0] flags_q;
+  logic            read_clk;
+
+  sae_gated_reg #(
+      .T(logic [2*ROWS:0])
+  ) u_read_flags (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rd_en),
+      .d    ({next_low_nonzero, next_high_nonzero, ded_q[rd_buffer]}),
+      .q    (flags_q)
+  );
+
+  assign {rd_low_nonzero, rd_high_nonzero, rd_ded} = flags_q;
+
+  sae_clock_gate u_read_gate (
+      .clk (clk),
+      .en  (rd_en && (|next_low_nonzero || |next_high_nonzero)),
+      .gclk(read_clk)
+  );
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_read
+    always_ff @(posedge read_clk) begin
+      if (rd_en && next_low_nonzero[r]) rd_low[r] <= low_d[r];
+      if (rd_en && next_high_nonzero[r]) rd_high[r] <= high_d[r];
+    end
+  end
 
 `ifndef SYNTHESIS
   a_hidden_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     write |-> hidden_beat.first == (hidden_beat.index == '0));
+
+  // The buffer being read ahead is not written before its read
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en && write |-> write_buffer != rd_buffer);
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
 // Period counter and the crossings of the last three periods. This stays on
 // the free clock because act beats arrive in every mode, and the crossings
-// must have shifted out by the time the encoder clock comes back.
+// must have shifted out by the time the encoder clock comes back. The
+// sequencer also gets the cycle and the due crossing of the next cycle, which
+// the next act beat decides.
 module sae_encoder_period
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -12,16 +14,19 @@ module sae_encoder_period
     input logic [2:0] rst_tmr_n,
 
     input sae_act_beat_t act_beat,
+    input sae_act_beat_t act_next,
 
-    output logic [CYCLE_W-1:0] cycle_now,
-    output sae_pending_t       xing_due,
-    output logic               upset
+    output logic         [CYCLE_W-1:0] cycle_next,
+    output sae_pending_t               xing_next,
+    output logic                       upset
 );
 
   localparam int unsigned N_BEATS = n_in_lanes(CFG);
 
   // Period counter
   logic               period_start;
+  logic               next_start;
+  logic [CYCLE_W-1:0] cycle_now;
   logic [CYCLE_W-1:0] cycle_q;
   logic [CYCLE_W-1:0] cycle_d;
   logic               cycle_upset;
@@ -29,6 +34,8 @@ module sae_encoder_period
   assign period_start = act_beat.valid && act_beat.first;
   assign cycle_now    = period_start ? '0 : cycle_q;
   assign cycle_d      = (cycle_now == CYCLE_IDLE) ? CYCLE_IDLE : cycle_now + 1'b1;
+  assign next_start   = act_next.valid && act_next.first;
+  assign cycle_next   = next_start ? '0 : cycle_d;
 
   sae_tmr_reg #(
       .T    (logic [CYCLE_W-1:0]),
@@ -45,6 +52,7 @@ module sae_encoder_period
   // Crossings of this period and the two before it
   sae_pending_t xing_now_q;
   sae_pending_t xing_prev_q;
+  sae_pending_t xing_due;
   sae_pending_t xing_now_d;
   logic [2:0] pending_upset;
 
@@ -83,11 +91,14 @@ module sae_encoder_period
       .upset    (pending_upset[2])
   );
 
+  assign xing_next = period_start ? xing_prev_q : xing_due;
+
   assign upset = cycle_upset || |pending_upset;
 
   logic unused_act;
 
-  assign unused_act = ^act_beat.act;
+  assign unused_act = ^act_beat.act ^ ^act_next.act ^ act_next.encode ^ ^act_next.index ^
+                      ^act_next.seq;
 
 `ifndef SYNTHESIS
   // Act beats come on consecutive cycles from the first one
@@ -98,6 +109,9 @@ module sae_encoder_period
   a_beat_index :
   assert property (@(posedge clk) disable iff (!rst_n)
     act_beat.valid |-> int'(act_beat.index) < N_BEATS);
+
+  a_next_start :
+  assert property (@(posedge clk) disable iff (!rst_n) next_start |=> period_start);
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // Schedule sequencer of the encoder array. It issues layer one on the act
 // beats of encoder crossings and layer two of the crossing two periods back in
-// cycles 8 and 9 of the period. Each nonzero operand reads its weight words,
-// and the operands are registered here on their way to the array.
+// cycles 8 and 9 of the period. The issue decision and the weight read of each
+// cycle are taken one cycle ahead from the next act beat and the next period
+// cycle, so the read leaves a register. The operands are registered here on
+// their way to the array.
 module sae_encoder_seq
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -13,12 +15,16 @@ module sae_encoder_seq
     input logic [2:0] rst_tmr_n,
     input logic       clk_en,
 
-    input sae_act_beat_t      act_beat,
-    input logic [CYCLE_W-1:0] cycle_now,
-    input sae_pending_t       xing_due,
+    input sae_act_beat_t               act_beat,
+    input sae_act_beat_t               act_next,
+    input logic          [CYCLE_W-1:0] cycle_next,
+    input sae_pending_t                xing_next,
 
+    output logic                       hidden_read,
     output logic                       hidden_buffer,
     output logic                       hidden_cycle,
+    input  logic [ROWS-1:0]            hidden_next_low_nonzero,
+    input  logic [ROWS-1:0]            hidden_next_high_nonzero,
     input  logic [ROWS-1:0][ACT_W-1:0] hidden_low,
     input  logic [ROWS-1:0][ACT_W-1:0] hidden_high,
     input  logic [ROWS-1:0]            hidden_low_nonzero,
@@ -40,32 +46,104 @@ module sae_encoder_seq
   localparam logic [CYCLE_W-1:0] L2_CYCLE1 = CYCLE_W'(L2_FIRST_WORD + 1);
   localparam logic [2:0] LAST_INDEX = 3'(N_BEATS - 1);
 
-  // Issue decision
-  logic         l1_go;
-  logic         l2_go;
-  sae_mac_tag_t tag_d;
+  // Issue decision of the next cycle
+  logic         l1_next;
+  logic         l2_next;
+  sae_mac_tag_t tag_next;
 
-  assign l1_go = act_beat.valid && act_beat.encode;
-  assign l2_go = xing_due.valid && (cycle_now == L2_CYCLE0 || cycle_now == L2_CYCLE1);
+  assign l1_next = act_next.valid && act_next.encode;
+  assign l2_next = xing_next.valid && (cycle_next == L2_CYCLE0 || cycle_next == L2_CYCLE1);
 
   always_comb begin
-    tag_d = '0;
-    if (l1_go) begin
-      tag_d.valid = 1'b1;
-      tag_d.first = act_beat.first;
-      tag_d.last  = act_beat.index == LAST_INDEX;
-      tag_d.seq   = act_beat.seq;
-    end else if (l2_go) begin
-      tag_d.valid  = 1'b1;
-      tag_d.layer2 = 1'b1;
-      tag_d.first  = cycle_now == L2_CYCLE0;
-      tag_d.last   = cycle_now == L2_CYCLE1;
-      tag_d.seq    = xing_due.seq;
+    tag_next = '0;
+    if (l1_next) begin
+      tag_next.valid = 1'b1;
+      tag_next.first = act_next.first;
+      tag_next.last  = act_next.index == LAST_INDEX;
+      tag_next.seq   = act_next.seq;
+    end else if (l2_next) begin
+      tag_next.valid  = 1'b1;
+      tag_next.layer2 = 1'b1;
+      tag_next.first  = cycle_next == L2_CYCLE0;
+      tag_next.last   = cycle_next == L2_CYCLE1;
+      tag_next.seq    = xing_next.seq;
     end
   end
 
-  assign hidden_buffer = xing_due.seq[0];
-  assign hidden_cycle  = cycle_now[0];
+  assign hidden_read   = l2_next;
+  assign hidden_buffer = xing_next.seq[0];
+  assign hidden_cycle  = cycle_next[0];
+
+  // Weight read of the next cycle
+  // The layer-two cycle number is also the word.
+  logic       [ROWS-1:0] low_next_nonzero;
+  logic       [ROWS-1:0] high_next_nonzero;
+  sae_wt_rd_t            read_next;
+
+  always_comb begin
+    low_next_nonzero  = '0;
+    high_next_nonzero = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      if (l1_next) begin
+        low_next_nonzero[r] = |act_next.act[r];
+      end else if (l2_next) begin
+        low_next_nonzero[r]  = hidden_next_low_nonzero[r];
+        high_next_nonzero[r] = hidden_next_high_nonzero[r];
+      end
+    end
+  end
+
+  always_comb begin
+    read_next = '0;
+    if (tag_next.valid) begin
+      read_next.word   = l1_next ? {1'b0, act_next.index} : cycle_next;
+      read_next.first  = tag_next.first;
+      read_next.layer2 = tag_next.layer2;
+      read_next.seq    = tag_next.seq;
+      for (int r = 0; r < ROWS; r++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (!tag_next.layer2) begin
+            read_next.en[GROUPS*r+g] = low_next_nonzero[r];
+          end else if (group_used(g, CFG.n_latent)) begin
+            read_next.en[GROUPS*r+g] = (g < GROUPS / 2) ? low_next_nonzero[r]
+                                                        : high_next_nonzero[r];
+          end
+        end
+      end
+    end
+  end
+
+  // Issue stage
+  sae_mac_tag_t tag_d;
+  logic [2:0] tag_upset;
+
+  sae_tmr_reg #(
+      .T(sae_mac_tag_t)
+  ) u_tag (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (tag_next.valid || tag_d.valid),
+      .d        (tag_next),
+      .q        (tag_d),
+      .upset    (tag_upset[0])
+  );
+
+  sae_tmr_reg #(
+      .T(sae_wt_rd_t)
+  ) u_read (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (tag_next.valid || tag_d.valid),
+      .d        (read_next),
+      .q        (wt_rd),
+      .upset    (tag_upset[1])
+  );
+
+  logic l1_go;
+  logic l2_go;
+
+  assign l1_go = tag_d.valid && !tag_d.layer2;
+  assign l2_go = tag_d.valid && tag_d.layer2;
 
   // Operands and their zero detection
   sae_operands_t operands_d;
@@ -85,33 +163,7 @@ module sae_encoder_seq
     end
   end
 
-  // Weight reads
-  // The request leaves in the issue cycle, straight from the act beat register
-  // of the quantizer, so that the data meet the operand two cycles later
-  // without another stage. The layer-two cycle number is also the word.
-  always_comb begin
-    wt_rd = '0;
-    if (tag_d.valid) begin
-      wt_rd.word   = l1_go ? {1'b0, act_beat.index} : cycle_now;
-      wt_rd.first  = tag_d.first;
-      wt_rd.layer2 = tag_d.layer2;
-      wt_rd.seq    = tag_d.seq;
-      for (int r = 0; r < ROWS; r++) begin
-        for (int g = 0; g < GROUPS; g++) begin
-          if (!tag_d.layer2) begin
-            wt_rd.en[GROUPS*r+g] = operands_d.low_nonzero[r];
-          end else if (group_used(g, CFG.n_latent)) begin
-            wt_rd.en[GROUPS*r+g] = (g < GROUPS / 2) ? operands_d.low_nonzero[r]
-                                                    : operands_d.high_nonzero[r];
-          end
-        end
-      end
-    end
-  end
-
   // Operand stage
-  logic tag_upset;
-
   sae_tmr_reg #(
       .T(sae_mac_tag_t)
   ) u_issue_tag (
@@ -120,7 +172,7 @@ module sae_encoder_seq
       .we       (tag_d.valid || issue_tag.valid),
       .d        (tag_d),
       .q        (issue_tag),
-      .upset    (tag_upset)
+      .upset    (tag_upset[2])
   );
 
   logic [ROWS-1:0][ACT_W-1:0] low_q;
@@ -129,8 +181,8 @@ module sae_encoder_seq
   logic [ROWS-1:0]            high_nonzero_q;
 
   // Zero flags
-  logic [2*ROWS:0] flags_d;
-  logic [2*ROWS:0] flags_q;
+  logic [2*ROWS:0]            flags_d;
+  logic [2*ROWS:0]            flags_q;
 
   assign flags_d = {operands_d.low_nonzero, operands_d.high_nonzero, l2_go && hidden_ded};
 
@@ -169,14 +221,27 @@ module sae_encoder_seq
           high_nonzero: high_nonzero_q
       };
 
-  // Issue and operand stage in flight
-  assign busy  = tag_d.valid || issue_tag.valid;
-  assign upset = tag_upset;
+  // Next issue, issue and operand stage in flight
+  assign busy = tag_next.valid || tag_d.valid || issue_tag.valid;
+  assign upset = |tag_upset;
 
 `ifndef SYNTHESIS
   // Layer one never reaches the layer-two cycles
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) !(l1_go && l2_go));
+  assert property (@(posedge clk) disable iff (!rst_n) !(l1_next && l2_next));
+
+  // The read registered a cycle early matches the act beat it serves
+  a_read_matches_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    l1_go |-> act_beat.valid && act_beat.encode && act_beat.seq == tag_d.seq
+              && act_beat.first == tag_d.first
+              && {1'b0, act_beat.index} == wt_rd.word);
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_read_check
+    a_read_low :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tag_d.valid |-> wt_rd.en[GROUPS*r] == operands_d.low_nonzero[r]);
+  end
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module sae_quant
     input  sae_energy_beat_t              energy_beat,
     input  logic             [QOFF_W-1:0] q_offset,
     output sae_act_beat_t                 act_beat,
+    output sae_act_beat_t                 act_next,
     output sae_xing_info_t                xing_info,
     output sae_energy_beat_t              byp_beat,
     output logic                          upset
@@ -341,6 +342,19 @@ module sae_quant
     assign act_beat.act[word] = act_zero[word] ? '0 : act_q[word];
   end
 
+  // Beat of the next cycle
+  // The encoder registers its weight reads from this copy of the output
+  // register's input, so a read still reaches the weight store in the cycle
+  // of its act beat.
+  assign act_next.valid  = shift_ctrl.valid;
+  assign act_next.encode = shift_ctrl.encode;
+  assign act_next.first  = shift_ctrl.first;
+  assign act_next.index  = shift_ctrl.index;
+  assign act_next.seq    = shift_ctrl.seq;
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_act_next
+    assign act_next.act[word] = shift_zero[word] ? '0 : act_d[word];
+  end
+
   // ---------------------------------------------------------------------------
   // Crossing result
   // ---------------------------------------------------------------------------
@@ -504,6 +518,9 @@ module sae_quant
     byp_load |-> unit_en);
   a_info_once :
   assert property (@(posedge clk) disable iff (!rst_n) xing_info.valid |=> !xing_info.valid);
+  a_act_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_next.valid |=> act_beat == $past(act_next));
   a_act_order :
   assert property (@(posedge clk) disable iff (!rst_n) act_beat.valid && !act_beat.first |-> $past(
       act_beat.valid

@@ -121,6 +121,7 @@ module sae_top
   sae_xing_start_t                  xing_start;
   sae_energy_beat_t                 energy_beat;
   sae_act_beat_t                    act_beat;
+  sae_act_beat_t                    act_next;
   sae_xing_info_t                   xing_info;
   sae_energy_beat_t                 byp_beat;
 
@@ -370,6 +371,7 @@ module sae_top
     .energy_beat (energy_beat),
     .q_offset    (q_offset),
     .act_beat    (act_beat),
+    .act_next    (act_next),
     .xing_info   (xing_info),
     .byp_beat    (byp_beat),
     .upset       (unit_upset[UNIT_QUANT])
@@ -387,6 +389,7 @@ module sae_top
     .rst_tmr_n   (rst_tmr_n),
     .clk_en      (clk_en.encoder),
     .act_beat    (act_beat),
+    .act_next    (act_next),
     .hidden_beat (q_beat),
     .wt_rd       (wt_rd),
     .wt_data     (wt_data),

@@ -84,6 +84,7 @@ module tb_encoder #(
 
   // Devices under test
   sae_act_beat_t                               act_beat;
+  sae_act_beat_t                               act_next;
   sae_q_beat_t                                 q_beat;
   sae_wt_rd_t                                  wt_rd;
   logic          [  WEIGHT_SLICES-1:0][DATA_W-1:0] wt_data;
@@ -103,6 +104,7 @@ module tb_encoder #(
       .rst_tmr_n  (rst_tmr_n),
       .clk_en     (clk_en),
       .act_beat   (act_beat),
+      .act_next   (act_next),
       .hidden_beat(q_beat),
       .wt_rd      (wt_rd),
       .wt_data    (wt_data),
@@ -560,6 +562,7 @@ module tb_encoder #(
       $fatal(1, "watchdog expired");
     end
     act_beat <= act_plan.exists(cyc) ? act_plan[cyc] : '0;
+    act_next <= act_plan.exists(cyc + 1) ? act_plan[cyc+1] : '0;
     act_plan.delete(cyc);
     clk_en   <= clk_en_value;
     wt_ded   <= wt_ded_plan.exists(cyc);
@@ -642,6 +645,7 @@ module tb_encoder #(
     next_seq     = rand_int(0, 7);
     clk_en_value = 1'b1;
     act_beat     = '0;
+    act_next     = '0;
     wt_data      = '0;
     wt_ded       = 1'b0;
     bias_data    = '0;

@@ -135,6 +135,8 @@ module tb_front;
   sae_xing_start_t                  xing_start;
   sae_energy_beat_t                 energy_beat;
   sae_act_beat_t                    act_beat;
+  sae_act_beat_t                    act_next;
+  sae_act_beat_t                    act_expected_next;
   sae_xing_info_t                   xing_info;
   sae_energy_beat_t                 byp_beat;
   logic                             calib_upset;
@@ -195,6 +197,7 @@ module tb_front;
       .energy_beat(energy_beat),
       .q_offset   (q_offset),
       .act_beat   (act_beat),
+      .act_next   (act_next),
       .xing_info  (xing_info),
       .byp_beat   (byp_beat),
       .upset      (quant_upset)
@@ -709,7 +712,11 @@ module tb_front;
       end
     end
 
-    // Activations
+    // Activations, and their copy of the cycle before
+    if (act_beat.valid && act_beat !== act_expected_next)
+      fail($sformatf("act beat %p differs from the next beat %p", act_beat, act_expected_next));
+    act_expected_next = act_next;
+
     if (act_beat.valid) begin
       if (act_queue.size() == 0) fail("unexpected act beat");
       else begin
