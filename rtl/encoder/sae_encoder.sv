@@ -193,6 +193,9 @@ module sae_encoder
   assert property (@(posedge clk) disable iff (!rst_n) wt_ded |-> u_array.mul_tag.valid);
 
   // Gate tree
+  a_operand_array :
+  assert property (@(posedge clk) disable iff (!rst_n) u_array.operand_load != '0 |-> unit_en);
+
   a_tree_array :
   assert property (@(posedge clk) disable iff (!rst_n) u_array.tree_en |-> unit_en);
 
@@ -204,16 +207,14 @@ module sae_encoder
     a_closed_tree_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       clk_en && !u_array.g_col[j].u_column.data_en
-      |-> !u_array.g_col[j].u_column.sum_active && !u_array.g_col[j].u_column.tree_busy
-          && u_array.g_col[j].active == '0);
+      |-> !u_array.g_col[j].u_column.tree_busy && u_array.g_col[j].active == '0);
 
-    // A nonzero product reaches the accumulator stage two enabled cycles later
+    // A nonzero product is added into the accumulator in the next enabled
+    // cycle, and the total leaves with the operation one cycle later
     a_product_lands :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        clk_en && |u_array.g_col[j].active, 2
-    ) && $past(
-        clk_en
-    ) |-> u_array.g_col[j].u_column.sum_active && u_array.sum_tag.valid);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(clk_en && |u_array.g_col[j].active, 2) && $past(clk_en)
+      |-> $past(u_array.g_col[j].u_column.acc_load) && u_array.sum_tag.valid);
   end
 `endif
 

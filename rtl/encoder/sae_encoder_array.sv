@@ -1,6 +1,6 @@
 // The 8 x 32 MAC array. Operands meet their weight words here two cycles after
-// the read, each column multiplies, sums its eight rows in a two-stage tree
-// and accumulates. Products of a zero operand, and of layer-two columns past
+// the read, and each column multiplies, adds its rows in pairs and then adds
+// the four pair sums into its accumulator. Products of a zero operand, and of layer-two columns past
 // the latent count, enter the trees as zero. The trees and accumulators sit
 // behind one gate that stays open while any tree stage holds a nonzero product.
 module sae_encoder_array
@@ -69,44 +69,56 @@ module sae_encoder_array
       .upset    (tag_upset[2])
   );
 
-  // Operand registers at the multipliers
-  logic [ROWS-1:0][ACT_W-1:0] low_q;
-  logic [ROWS-1:0][ACT_W-1:0] high_q;
-  logic [ROWS-1:0]            low_nonzero_q;
-  logic [ROWS-1:0]            high_nonzero_q;
+  // Operand registers of each column group
+  // The high groups take the high half in layer two. We select it here from
+  // the issue tag, a stage ahead of the multipliers, so that every column gets
+  // its operands and activity flags straight from its own group's registers.
+  // The flags carry the tag's valid.
+  logic [GROUPS-1:0][ROWS-1:0][ACT_W-1:0] operand_q;
+  logic [GROUPS-1:0][ROWS-1:0]            nonzero_d;
+  logic [GROUPS-1:0][ROWS-1:0]            nonzero_q;
+  logic [GROUPS-1:0]                      operand_load;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam logic HIGH = g >= GROUPS / 2;
+
+    logic                       take_high;
+    logic [ROWS-1:0][ACT_W-1:0] operand_d;
+    logic                       operand_clk;
+
+    assign take_high = HIGH && issue_tag.layer2;
+    assign operand_d = take_high ? issue_operands.high : issue_operands.low;
+    assign nonzero_d[g] = issue_tag.valid ? (take_high ? issue_operands.high_nonzero
+                                                       : issue_operands.low_nonzero) : '0;
+    assign operand_load[g] = clk_en && |nonzero_d[g];
+
+    sae_clock_gate u_operand_gate (
+        .clk (clk),
+        .en  (operand_load[g]),
+        .gclk(operand_clk)
+    );
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic [ACT_W-1:0] keep_q;
+
+      always_ff @(posedge operand_clk) begin
+        if (clk_en && nonzero_d[g][r]) keep_q <= operand_d[r];
+      end
+
+      assign operand_q[g][r] = keep_q;
+    end
+  end
 
   // Zero flags
-  logic [2*ROWS-1:0] flags_d;
-  logic [2*ROWS-1:0] flags_q;
-
-  assign flags_d = {issue_operands.low_nonzero, issue_operands.high_nonzero};
-
   sae_gated_reg #(
-      .T(logic [2*ROWS-1:0])
+      .T(logic [GROUPS-1:0][ROWS-1:0])
   ) u_flags (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (clk_en && (flags_d != flags_q)),
-      .d    (flags_d),
-      .q    (flags_q)
+      .en   (clk_en && (nonzero_d != nonzero_q)),
+      .d    (nonzero_d),
+      .q    (nonzero_q)
   );
-
-  assign {low_nonzero_q, high_nonzero_q} = flags_q;
-
-  logic operand_clk;
-
-  sae_clock_gate u_operand_gate (
-      .clk (clk),
-      .en  (clk_en && (|issue_operands.low_nonzero || |issue_operands.high_nonzero)),
-      .gclk(operand_clk)
-  );
-
-  for (genvar r = 0; r < ROWS; r++) begin : g_row
-    always_ff @(posedge operand_clk) begin
-      if (clk_en && issue_operands.low_nonzero[r]) low_q[r] <= issue_operands.low[r];
-      if (clk_en && issue_operands.high_nonzero[r]) high_q[r] <= issue_operands.high[r];
-    end
-  end
 
   // Uncorrectable weights of the crossing's layer
   logic mul_ded_q;
@@ -131,21 +143,19 @@ module sae_encoder_array
   assign total_ded = sum_ded_q || (!sum_tag.first && layer_ded_q);
 
   // Tree gate
-  // A product spends two cycles in the tree, so the gate must stay open behind
-  // a nonzero operand until its sum has reached the accumulator. We keep it
-  // open on the activity flags that travel with each tree stage of every
-  // column, because the next operands may all be zero and would otherwise
-  // leave the product stranded in the tree.
-  logic            sum_keep;
+  // A product spends a cycle in the pair stage, so the gate must stay open
+  // behind a nonzero operand until its pair sum has reached the accumulator.
+  // We keep it open on the pair activity flags of every column, because the
+  // next operands may all be zero and would otherwise leave the product
+  // stranded in the tree.
   logic            mul_nonzero;
   logic [COLS-1:0] column_held;
   logic            acc_clear;
   logic            tree_en;
   logic            tree_clk;
 
-  assign sum_keep    = sum_tag.valid && !sum_tag.last;
-  assign mul_nonzero = mul_tag.valid && (|low_nonzero_q || (mul_tag.layer2 && |high_nonzero_q));
-  assign acc_clear   = sum_keep && sum_tag.first;
+  assign mul_nonzero = mul_tag.valid && |nonzero_q;
+  assign acc_clear   = pair_tag.valid && pair_tag.first;
   assign tree_en     = clk_en && (mul_nonzero || |column_held || acc_clear);
 
   sae_clock_gate u_tree_gate (
@@ -158,22 +168,20 @@ module sae_encoder_array
   for (genvar j = 0; j < COLS; j++) begin : g_col
     localparam int unsigned GROUP = j / 8;
     localparam int unsigned BYTE = j % 8;
-    localparam logic HIGH = GROUP >= GROUPS / 2;
     localparam logic USED2 = latent_used(j, CFG.n_latent);
 
-    logic [ROWS-1:0][ACT_W-1:0] operand;
     logic [ROWS-1:0][ACT_W-1:0] weight;
     logic [ROWS-1:0]            active;
-    logic                       take_high;
-    logic                       column_on;
-
-    assign take_high = HIGH && mul_tag.layer2;
-    assign column_on = mul_tag.valid && (USED2 || !mul_tag.layer2);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_operand
-      assign operand[r] = take_high ? high_q[r] : low_q[r];
-      assign weight[r]  = wt_data[GROUPS*r+GROUP][8*BYTE+:8];
-      assign active[r]  = column_on && (take_high ? high_nonzero_q[r] : low_nonzero_q[r]);
+      assign weight[r] = wt_data[GROUPS*r+GROUP][8*BYTE+:8];
+    end
+
+    // Columns past the latent count sit out layer two
+    if (USED2) begin : g_used
+      assign active = nonzero_q[GROUP];
+    end else begin : g_unused
+      assign active = mul_tag.layer2 ? '0 : nonzero_q[GROUP];
     end
 
     sae_encoder_column #(
@@ -182,11 +190,11 @@ module sae_encoder_array
         .clk      (tree_clk),
         .rst_n    (rst_n),
         .clk_en   (clk_en),
-        .operand  (operand),
+        .operand  (operand_q[GROUP]),
         .weight   (weight),
         .active   (active),
-        .sum_first(sum_tag.first),
-        .sum_keep (sum_keep),
+        .acc_valid(pair_tag.valid),
+        .acc_first(pair_tag.first),
         .total    (total[j]),
         .held     (column_held[j])
     );
@@ -198,5 +206,13 @@ module sae_encoder_array
 
   assign busy  = mul_tag.valid || pair_tag.valid || sum_tag.valid;
   assign upset = |tag_upset;
+
+`ifndef SYNTHESIS
+  // The accumulators hold the total of the operation before
+  a_layer_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pair_tag.valid && !pair_tag.first |-> sum_tag.valid && !sum_tag.last);
+
+`endif
 
 endmodule

@@ -1,5 +1,5 @@
-// One column of the array: eight INT8 multipliers, the adder tree and the
-// column accumulator
+// One column of the array: eight INT8 multipliers, the pair stage of the adder
+// tree and the column accumulator
 module sae_encoder_column
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -12,13 +12,14 @@ module sae_encoder_column
     input  logic [         ROWS-1:0][ACT_W-1:0] operand,
     input  logic [         ROWS-1:0][ACT_W-1:0] weight,
     input  logic [         ROWS-1:0]            active,
-    input  logic                                sum_first,
-    input  logic                                sum_keep,
+    input  logic                                acc_valid,
+    input  logic                                acc_first,
     output logic [CFG.acc_width-1:0]            total,
     output logic                                held
 );
 
   localparam int unsigned ACC_W = CFG.acc_width;
+  localparam int unsigned PAIRS = ROWS / 2;
 
   // Multipliers
   logic [ROWS-1:0][PROD_W-1:0] product;
@@ -27,19 +28,17 @@ module sae_encoder_column
     assign product[r] = PROD_W'($signed(operand[r]) * $signed(weight[r]));
   end
 
-  logic signed [TREE_W-1:0] sum;
-  logic                     sum_active;
+  logic signed [PAIR_W-1:0] pair      [PAIRS];
   logic                     tree_busy;
   logic                     acc_load;
   logic                     data_en;
   logic                     data_clk;
 
-  // The column is clocked only while an operand or a sum is in it. The
-  // activity flags of the tree share this clock, so a set sum_active must keep
-  // it open for the cycle that clears it.
-  assign data_en = clk_en && (|active || tree_busy || sum_active || acc_load);
+  // The column is clocked only while an operand or a pair sum is in it, or
+  // while a layer starts
+  assign data_en = clk_en && (|active || tree_busy || acc_load);
 
-  assign held = tree_busy || sum_active;
+  assign held = tree_busy;
 
   sae_clock_gate u_gate (
       .clk (clk),
@@ -48,29 +47,38 @@ module sae_encoder_column
   );
 
   sae_encoder_tree u_tree (
-      .data_clk  (data_clk),
-      .rst_n     (rst_n),
-      .clk_en    (clk_en),
-      .product   (product),
-      .active    (active),
-      .sum       (sum),
-      .sum_active(sum_active),
-      .busy      (tree_busy)
+      .data_clk(data_clk),
+      .rst_n   (rst_n),
+      .clk_en  (clk_en),
+      .product (product),
+      .active  (active),
+      .pair    (pair),
+      .busy    (tree_busy)
   );
 
-  // Accumulator, cleared by the first operation of each layer. The last one
-  // goes straight to the output registers.
+  // Accumulator
+  // The four pair sums go into the accumulator in the same stage, so that the
+  // total leaves the column from its register. It is cleared by the first
+  // operation of each layer, and an operation without products keeps it.
   logic signed [ACC_W-1:0] acc_q;
   logic signed [ACC_W-1:0] base;
-  logic signed [ACC_W-1:0] addend;
 
-  assign base     = sum_first ? '0 : acc_q;
-  assign addend   = sum_active ? ACC_W'(sum) : '0;
-  assign total    = base + addend;
-  assign acc_load = clk_en && sum_keep && (sum_first || sum_active);
+  assign base     = acc_first ? '0 : acc_q;
+  assign acc_load = clk_en && acc_valid && (acc_first || tree_busy);
 
   always_ff @(posedge data_clk) begin
-    if (acc_load) acc_q <= total;
+    if (acc_load) begin
+      acc_q <= base + ACC_W'(pair[0]) + ACC_W'(pair[1]) + ACC_W'(pair[2]) + ACC_W'(pair[3]);
+    end
   end
+
+  assign total = acc_q;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (PAIRS == 4)
+    else $fatal(1, "the accumulator adds four pair sums");
+  end
+`endif
 
 endmodule

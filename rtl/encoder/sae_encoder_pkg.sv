@@ -6,13 +6,12 @@ package sae_encoder_pkg;
 
   localparam int unsigned PROD_W = 2 * sae_pkg::ACT_W;  // one INT8 product
   localparam int unsigned PAIR_W = PROD_W + 1;  // two rows
-  localparam int unsigned TREE_W = PROD_W + 3;  // eight rows
 
   localparam int unsigned HALF_COLS = sae_pkg::COLS / 2;
   localparam int unsigned L1_BEATS = sae_pkg::N_HIDDEN / 8;
   localparam int unsigned L2_BEATS = sae_pkg::MAX_LATENT / 8;
 
-  // Issue to result: operand, multiply, pair sum, column sum, accumulate
+  // Issue to result: operand, multiply, pair sum, accumulate, result
   localparam int unsigned MAC_DEPTH = 5;
 
   // Cycle of the period, held at all ones once past the last one used

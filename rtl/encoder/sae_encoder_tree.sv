@@ -1,4 +1,5 @@
-// Eight-input adder tree of one column, two pipeline stages
+// Pair stage of one column's adder tree. The rest of the tree is added into
+// the accumulator.
 module sae_encoder_tree
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -8,8 +9,7 @@ module sae_encoder_tree
     input  logic                                 clk_en,
     input  logic        [  ROWS-1:0][PROD_W-1:0] product,
     input  logic        [  ROWS-1:0]             active,
-    output logic signed [TREE_W-1:0]             sum,
-    output logic                                 sum_active,
+    output logic signed [PAIR_W-1:0]             pair    [ROWS/2],
     output logic                                 busy
 );
 
@@ -41,32 +41,10 @@ module sae_encoder_tree
         pair_q[p] <= PAIR_W'(gated[2*p]) + PAIR_W'(gated[2*p+1]);
       end
     end
+
+    assign pair[p] = pair_active_q[p] ? pair_q[p] : '0;
   end
 
-  // Column sum
-  logic signed [TREE_W-1:0] quad       [2];
-  logic                     any_active;
-
-  for (genvar h = 0; h < 2; h++) begin : g_quad
-    logic signed [PAIR_W-1:0] left;
-    logic signed [PAIR_W-1:0] right;
-
-    assign left    = pair_active_q[2*h] ? pair_q[2*h] : '0;
-    assign right   = pair_active_q[2*h+1] ? pair_q[2*h+1] : '0;
-    assign quad[h] = TREE_W'(left) + TREE_W'(right);
-  end
-
-  assign any_active = |pair_active_q;
-
-  always_ff @(posedge data_clk or negedge rst_n) begin
-    if (!rst_n) sum_active <= 1'b0;
-    else if (clk_en) sum_active <= any_active;
-  end
-
-  always_ff @(posedge data_clk) begin
-    if (clk_en && any_active) sum <= quad[0] + quad[1];
-  end
-
-  assign busy = any_active;
+  assign busy = |pair_active_q;
 
 endmodule
