@@ -7,6 +7,7 @@ root=$PWD
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 cores=${PNR_CORES:-2}
 work=${PNR_WORK:-$root/build/pnr}
+stage=${PNR_STAGE:-finish}
 export TMPDIR=/tmp
 
 # Time reset recovery and removal as well. The flow buffers the reset nets
@@ -51,12 +52,18 @@ for unit in "${units[@]}"; do
   echo "pnr: $unit on $cores cores, log $work/$unit/flow.log"
   if ! make --no-print-directory -C "$FLOW_HOME" --file="$FLOW_HOME/Makefile" \
       DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$cores" \
-      POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" finish > "$work/$unit/flow.log" 2>&1; then
+      POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" "$stage" > "$work/$unit/flow.log" 2>&1; then
     echo "pnr: $unit flow FAILED, tail of $work/$unit/flow.log:"
     tail -20 "$work/$unit/flow.log"
     status=1
   fi
 done
+
+# A run stopped early (PNR_STAGE=grt, for example) has no sign-off reports.
+if [ "$stage" != finish ]; then
+  echo "pnr: stopped after ORFS target $stage, no summary"
+  exit "$status"
+fi
 
 python3 scripts/pnr_report.py --work "$work" "${units[@]}" || status=1
 exit "$status"
