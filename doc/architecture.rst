@@ -203,6 +203,13 @@ finish.
      - its clock enable, an issue, a multiply, pair or sum tag, or a result
        still being serialized
    * - encoder
+     - operand registers of each of the four column groups, below the root
+     - a nonzero operand of that group in the issued cycle
+   * - encoder
+     - operand register of the sequencer and layer-two read register of the
+       hidden buffer, below the root
+     - a nonzero operand in the next beat, or a read of a nonzero half-row
+   * - encoder
      - array tree and accumulators, below the root
      - a nonzero operand at the multiply stage, a pair or sum activity flag in
        any column, or an accumulator clear
@@ -216,8 +223,7 @@ finish.
    * - weight store
      - root
      - the encoder enable, init, a swap, array-port or maintenance work in
-       flight, a due scrub, a counter event, a slow-control request or a
-       queued response
+       flight, a due scrub, a slow-control request or a queued response
    * - weight store
      - one write gate per bank, below the root
      - init, a write-back or a maintenance write to that bank
@@ -242,7 +248,8 @@ finish.
      - register file and the three event counters
      - a register access or a counted event
 
-Every gate in the table except the requantization root is a ``sae_unit_gate``.
+Every gate in the table except the requantization root and the encoder's
+operand and read registers is a ``sae_unit_gate``.
 It also opens on a copy mismatch of any triplicated register below it, for one
 more cycle after the mismatch, and while reset is asserted. The mismatch term
 keeps voter refresh and the upset counters working while a unit is idle. The
@@ -252,6 +259,16 @@ edge opened much later by another mismatch. The hold flop of a second-level
 gate runs on its parent's clock, which is open whenever the hold is set. A
 child's enable implies its parent's in the same cycle, and each module checks
 this with an assertion on the free clock.
+
+A gate's enable must settle before the rising edge, like the D input of a
+flop, and a root enable collects terms from the whole unit. We therefore
+build the weight store's root enable from flops, port valid bits and the
+encoder enable only. Each child reports busy from its own in-flight flags
+(tags, stage valid bits, queue occupancy), and the error counters need no
+term, because their increments come from children that are busy anyway and
+their clears from a slow-control write request. The exact condition, every
+register write below the root, is kept as the assertion
+``a_root_covers_writes``.
 
 Only what must see every cycle stays on the free clock:
 

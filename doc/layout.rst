@@ -28,8 +28,14 @@ unit of 40,000 cells needs about 12 GB.
 A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
 the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
-``PLACE_PINS_ARGS`` where a unit has many ports). Everything else, from the
-synthesis frontend to the corners, comes from the shared configuration.
+``PLACE_PINS_ARGS`` where a unit has many ports). A unit whose ports need
+more edge than its cells give it (``weight_csr`` with 3,119 ports and
+``weight_maintenance`` with 6,032) sets ``DIE_AREA`` and ``CORE_AREA``
+instead of ``CORE_UTILIZATION``. Everything else, from the synthesis
+frontend to the corners, comes from the shared configuration.
+``PNR_STAGE`` stops the flow after an ORFS target (``PNR_STAGE=cts``, for
+example), to try a floorplan. Such a run prints no summary and never counts
+as a layout.
 The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.
