@@ -131,9 +131,12 @@ against the C reference model) unless another target is named.
   register file. A root opens on the unit's clock enable, work in flight, a
   register access or a copy mismatch below it (and for one cycle after the
   mismatch). Second-level gates sit ahead of the calibration and trigger
-  configuration registers, the array's adder trees and accumulators, the
+  configuration registers, the operand registers of each column group, the
+  array's adder trees and accumulators, the
   requantization pipeline, the writes of each weight bank and each stage of
-  the top-12 tree. Scrubs are paced from the free clock. The link receiver,
+  the top-12 tree. Scrubs are paced from the free clock. The weight store's
+  root enable takes only flops, port valid bits and the encoder enable, and
+  an assertion checks that every register write below it finds it open. The link receiver,
   the timing schedule and the formatter stay on the free clock, because they
   work in every cycle. The gates and their enables are described in
   `doc/architecture.rst`.
@@ -149,18 +152,18 @@ against the C reference model) unless another target is named.
 | Latency from the last input word to the last frame word | 76 cycles on every full frame over 100,519 crossings in `top.upset_full`, with modes, output lanes and lane enables changing and 26 bank swaps under traffic (RTL with the clock gates, b7dccd1) | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
-| Top-level runs | 74 runs in `make test` on c6767b6: 73 passed and `top.upset_datapath` failed on the hold check of a gated top-12 merge register whose flip fell while the bypass root was shut. The testbench now flips a datapath flop only while its unit's root is open (db70fa0), and the run then passed (coverage build). The runs include `top.mode_phase` (64/16 and 32/8), which checks mode, output-lane, clock-enable and lane-enable writes at the one specified crossing for every handshake phase, `top.swap_race`, `top.swap_cutoff` and `top.swap_bypass` (64/16 and 32/8), which check shadow-bank writes and STATUS reads at their specified pass cycles, also when the first crossings after a swap are bypass crossings, the register sweeps in every mode and clock-enable setting (`top.registers_modes`), the idle-unit upsets (`top.upset_idle_units`), the 5% occupancy runs and the upset runs of every flop class | all | `make test` |
-| Unit testbench runs | 18 of 18 pass on c6767b6 (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
+| Top-level runs | 78 runs in `make test` on a417ff9: 76 passed, and `top.swap_move` and `top.swap_move_32_8` failed as listed in Known issues. The runs include `top.mode_phase` (64/16 and 32/8), which checks mode, output-lane, clock-enable and lane-enable writes at the one specified crossing for every handshake phase, `top.swap_race`, `top.swap_cutoff` and `top.swap_bypass` (64/16 and 32/8), which check shadow-bank writes and STATUS reads at their specified pass cycles, also when the first crossings after a swap are bypass crossings, `top.swap_clock_on` (a `CLK_EN` write just after a cutoff taken with the encoder clock off), the register sweeps in every mode and clock-enable setting (`top.registers_modes`), the idle-unit upsets (`top.upset_idle_units`), the 5% occupancy runs and the upset runs of every flop class | all | `make test` |
+| Unit testbench runs | 18 of 18 pass on a417ff9 (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 70 flips, 10 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 9 frames excused within 150 cycles of their flip, no other difference among 2,455 frames over 2,115 crossings, 574 s of CPU time (5158968). The 140-flip variant excused 14 frames among 4,506 before the clock gates | only the crossing in flight may differ | `make test` (`top.upset_datapath`), 140 flips in `make test-full` (`top.upset_datapath_long`) |
 | Upsets in the untriplicated flops outside the datapath units | calibration, link lane and array-port data: 30 flips, 9 frames excused, no other difference in 1,085 frames, 7 link flips counted as CRC errors (`top.upset_stream`); write-back words: 12 flips before their write, 24 corrections counted as expected, no uncorrectable count, 243 s of CPU time (`top.upset_writeback`, 5158968); maintenance codewords: 94 flips, 15 corrections, every read and both banks match the model, 285 s of CPU time (`top.upset_maint`, 5158968); response-holding flops of the register slaves, the weight store and the decoder: 126 targets, all triplicated, 126 flips while responses waited, 0 responses changed (`top.upset_hold`, c225f0f); top-12 tree: 20 flips, 3 frames excused in 977, 194 s of CPU time (`top.upset_bypass_tree`, 5158968) | only the crossing in flight may differ, weight errors corrected and counted | `make test` |
-| Coverage of `rtl/` | 99.8% of lines (811/813) and 97.5% of branches (795/815), 2 exclusions, from the runs of c6767b6 and the rerun of `top.upset_datapath` on db70fa0 | 90% of lines and of branches | `make coverage` |
-| Cover points | 39 of 39 hit (c6767b6) | every point | `make coverage` |
+| Coverage of `rtl/` | 99.8% of lines (815/817) and 97.7% of branches (804/823), 2 exclusions, from the runs of a417ff9 (the two failing `top.swap_move` runs write no coverage file) | 90% of lines and of branches | `make coverage` |
+| Cover points | 39 of 39 hit (a417ff9) | every point | `make coverage` |
 | Lint | 0 warnings, Verilator `-Wall` and slang, three builds | 0 | `make lint` |
 | Elaboration | no latch outside the clock gate, no loop, no undriven or multiply driven net, three builds | clean | `make elab` |
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
-| Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (c6767b6; M30 was moved to the old-crossing window of the released bank after its earlier line no longer existed, and the moved mutant was caught in its own run) | 30, at most 2 waived | `make mutants` |
+| Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (a417ff9, 640 s at five jobs) | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this round's changes, which do not touch the model's network) | 10,000 | `make onnx` |
 | Synthesis, default build | 704,964 cells, 107,132 um2, 124,906 flops, 6,177 latches, with every laid-out module kept as its own hierarchy; 82 minutes on a machine shared with `make ci` and a layout (9e267c1, the RTL of this state) | none | `make synth` |
 | Worst setup slack at WC (SS), ideal clock, no wires | +541.0 ps to flops, 0 ps to latches (met by borrowing), +396.2 ps at the clock-gating checks, +1,649.5 ps to outputs (9e267c1) | no negative slack | `make synth` |
@@ -168,10 +171,10 @@ against the C reference model) unless another target is named.
 | Redundant copies kept by synthesis | 387 triplicated registers with 21,669 copies (7,223 bits x 3), 3 x 2 synchronizer flops, 2,059 clock gates with 6,177 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (9e267c1) | every copy | `make synth` |
 | Unit port budgets | all 255 laid-out instances of 23 modules are in the netlist; 21,068 port bits on 128 buses use more than the 500 ps that the layout of the other side assumes, most of them at the weight banks' register files (12,665), the weight store's slow-control child (2,731) and the SECDED decoders (2,704); the worst far side is 1,878.5 ps, from the quantizer's `act_beat` into the weight store's root gate (9e267c1) | no port over budget | `make synth` |
 | Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7), `top_merge` (13,907, +963.0, +39.1; 83199f4, whose RTL of this part is unchanged here). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
-| Gate-level run of the netlist | passes on the b7dccd1 netlist: 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,890 cycles) bit-exact from seeded random flop values; 17 minutes | bit-exact, every control output known after reset | `make gate` |
-| Power at 5% occupancy, encoder mode | 65.8% of full occupancy (31.37 mW against 47.65 mW, 200-crossing windows, TT corner, ideal clock, b7dccd1 netlist); 75.7% before the clock gates | at most 45% | `make power` |
-| Power in threshold mode against encoder mode | 37.3% (17.79 mW against 47.65 mW, full occupancy, b7dccd1 netlist) | at most 30% | `make power` |
-| `make ci` duration | On c6767b6 with six jobs on 8 cores shared with a synthesis and a layout (load average 5 to 10): lint 62 s, elab 66 s, `make test` 33.5 minutes (7,310 CPU seconds of builds, 2,263 of runs), then formal 97 s and mutants 18.4 minutes at four jobs, about 55 minutes in all. Earlier figures: 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s. On c225f0f with eight jobs on 8 cores, shared with a layout and other test runs (load average 6 to 12), lint took 60 s, elab 61 s and `make test` 33.5 minutes (4,776 CPU seconds of builds and 6,011 of runs), and formal (72 s) and mutants (about 17 minutes at six jobs) ran afterwards, about 54 minutes in all. On 3caf496, which compiles the model at -O1, `make ci JOBS=2` under `taskset -c 6,7` (load average 11 to 14) ran lint in 63 s and elab in 66 s and was stopped in `make test` after 39 minutes with one of six top-level builds done; a two-core figure is only predicted (see Known issues) | 30 min on 8 cores, at most 80 min on 2 | `make ci` |
+| Gate-level run of the netlist | passes on the 9e267c1 netlist (gate tree): 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,883 cycles) bit-exact from seeded random flop values, and the same recording on the RTL from X; 33 minutes on a loaded machine. It passed on b7dccd1 before | bit-exact, every control output known after reset | `make gate` |
+| Power at 5% occupancy, encoder mode | 49.5% of full occupancy (26.28 mW against 53.12 mW, exact 5% and 100% channel occupancy, 200-crossing windows, TT corner, ideal clock, 9e267c1 netlist with the gate tree); 65.8% on b7dccd1 with the mixed pattern, 75.7% before the clock gates | at most 45% | `make power` |
+| Power in zero suppression against encoder mode | 21.9% (11.62 mW against 53.12 mW, full occupancy, 9e267c1 netlist); 37.3% on b7dccd1 | at most 30% | `make power` |
+| `make ci` duration | On a417ff9 with five jobs on 8 cores shared with a synthesis, a layout and a gate-level run (load average 9 to 15): lint 60 s, elab 66 s, `make test` 34.0 minutes (5,811 CPU seconds of builds, 1,884 of runs), formal 135 s, mutants 640 s, coverage 3 s, 49.1 minutes (2,945 s) in all. On c6767b6 with six jobs on 8 cores shared with a synthesis and a layout (load average 5 to 10): lint 62 s, elab 66 s, `make test` 33.5 minutes (7,310 CPU seconds of builds, 2,263 of runs), then formal 97 s and mutants 18.4 minutes at four jobs, about 55 minutes in all. Earlier figures: 25.7 minutes (1,543 s) for `.ci/run` on the CI machine at 632dbf9, whose core count was not recorded (`.ci/run` now prints it); 70.5 minutes (4,228 s) for `make ci` in `.ci/run` on ef638d6 with three jobs, on 8 cores shared with five layouts and a synthesis; 46.5 minutes for `.ci/run` on 8 cores of a machine loaded by three gate-level replays and a layout (7461a48). On 2 cores of a loaded machine, 107 minutes summed over the stages (lint 41 s, elab 88 s, test 89 min, formal 79 s, mutants 13.7 min, coverage 3 s) with two upset runs stopped at their time-out, before the clock gates. `make ci JOBS=2` on two cores at 5158968 (load average 14 to 24) was stopped in `make test` after 40 minutes, with lint at 104 s and elab at 124 s. On c225f0f with eight jobs on 8 cores, shared with a layout and other test runs (load average 6 to 12), lint took 60 s, elab 61 s and `make test` 33.5 minutes (4,776 CPU seconds of builds and 6,011 of runs), and formal (72 s) and mutants (about 17 minutes at six jobs) ran afterwards, about 54 minutes in all. On 3caf496, which compiles the model at -O1, `make ci JOBS=2` under `taskset -c 6,7` (load average 11 to 14) ran lint in 63 s and elab in 66 s and was stopped in `make test` after 39 minutes with one of six top-level builds done; a two-core figure is only predicted (see Known issues) | 30 min on 8 cores, at most 80 min on 2 | `make ci` |
 
 ## Release state
 
@@ -188,18 +191,30 @@ cores.
 
 Each line is one issue and its reason.
 
-- The clock-gate tree of this state has not been measured with `make
-  power`, and no breakdown table exists yet. Every unit except the link
-  receiver and the formatter now has a root gate (`sae_unit_gate`, which
-  keeps the gate open one cycle after a copy mismatch, because the refresh
-  and write checks of `sae_tmr_reg` sample on the gated clock). That extra
-  cycle is a rule for the checks' sake, and sampling those checks on the
-  free clock would make it unnecessary. In encoder mode the encoder's root
-  never shuts, the deskew root is open in almost every cycle while the
-  schedule runs, and with `SCRUB` at its reset value of 2 the weight store's
-  root is open nearly all the time in bypass modes (3 is the largest value
-  that still scrubs both banks within 250 crossings, 221). The formatter and
-  the timing schedule work in every cycle and stay on the free clock.
+- The power ratio at 5% occupancy is missed after two attempts at the gate
+  structure. On the gate tree (`make power` on the 9e267c1 netlist) the
+  block draws 26.28 mW at 5% occupancy against 53.12 mW at full occupancy,
+  49.5% (target at most 45%), while zero suppression meets its target at
+  21.9% (11.62 mW). The encoder and the weight store follow the occupancy
+  (45% and 36% of their full power), but about 8.7 mW of the 5% window does
+  not: requantization (3.14 mW, the same as at full occupancy, because the
+  biases make every hidden and latent sum nonzero whatever the input), the
+  link receiver (1.93 mW), calibration (1.38 mW), deskew (1.23 mW) and the
+  formatter (1.04 mW). The breakdown is in `doc/verification.rst`. The
+  figures take the clock as ideal, so clock buffers and wires are left out.
+  The RTL of this state changed after 9e267c1 (the weight store's root
+  enable and the encoder's registered reads and operands) and was not
+  measured again. `make power` took 6,084 s on a loaded machine.
+- `sae_unit_gate` keeps a root open one cycle after a copy mismatch,
+  because the refresh and write checks of `sae_tmr_reg` sample on the gated
+  clock. Sampling those checks on the free clock would make that cycle
+  unnecessary. In encoder mode the encoder's root never shuts, and the
+  deskew root is open in almost every cycle while the schedule runs. With
+  `SCRUB` at its reset value of 2 the weight store's root is open nearly all
+  the time in bypass modes (3 is the largest value that still scrubs both
+  banks within 250 crossings, 221). The weight store's root now also stays
+  open for two to three cycles after the last array read, because its
+  enable takes only registered terms.
 - `top.upset_datapath` flips a datapath flop only while the root gate of
   its unit is open, and skips the flip if the root stays shut for 1,000
   cycles. A flop under a shut root keeps its flip until the unit runs again,
@@ -212,17 +227,6 @@ Each line is one issue and its reason.
 - The energy bus into the deskew register files still drops to zero on a
   zero word, because the lane beat carries no zero flag, and the link
   receiver loads zero words into its energy register.
-- Both power ratios are missed after two attempts. With the clock gates
-  (b7dccd1) the block draws 65.8% of its full-occupancy power at 5% occupancy
-  (target 45%, 75.7% before the gates) and 37.3% of encoder mode in
-  threshold mode (target 30%). Idle clocked flops still draw 11.85 mW of
-  sequential power at 5% against 15.65 mW at full occupancy. The weight store
-  keeps 8.14 mW in threshold mode, where it should be idle, the encoder keeps
-  52% of its power at 5% occupancy and the requantization unit 97%, and the
-  link receiver, deskew, calibration and formatter draw about 7.5 mW in every
-  mode. The figures take the clock as ideal, so clock buffers and wires are
-  left out and the ratios are likely to rise after clock-tree synthesis.
-  `make power` takes about 47 minutes.
 - Started from X, the netlist's frames turn X in encoder mode, but the RTL
   does not depend on power-up state. `make gate-rtl` replays `top.bitexact`
   on the RTL (elaborated by Yosys) with every register without reset at X,
@@ -273,14 +277,26 @@ Each line is one issue and its reason.
   root-gate enables and register-file addresses, or giving the layouts the
   budgets that the block actually needs, are the two ways ahead, and
   neither is done.
-- The weight store releases the old bank a fixed 59 cycles after a swap
-  cutoff (15 with the encoder clock off), and the assertions of
-  `sae_weight_swap` check that no read of an old crossing comes near the
-  release. The last old-bank read is near C+48 on a running schedule. A move
-  to a later schedule right after the first period on the new bank delays it
-  by up to nine cycles, which no run exercises yet. A `CLK_EN` write that
-  starts the encoder clock within 15 cycles after a cutoff taken with the
-  clock off has not been run either.
+- `top.swap_move` and `top.swap_move_32_8` fail (listed in
+  `dv/known_issues.txt`). The weight store releases the old bank a fixed 59
+  cycles after a swap cutoff (15 with the encoder clock off), and the
+  assertions of `sae_weight_swap` require that no read of an old crossing
+  comes within six cycles of the release. The runs apply a move to a later
+  schedule right after the first period on the new bank, with one to nine
+  added cycles. With nine, the last old-crossing reads move to about C+54
+  and later, and `a_no_late_old_read` stops the run. In a copy of the
+  testbench with assertions switched off, three such rounds matched the
+  model in every frame, STATUS read and write response, so the old bank is
+  still read correctly, but with less margin before its release than the
+  design requires of itself. Rounds with one to eight added cycles, and with
+  nine one period later, pass.
+- The specification does not say which release cycle applies when the
+  encoder clock really starts or stops between a cutoff and its release
+  (for example a MODE write into encoder mode that takes effect within 15
+  cycles after the cutoff). The model takes the state of the cutoff cycle,
+  and no run covers that case. `top.swap_clock_on` sets `CLK_EN` bit 2 in
+  C+1 to C+16 after a cutoff taken in a bypass mode, where the encoder clock
+  stays off, and passes.
 - The model takes writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP,
   reads of the three STATUS registers and the shadow-bank writes of the swap
   races at their pass cycles. Every other access still reaches the model in
@@ -367,12 +383,15 @@ Each line is one issue and its reason.
   each core. Each of the six top-level builds compiles one coroutine of
   309,000 lines (25 MB of C++) made from the testbench's initial block,
   because Verilator inlines the testbench tasks at each call site, and that
-  file alone takes about 250 s of CPU time at -O0. Moving the bus and check
-  tasks into a class, whose methods are compiled once, was tried outside
-  this state: it cut the coroutine to about 103,000 lines and the upset
-  build from 1,284 to 791 CPU seconds, and nine runs passed with it, but it
-  changed the random stimulus of `top.upset` for a reason not yet found, so
-  it is not merged.
+  file alone takes about 250 s of CPU time at -O0. The bus, image and
+  scenario helpers now live in a class inside `tb_top`, whose methods are
+  compiled once, so the coroutine is about 103,000 lines. With ccache off
+  and two jobs on the loaded machine, the 64/16 build fell from 438 to 301
+  CPU seconds and the upset build from 976 to 678. The class first changed
+  the stimulus of `top.upset`, because a wait on an argument inside a class
+  method resumed in a different order. The helpers now wait on a module
+  counter, and `top.upset` with seed 1 gives the same bus trace, flips and
+  summary as before the move. No two-core `make ci` has been run with it.
   On 5158968 we ran it
   with `taskset -c 6,7` on the shared machine (load average 14 at the start
   and 24 when we stopped it after 40 minutes, so that the changed upset runs
@@ -402,9 +421,9 @@ Each line is one issue and its reason.
   of CPU time in 1,187 s, load average 10 to 13), so its row now sets
   `+timeout=1800`. The campaign itself is unchanged, and no run with the
   longer time-out has finished yet.
-- Top-level builds compile the model at -O1 and only the testbench's
-  initial process (one coroutine of about 309,000 lines, 25 MB of C++) at
-  -O0, and `make test-full` shares the upset build of `make test`. With
+- Top-level builds compile the model at -O1 and only the file that holds
+  the testbench's initial process (one coroutine of about 103,000 lines
+  since the class move, 309,000 before it) at -O0, and `make test-full` shares the upset build of `make test`. With
   `python3 scripts/run_tests.py --jobs 2 --coverage` under `taskset -c 6,7`
   and ccache off, the 64/16 build took 530 s of CPU time at -O0 (3214705,
   load average 4 to 15) and 796 s with the model at -O1 (3caf496, load
