@@ -74,11 +74,12 @@ module sae_weight_bank
       assign wb_word    = array_wb_bias_word;
     end
 
-    // Read port. The address is picked per bank by the maintenance read,
-    // which never shares a bank with the array, so that the deep array read
-    // enables stay off the address path.
+    // Read port. The address is picked by the array's read enable, which
+    // follows the registered read request of the encoder. The maintenance
+    // grant depends on the encoder clock enable of this cycle and is too late
+    // to steer the address of every file.
     assign rd_en   = array_rd_en[s] || maint_rd_hit[s];
-    assign rd_addr = maint_rd_en ? ADDR_W'(maint_rd_word) : array_word;
+    assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
 
     // Write port. Address and data stay at zero outside the slice's write
     // cycles, so the word flops do not see the traffic of other slices. The
