@@ -529,6 +529,81 @@ not matched against the receiving one.
 Results
 ~~~~~~~
 
+The last ``make synth`` ran on a417ff9, which adds to 9e267c1 the weight
+store's registered root enable and the encoder's registered weight reads
+and column operands, and checks the port budgets of ``syn/budgets.tcl``. It
+took 79 minutes (4,716 s) on a machine shared with ``make ci`` and a layout.
+Every netlist check passed, and setup timing and the budget check failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - a417ff9
+     - 9e267c1
+   * - Cells
+     - 695,779
+     - 704,964
+   * - Area
+     - 106,214 um2
+     - 107,132 um2
+   * - Flops, latches
+     - 124,695 flops, 6,198 latches
+     - 124,906 flops, 6,177 latches
+   * - Worst setup slack at WC to flops
+     - -166.5 ps
+     - +541.0 ps
+   * - Worst setup slack at WC at the gating checks
+     - +751.9 ps
+     - +396.2 ps
+   * - Worst setup slack at WC to outputs
+     - +1,673.6 ps
+     - +1,649.5 ps
+   * - Worst hold slack at BC and WC
+     - +32.3 ps and +35.3 ps
+     - +32.3 ps and +35.3 ps
+   * - Worst setup slack at BC
+     - +379.4 ps
+     - +341.9 ps
+   * - Redundant copies found
+     - 21,825 register copies (389 ``sae_tmr_reg``, 7,275 bits), 3 x 2
+       synchronizer flops, 52,992 weight-store flops, 3 latches in each of
+       2,066 gates
+     - 21,669 copies (387, 7,223 bits), 52,992 weight-store flops, 3
+       latches in each of 2,059 gates
+   * - Unit port bits over budget
+     - 263 on 20 buses, against the table of 9e267c1
+     - 21,068 on 128 buses, against 500 ps on every port
+
+The negative slack of a417ff9 is on the read address of every weight
+register file. That state steered the address of a bank by the maintenance
+read enable, which follows the maintenance grant and through it the
+encoder's clock enable from the clock controller, and synthesis built the
+per-bank multiplexer as one AO21 that drives 160 loads (858 ps without
+buffers). The path arrives at 2,115.8 ps at the address register. The next
+commit (20a0b23) steers each file's address by the array's read enable
+again, as on 9e267c1. Since the encoder now registers its read request,
+that enable arrives by about 1,370 ps (the regfile ``rd_en`` input, which
+already ORs it with the maintenance read), so we expect a positive margin
+there, but no synthesis has run on 20a0b23. Outside the register files the
+worst flop path of a417ff9 keeps +893.3 ps (from the alignment request of
+the link receiver into the orbit counter of the timing unit), found by an
+OpenSTA query on the same netlist that left every ``sae_regfile`` pin out,
+and the register files' write ports keep at least +198 ps. The root gate of the weight
+store, with its enable now taken from flops and port valid bits, gained
+356 ps at its gating check.
+
+Of the 263 bits over budget, 89 on 14 buses lie on that address path or
+feed it (the register files' ``rd_addr``, the maintenance unit's bank read
+outputs and its request handshake with the slow-control child, and the
+clock controller's ``clk_en``). Four are new ports that the table of
+9e267c1 does not list, so they keep 500 ps (the quantizer's ``act_next``,
+16 ps over, the sequencer's ``hidden_next_*_nonzero``, up to 156 ps over,
+and the hidden buffer's ``rd_en``, 21 ps over). Two are just over their
+500 ps: 154 bits of the SECDED decoders' ``code`` input (2.7 ps) and the
+sequencer's ``upset`` output (0.8 ps). The table was not derived again,
+so that the layouts made with it stay valid.
+
 These figures come from ``make synth`` at the default build on commit
 9e267c1, which has the clock-gate tree in every unit but the link receiver
 and the formatter, the registered result beats of the encoder and every

@@ -165,11 +165,11 @@ against the C reference model) unless another target is named.
 | Decoder proofs | read order, write order, DECERR placement and channel stability proved by k-induction (unbounded); reachability covered to depth 14; the clock gates are read as an ungated stand-in, so the gates and their enables are checked only in simulation | proved | `make formal` |
 | Mutants | 31 of 33 caught by their own catching test, 2 waived as equivalent (a417ff9, 640 s at five jobs) | 30, at most 2 waived | `make mutants` |
 | Network check against onnxruntime | 10,000 inputs, 0 differences (last run before this round's changes, which do not touch the model's network) | 10,000 | `make onnx` |
-| Synthesis, default build | 704,964 cells, 107,132 um2, 124,906 flops, 6,177 latches, with every laid-out module kept as its own hierarchy; 82 minutes on a machine shared with `make ci` and a layout (9e267c1, the RTL of this state) | none | `make synth` |
-| Worst setup slack at WC (SS), ideal clock, no wires | +541.0 ps to flops, 0 ps to latches (met by borrowing), +396.2 ps at the clock-gating checks, +1,649.5 ps to outputs (9e267c1) | no negative slack | `make synth` |
-| Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (9e267c1) | no negative slack after layout | `make synth` |
-| Redundant copies kept by synthesis | 387 triplicated registers with 21,669 copies (7,223 bits x 3), 3 x 2 synchronizer flops, 2,059 clock gates with 6,177 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (9e267c1) | every copy | `make synth` |
-| Unit port budgets | all 255 laid-out instances of 23 modules are in the netlist; 21,068 port bits on 128 buses use more than the 500 ps that the layout of the other side assumes, most of them at the weight banks' register files (12,665), the weight store's slow-control child (2,731) and the SECDED decoders (2,704); the worst far side is 1,878.5 ps, from the quantizer's `act_beat` into the weight store's root gate (9e267c1) | no port over budget | `make synth` |
+| Synthesis, default build | 695,779 cells, 106,214 um2, 124,695 flops, 6,198 latches, with every laid-out module kept as its own hierarchy; 79 minutes on a machine shared with `make ci` and a layout (a417ff9). 704,964 cells on 9e267c1 | none | `make synth` |
+| Worst setup slack at WC (SS), ideal clock, no wires | a417ff9: -166.5 ps to the read-address registers of the weight register files (the address steered by the maintenance grant, reverted in 20a0b23, which was not synthesized), 0 ps to latches (met by borrowing), +751.9 ps at the clock-gating checks, +1,673.6 ps to outputs. 9e267c1: +541.0 ps to flops, +396.2 ps at the gating checks | no negative slack | `make synth` |
+| Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (a417ff9 and 9e267c1) | no negative slack after layout | `make synth` |
+| Redundant copies kept by synthesis | 389 triplicated registers with 21,825 copies (7,275 bits x 3), 3 x 2 synchronizer flops, 2,066 clock gates with 6,198 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (a417ff9) | every copy | `make synth` |
+| Unit port budgets | Each port of a laid-out unit now has its own budget (`syn/budgets.tcl`, derived by `scripts/derive_budgets.py` from the netlist of 9e267c1 so that both sides of every port keep the same margin), read by the layout SDC and checked both ways by `make synth`. On 9e267c1 the table passes by construction (smallest margins 51.0 ps far side and 58.9 ps near side), and the uniform 500 ps budget fails 21,068 bits on 128 buses. On a417ff9 263 bits on 20 buses fail: 89 on the read-address path reverted in 20a0b23, 19 on four new encoder ports that the table does not list, and two buses by 2.7 ps and 0.8 ps | no port over budget | `make synth` |
 | Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7), `top_merge` (13,907, +963.0, +39.1; 83199f4, whose RTL of this part is unchanged here). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the 9e267c1 netlist (gate tree): 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,883 cycles) bit-exact from seeded random flop values, and the same recording on the RTL from X; 33 minutes on a loaded machine. It passed on b7dccd1 before | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 49.5% of full occupancy (26.28 mW against 53.12 mW, exact 5% and 100% channel occupancy, 200-crossing windows, TT corner, ideal clock, 9e267c1 netlist with the gate tree); 65.8% on b7dccd1 with the mixed pattern, 75.7% before the clock gates | at most 45% | `make power` |
@@ -239,15 +239,22 @@ Each line is one issue and its reason.
   because a write-back only returns the corrected copy of the word just read.
   The netlist is therefore checked from X over reset alone and compared from
   a seeded random start.
-- The smallest setup margin of `make synth` on 9e267c1 is +396.2 ps with an
-  ideal clock and no wires, at the gating check of the weight store's root
-  gate, whose latch borrows on a 27-cell path from the decoder's write queue.
-  The worst flop path has +541.0 ps over 46 cells from the quantizer's output
-  control into the weight banks' read registers. These margins may not hold
-  once wires and the clock tree are added, and a unit-by-unit layout does not
-  time paths between units.
-- The synthesized design is about 705,000 cells, three times the planned
-  200,000 to 250,000. The weight store is 268,000 and the encoder 178,000.
+- `make synth` on a417ff9 fails setup at WC by 166.5 ps on the read
+  addresses of the weight register files. That state steered each bank's
+  address by the maintenance read enable, which follows the maintenance
+  grant and the encoder's clock enable, through one multiplexer that drives
+  160 loads. 20a0b23 steers each file's address by the array's read enable
+  again, which now follows the encoder's registered read request, and no
+  synthesis has run on it. From the arrival of the register files' `rd_en`
+  on a417ff9 (1,373.5 ps) we expect a positive margin of several hundred
+  picoseconds, but that is an estimate. On 9e267c1 the smallest margin was
+  +396.2 ps at the weight store's root gate, which the registered root
+  enable raised to +751.9 ps on a417ff9. All margins take an ideal clock
+  and no wires, and a unit-by-unit layout does not time paths between
+  units.
+- The synthesized design is about 696,000 cells, three times the planned
+  200,000 to 250,000. The weight store is 264,000 and the encoder 172,000
+  (a417ff9).
   Units past 40,000 cells (weight bank, array port, encoder array, bypass,
   deskew) are not laid out whole, and paths that cross units are timed only
   by `make synth`.
@@ -256,27 +263,21 @@ Each line is one issue and its reason.
   derived clock and the multiclock flow rejects the latch path. The gates of
   the decoder's triplicated registers and their enables are therefore checked
   only in simulation (`a_write`, `a_refresh` and the bound decoder checker).
-- `make synth` checks the port budgets of every laid-out unit and part,
-  and the check fails, so the unit layouts are not yet a sound split of the
-  top. `syn/keep.tcl` now keeps every module that `syn/pnr` names, and the
-  synthesis of 9e267c1 holds all 255 laid-out instances. Of their port bits,
-  21,068 on 128 buses use more than the 500 ps that the layout of the unit
-  on the other side assumes. Most are inside the weight store: the read
-  addresses and enables of the 148 register files arrive up to 1,632 ps
-  after the clock, their read data feed up to 1,516 ps of logic, and the
-  slow-control child (2,731 bits) and the 42 SECDED decoders (2,704 bits)
-  sit between long paths on both sides. The enables of the root gates are
-  the other large group: the weight store's root enable collects the
-  quantizer's `act_beat`, the decoder's write request, the encoder's read
-  requests and beats, requantization's `bias_rd` and the clock controller's
-  enables, and ends up to 1,878.5 ps after the clock edge. The encoder's
-  result beats now leave a register (`sae_encoder_out`), which cut the
-  encoder side of the earlier worst path, but the pair adder in front of
-  that register puts logic behind the columns' `total` outputs (694 port bits
-  of the 32 columns are over budget). Registering the unit outputs that feed
-  root-gate enables and register-file addresses, or giving the layouts the
-  budgets that the block actually needs, are the two ways ahead, and
-  neither is done.
+- The port budgets of the unit layouts come from one netlist (9e267c1)
+  and are not yet a sound split of the RTL of this state. `make synth` on
+  a417ff9 finds 263 port bits on 20 buses over their budgets: 89 on the
+  read-address path that 20a0b23 reverts, 19 on four new encoder ports
+  (`act_next` of the quantizer, the sequencer's `hidden_next_*_nonzero` and
+  the hidden buffer's `rd_en`) that the table does not list, so they keep
+  500 ps, and two buses by 2.7 ps and 0.8 ps. The table must be derived
+  again from a synthesis of the final RTL, and every layout whose budgets
+  then change must be run again. Every unit layout listed under Measured
+  results ran with the uniform 500 ps budget, before the table existed,
+  so none of them has been checked against its new budgets yet, except
+  `secded_dec` (+70.4 ps at WC on 293a0e4). A path that runs through glue
+  logic between two units is held only by the far-side check, not matched
+  between the two layouts, and a path straight through a unit (the SECDED
+  decoder) gets the period less both budgets in its layout.
 - `top.swap_move` and `top.swap_move_32_8` fail (listed in
   `dv/known_issues.txt`). The weight store releases the old bank a fixed 59
   cycles after a swap cutoff (15 with the encoder clock off), and the
