@@ -170,7 +170,7 @@ against the C reference model) unless another target is named.
 | Worst hold slack at BC (FF), before hold repair | +32.3 ps (+35.3 ps at WC) (a417ff9 and 9e267c1) | no negative slack after layout | `make synth` |
 | Redundant copies kept by synthesis | 389 triplicated registers with 21,825 copies (7,275 bits x 3), 3 x 2 synchronizer flops, 2,066 clock gates with 6,198 latches (3 each), 52,992 weight flops (2 x 368 x 72); the check passes (a417ff9) | every copy | `make synth` |
 | Unit port budgets | Each port of a laid-out unit now has its own budget (`syn/budgets.tcl`, derived by `scripts/derive_budgets.py` from the netlist of 9e267c1 so that both sides of every port keep the same margin), read by the layout SDC and checked both ways by `make synth`. On 9e267c1 the table passes by construction (smallest margins 51.0 ps far side and 58.9 ps near side), and the uniform 500 ps budget fails 21,068 bits on 128 buses. On a417ff9 263 bits on 20 buses fail: 89 on the read-address path reverted in 20a0b23, 19 on four new encoder ports that the table does not list, and two buses by 2.7 ps and 0.8 ps | no port over budget | `make synth` |
-| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7), `top_merge` (13,907, +963.0, +39.1; 83199f4, whose RTL of this part is unchanged here). Every net routed, 0 DRC, no negative slack at WC or BC. `encoder_seq` is on the RTL before the last zero-flag change | every unit routed, 0 DRC, no negative slack | `make pnr` |
+| Layout at 400 MHz, WC and BC | On the RTL with the clock gates: `link_lane` (1,739 cells, WC setup +641.1 ps, BC hold +40.5 ps), `weight_counters` (1,761, +507.8, +42.5), `quant` (3,853, +544.9, +33.8), `link_align` (3,868, +165.8, +46.8), `timing` (3,983, 0.0 at a borrowing gate latch, +39.1), `axil_decoder` (5,377, +340.8, +37.2), `encoder_column` (5,877, +454.4, +48.9), `clock_ctrl` (6,937, +242.2, +38.6), `trigger` (7,398, +176.0, +38.2) and `link_rx` (26,186, +213.2, +27.5). Parts of the units past 40,000 cells: `csr_slave` (271, +1245.8, +37.8), `secded_dec` (523, combinational, +737.4, +93.5), `encoder_seq` (1,032, +264.1, +37.3), `encoder_hidden` (2,957, +448.0, +42.7), `regfile` at 16 words (3,507, +630.6, +54.6), `zero_sup` (5,441, +1378.8, +39.3), `sort8` (6,977, +1083.4, +40.7), `top_merge` (13,907, +963.0, +39.1; 83199f4, whose RTL of this part is unchanged here). Every net routed, 0 DRC, no negative slack at WC or BC. These ran with 500 ps on every port. With the per-port budgets of `syn/budgets.tcl`: `encoder_out` (8,471 cells, WC setup +180.8 ps, BC hold +41.0 ps, 288bd03) and `secded_dec` (+70.4 ps at WC, 293a0e4). `encoder_seq`, `encoder_hidden` and `encoder_column` are on the RTL before this round's registered reads and operands | every unit routed, 0 DRC, no negative slack | `make pnr` |
 | Gate-level run of the netlist | passes on the 9e267c1 netlist (gate tree): 1,000 cycles from X with every output known after reset, then `top.bitexact` over 100 crossings (4,883 cycles) bit-exact from seeded random flop values, and the same recording on the RTL from X; 33 minutes on a loaded machine. It passed on b7dccd1 before | bit-exact, every control output known after reset | `make gate` |
 | Power at 5% occupancy, encoder mode | 49.5% of full occupancy (26.28 mW against 53.12 mW, exact 5% and 100% channel occupancy, 200-crossing windows, TT corner, ideal clock, 9e267c1 netlist with the gate tree); 65.8% on b7dccd1 with the mixed pattern, 75.7% before the clock gates | at most 45% | `make power` |
 | Power in zero suppression against encoder mode | 21.9% (11.62 mW against 53.12 mW, full occupancy, 9e267c1 netlist); 37.3% on b7dccd1 | at most 30% | `make power` |
@@ -180,12 +180,13 @@ against the C reference model) unless another target is named.
 
 This state is not named release 1.0. A release must have every feature of
 the requirements, no known data corruption or hang, and every check run on
-its own RTL. Still open are the two power targets, which have not been
-measured on the gate tree, `make power`, `make gate` and `make test-full` on
-the RTL of this state, the unit port budgets of `make synth`, the layouts of
-`requant`, `formatter`, `weight_maintenance`, `weight_csr` and `encoder_out`
-and of the glue of the units past 40,000 cells, and the CI time on two
-cores.
+its own RTL. Still open are the power ratio at 5% occupancy (missed after
+two attempts, 49.5% against at most 45%), a synthesis of this state's RTL
+with no negative slack and the port budgets derived from it, the layouts of
+`requant`, `formatter`, `weight_maintenance`, `weight_csr` and of the glue
+of the units past 40,000 cells, new layouts of every unit with its own
+budgets, `make power`, `make gate` and `make test-full` on the RTL of this
+state, the failing `top.swap_move` runs, and the CI time on two cores.
 
 ## Known issues
 
@@ -320,14 +321,18 @@ Each line is one issue and its reason.
   and `a_top_ready` report the flip itself and Verilator 5.052 applies
   `$assertoff` to the whole model whatever its scope. Link word flips run
   with every assertion on.
-- `make pnr` misses three units that fit the flow. `formatter` was stopped
+- `make pnr` misses four units that fit the flow. `formatter` was stopped
   in detailed routing by the out-of-memory killer at 8.4 GB on its first
-  attempt, while five layouts shared the machine. `weight_maintenance`
-  stopped at pin placement on its first attempt (6,031 ports around a 45 %
-  floorplan), and its new settings (20 % utilization, a pin on every track)
-  pass floorplan and pin placement but were not laid out. `requant` was not
-  run for lack of time. `weight_csr` had not finished when this state
-  landed. The part `encoder_out` was not run. The units past 40,000 cells are covered only by their laid-out parts:
+  attempt, while five layouts shared the machine, and its second attempt
+  (on ff8c577, with the budget table) was stopped for
+  time in detailed routing, with 5,859 violations at 80% of the first pass
+  after 47 minutes and no negative slack after clock-tree synthesis.
+  `weight_maintenance` stopped at pin placement on its first attempt, and
+  `weight_csr` had not finished its detailed routing after 3.5 hours. Both
+  now have a die sized by their ports, and a run through global routing
+  found no overflow, but neither was laid out again. `requant` was started
+  at the end of this round and had not finished when this state landed.
+  The units past 40,000 cells are covered only by their laid-out parts:
   the glue of the weight store, banks and array port (the array port is
   about 35,000 cells of its own logic), `sae_deskew` (50,000 cells, no part
   is a module) and `sae_calib` are not laid out (`doc/layout.rst` lists
