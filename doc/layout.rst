@@ -680,7 +680,14 @@ loaded machine.
 
 The first attempt at ``formatter`` (at ``ced70a5``) was stopped in detailed
 routing by the kernel's out-of-memory killer at 8.4 GB, while the shared
-machine was full.
+machine was full. The second attempt (ff8c577, with the budget table) was
+stopped for time in detailed routing. Its first pass had reached 80% with
+5,859 violations after 47 minutes at 10.2 GB, and clock-tree synthesis had
+left no negative slack.
+
+``encoder_out`` was laid out with its budgets on 288bd03: 8,471 cells at
+49.5 % utilization, WC setup +180.8 ps, BC hold +41.0 ps, BC setup
++406.9 ps, 0 DRC, 39 minutes and 3.7 GB at peak.
 
 The first attempt at ``weight_maintenance`` stopped at pin placement. Its
 6,031 ports need more than the 2,652 pin slots around the die of a 45 %
@@ -701,10 +708,11 @@ Units with settings but no layout
 ---------------------------------
 
 ``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
-settings files but no layout yet, and neither has the part
-``encoder_out``. ``requant`` was queued after ``link_rx``
-and stopped at its start, because it could not finish within the time of
-this round. A run of 15,000 to 35,000 cells takes
+settings files but no layout yet. ``weight_csr`` now takes a die of
+140 um by 140 um and ``weight_maintenance`` one of 220 um by 220 um, sized
+by their ports, and runs of both through global routing (``PNR_STAGE``,
+with the repair steps skipped) found no overflow, with about half the M2
+and M3 use of the earlier ``weight_csr`` floorplan. A run of 15,000 to 35,000 cells takes
 hours and must not start while less than 12 GB of memory is available. For
 example, ``link_rx`` (26,186 cells) took 172 minutes on four threads and
 peaked at 10.1 GB.
@@ -761,8 +769,8 @@ clock gates, and are rounded.
      - channel constants and lane pipelines (47,800)
 
 The bypass is now covered except for a few thousand cells of its own logic,
-and once ``sae_encoder_out`` is laid out the encoder will be too. Its
-settings file exists, and it was not run for lack of time. The
+and the encoder is covered except for its operand registers and own logic
+now that ``sae_encoder_out`` is laid out. The
 weight store is covered through its counters, and its slow-control child and
 maintenance pipeline wait for their layouts. Most of the array port is its
 own logic, though, and the files of a bank are represented only by a larger
