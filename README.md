@@ -152,8 +152,8 @@ against the C reference model) unless another target is named.
 | Latency from the last input word to the last frame word | 76 cycles on every full frame over 100,519 crossings in `top.upset_full`, with modes, output lanes and lane enables changing and 26 bank swaps under traffic (RTL with the clock gates, b7dccd1) | at most 80, constant over 100,000 crossings | `make test-full` (`top.upset_full`) |
 | Other builds bit-exact | 32/8, 48/12, 64/12, 64/8: 1,000 crossings each, 0 differences | every build | `make test` |
 | Schedule moves | earlier by 1, 9, 10, 25 and 39 cycles and later by the same, in every mode and at two to four output lanes, 64/16, 48/12 and 32/8, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`, `top.clears*`) |
-| Top-level runs | 78 runs in `make test` on a417ff9: 76 passed, and `top.swap_move` and `top.swap_move_32_8` failed as listed in Known issues. The runs include `top.mode_phase` (64/16 and 32/8), which checks mode, output-lane, clock-enable and lane-enable writes at the one specified crossing for every handshake phase, `top.swap_race`, `top.swap_cutoff` and `top.swap_bypass` (64/16 and 32/8), which check shadow-bank writes and STATUS reads at their specified pass cycles, also when the first crossings after a swap are bypass crossings, `top.swap_clock_on` (a `CLK_EN` write just after a cutoff taken with the encoder clock off), the register sweeps in every mode and clock-enable setting (`top.registers_modes`), the idle-unit upsets (`top.upset_idle_units`), the 5% occupancy runs and the upset runs of every flop class | all | `make test` |
-| Unit testbench runs | 18 of 18 pass on a417ff9 (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
+| Top-level runs | 78 runs in `make test` on a417ff9 and again on 20a0b23 (the RTL of this state, 1,166 s at six jobs): 76 passed, and `top.swap_move` and `top.swap_move_32_8` failed as listed in Known issues. The runs include `top.mode_phase` (64/16 and 32/8), which checks mode, output-lane, clock-enable and lane-enable writes at the one specified crossing for every handshake phase, `top.swap_race`, `top.swap_cutoff` and `top.swap_bypass` (64/16 and 32/8), which check shadow-bank writes and STATUS reads at their specified pass cycles, also when the first crossings after a swap are bypass crossings, `top.swap_clock_on` (a `CLK_EN` write just after a cutoff taken with the encoder clock off), the register sweeps in every mode and clock-enable setting (`top.registers_modes`), the idle-unit upsets (`top.upset_idle_units`), the 5% occupancy runs and the upset runs of every flop class | all | `make test` |
+| Unit testbench runs | 18 of 18 pass on a417ff9 and 20a0b23 (seven testbenches, some in several builds, with their own tables of expected values) | all | `make test` |
 | Upset campaign, short | 4,525 crossings, 20 flips (weight 3, configuration 5, control 5, reset synchronizer 2, gate latch 5), 4,865 frames, 0 differing output cycles, correction counters reconciled at 22 checkpoints (RTL with the clock gates) | no frame differs, every weight flip counted | `make test` (`top.upset`) |
 | Upset campaign, long | 100,519 crossings, 200 flips (weight 52, configuration 34, control 47, reset synchronizer 27, gate latch 40), 100,859 frames, 0 differing output cycles, correction counters (29 and 23 expected and seen) and unit upset counters reconciled at 202 checkpoints; -O1 build 935 s, run 1,627 s (one run on b7dccd1) | no frame differs, one flip per 500 crossings, every weight flip counted | `make test-full` (`top.upset_full`) |
 | Datapath upsets | 70 flips, 10 per unit in deskew, quantization, encoder, requantization, trigger, bypass and formatter, 9 frames excused within 150 cycles of their flip, no other difference among 2,455 frames over 2,115 crossings, 574 s of CPU time (5158968). The 140-flip variant excused 14 frames among 4,506 before the clock gates | only the crossing in flight may differ | `make test` (`top.upset_datapath`), 140 flips in `make test-full` (`top.upset_datapath_long`) |
