@@ -85,11 +85,15 @@ module sae_weight_bank
     // cycles, so the word flops do not see the traffic of other slices. The
     // maintenance source is picked before its kill is known, so its address
     // and data can also appear in a killed cycle, with wr_en low.
+    logic init_hit;
+
+    assign init_hit = init_en && int'(init_word) < WORDS;
+
     always_comb begin
       wr_addr = '0;
       wr_data = '0;
       if (init_en) begin
-        wr_addr = (int'(init_word) < WORDS) ? ADDR_W'(init_word) : '0;
+        wr_addr = init_hit ? ADDR_W'(init_word) : '0;
       end else if (array_wb_en[s]) begin
         wr_addr = wb_word;
         wr_data = array_wb_data[s];
@@ -100,7 +104,7 @@ module sae_weight_bank
     end
 
     // Init excludes the other writers
-    assign wr_en = (init_en && int'(init_word) < WORDS) || array_wb_en[s] || maint_wr_hit[s];
+    assign wr_en = init_hit || array_wb_en[s] || maint_wr_hit[s];
 
     assign slice_wr_en[s] = wr_en;
 

@@ -318,36 +318,26 @@ module sae_weight_maintenance
   assign full_strb = op.strb == FULL_STRB;
   assign pair      = staging.valid && (staging.addr == op.addr) && (staging.half != op.half);
 
+  // A write over an uncorrectable word needs both halves of it
   always_comb begin
     merged       = word_data;
     staging_next = staging;
-    write_fire   = 1'b0;
     write_resp   = RESP_OKAY;
 
     for (int k = 0; k < 4; k++) begin
       if (op.strb[k]) merged[HALF_W*op.half+8*k+:8] = op.data[8*k+:8];
     end
 
-    if (final_stage.valid) begin
-      case (op.op)
-        OP_WRITE: begin
-          if (!final_stage.double_err) begin
-            write_fire = 1'b1;
-          end else if (!full_strb) begin
-            write_resp = RESP_SLVERR;
-          end else if (pair) begin
-            // Both halves are known, so the word gets new check bits
-            merged[HALF_W*staging.half+:HALF_W] = staging.data;
-            write_fire                          = 1'b1;
-            staging_next.valid                  = 1'b0;
-          end else begin
-            staging_next = '{valid: 1'b1, addr: op.addr, half: op.half, data: op.data};
-          end
-        end
-        default: begin
-          write_fire = final_stage.single_err && !killed;
-        end
-      endcase
+    if (final_stage.valid && op.op == OP_WRITE && final_stage.double_err) begin
+      if (!full_strb) begin
+        write_resp = RESP_SLVERR;
+      end else if (pair) begin
+        // Both halves are known, so the word gets new check bits
+        merged[HALF_W*staging.half+:HALF_W] = staging.data;
+        staging_next.valid                  = 1'b0;
+      end else begin
+        staging_next = '{valid: 1'b1, addr: op.addr, half: op.half, data: op.data};
+      end
     end
   end
 
@@ -368,8 +358,9 @@ module sae_weight_maintenance
       .upset    (staging_upset)
   );
 
-  // Bank write enables. They equal write_fire on the addressed bank, but
-  // take kill_bank last because it follows array_en of this cycle. The
+  // Write decision and bank write enables. The enables equal write_fire on
+  // the addressed bank, but take kill_bank last because it follows array_en
+  // of this cycle. The
   // select picks the write address and data in the banks from registered
   // state only, so a killed scrub write may drive them with wr_en low.
   logic write_sure;
@@ -380,6 +371,7 @@ module sae_weight_maintenance
                       (!final_stage.double_err || (full_strb && pair));
   assign write_unless_killed = final_stage.valid && (op.op != OP_WRITE) && final_stage.single_err;
   assign write_armed = final_stage.valid && ((op.op == OP_WRITE) || final_stage.single_err);
+  assign write_fire = write_sure || (write_unless_killed && !killed);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_wr_en
     assign bank_wr_en[b]  = (op.addr.bank == 1'(b)) &&
