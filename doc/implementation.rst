@@ -1,12 +1,12 @@
 Sigtuna-AE implementation
 =========================
 
-Sigtuna-AE is synthesized to the ASAP7 predictive PDK with the stock
-OpenROAD flow scripts and timed with OpenSTA. ``make synth`` builds the
-default configuration (64 channels, 16-value latent, top ``sae_top``), times
-it at the slow and fast corners and checks that synthesis kept every redundant
-copy. It runs outside ``make ci`` and needs ``FLOW_HOME`` to point to the flow
-scripts.
+Sigtuna-AE is synthesized to the ASAP7 predictive PDK with the stock OpenROAD
+flow scripts and timed with OpenSTA. ``make synth`` builds the default
+configuration (64 channels, 16-value latent, top ``sae_top``), times it at the
+slow and fast corners, checks that synthesis kept every redundant copy and
+checks the port budgets of the unit layouts. It runs outside ``make ci`` and
+needs ``FLOW_HOME`` to point to the flow scripts.
 
 Synthesis and timing
 --------------------
@@ -16,12 +16,9 @@ Flow
 
 The flow reads the RTL through the slang frontend, from the same file lists as
 simulation, and maps it to the RVT cells of the slow corner. Synthesis is
-hierarchical. Every unit below ``sae_top`` stays a module of its own. The
-flow's threshold of 1,000 gate equivalents should keep larger modules as well,
-but in the synthesis of 83199f4 every module below the units was flattened
-into its unit, the laid-out parts included. The netlist is
-copied to ``build/synth/sae_top.v``, where the gate-level and power runs read
-it.
+hierarchical, and ``syn/keep.tcl`` keeps the units and every laid-out module
+as modules of their own (see `Unit port budgets`_). The netlist is copied to
+``build/synth/sae_top.v``, where the gate-level and power runs read it.
 
 OpenSTA then times the netlist in one session per corner:
 
@@ -47,22 +44,20 @@ Last, ``scripts/synth_report.py`` reads the reports and the netlist. It fails
 on a missing report or section, a report line it cannot parse, an unconstrained
 register data pin or output, negative setup slack at WC, a redundant copy
 that synthesis merged or removed, or a laid-out unit whose neighbours take
-more of the period than its layout allows (see `Unit port budgets`_). It
-prints cells, area and flops per unit and the worst paths into
-``build/synth/summary.md``.
+more of the period than its layout allows. It prints cells, area and flops
+per unit and the worst paths into ``build/synth/summary.md``.
 
 Keeping the redundant copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Yosys merges flops and latches that see the same inputs. The RTL marks the
 copies in ``sae_tmr_reg``, ``sae_reset_sync`` and ``sae_clock_gate`` with
-``(* keep *)``, but the slang frontend attaches the attribute to the wire only.
-In a small test design, the three reset synchronizers, the three copies of a
-register and the three enable latches of a clock gate each came out of the
-flow as one cell. ``syn/keep.tcl`` runs right after the design is read and
-moves the attribute from each kept wire onto the cell that drives it. It then
-drops the wire attribute, because a kept wire also keeps an unused inverter
-behind every flop that has only an inverted output.
+``(* keep *)``, but the slang frontend attaches the attribute to the wire only,
+and the three copies then come out of the flow as one cell. ``syn/keep.tcl``
+therefore runs right after the design is read and moves the attribute from
+each kept wire onto the cell that drives it. It then drops the wire attribute,
+because a kept wire also keeps an unused inverter behind every flop that has
+only an inverted output.
 
 The report compares the netlist with a plain Yosys elaboration of the RTL,
 which gives the instances and their widths:
@@ -82,10 +77,8 @@ which gives the instances and their widths:
      - 52,992 storage flops (two banks of 368 codewords of 72 bits)
 
 The report walks the netlist down through every kept module and joins the
-instance names with dots, as ``flatten`` does. A copy therefore has the same
-name whether the register file or unit around it is kept or flattened, which
-held for every flop and latch of the formatter in the runs described under
-`Unit port budgets`_.
+instance names with dots, as ``flatten`` does, so a copy has the same name
+whether the module around it is kept or flattened.
 
 Constraints
 ~~~~~~~~~~~
@@ -131,9 +124,8 @@ The SDC has two exceptions:
 - Before placement the reset is held inactive (``set_case_analysis`` on the
   reset ports and the synchronizer outputs). Each synchronized reset drives
   thousands of pins from one flop until the layout flow buffers it, and its
-  transition of several nanoseconds spills into every gate that also uses the
-  reset as data. Without this, the synthesized netlist showed a worst setup
-  slack of -155 ns. The layout flow sets ``SAE_TIME_RESETS=1`` after
+  transition of several nanoseconds would spill into every gate that also uses
+  the reset as data. The layout flow sets ``SAE_TIME_RESETS=1`` after
   buffering, and the reset paths and recovery and removal checks are then
   timed as well.
 
@@ -143,11 +135,11 @@ Unit port budgets
 Each unit layout (see the layout document) is timed with the port delays of
 ``syn/constraints.sdc``. The budget of a port is the time that the unit leaves
 to the logic outside it on that port. An input arrives that long after the
-clock edge, and an output must be ready that long before the next one. A
-layout signs off its unit only under these budgets, so the layouts add up to a
-timed block only if the logic around every unit keeps to them. Only the whole netlist shows
-whether it does, and ``make synth`` therefore splits the paths at every port
-of every laid-out unit and measures both sides.
+clock edge, and an output must be ready that long before the next one. The
+layouts add up to a timed block only if the logic around every unit keeps to
+these budgets, and only the whole netlist shows whether it does. ``make synth``
+therefore splits the paths at every port of every laid-out unit and measures
+both sides.
 
 The laid-out units are the modules named by ``DESIGN_NAME`` in
 ``syn/pnr/*.mk``, the parts of the large units included. Every instance of
@@ -168,50 +160,12 @@ The script reads the names from the ``syn/pnr`` folder next to itself, so a
 new layout configuration is kept without a change to the script. The slang
 frontend gives every instance a module of its own, named after the
 definition and its first instance (``sae_regfile$sae_top.u_formatter.u_enc_buf``),
-and adds no attribute with the definition name. We therefore take the name up
-to the first dollar sign. In the default build this matched the file name in
-the ``src`` attribute for all 2,835 modules. The same script also runs in
-the layout flow of each unit, where it keeps the laid-out parts inside that
-unit as well.
-
-With ``SYNTH_HIERARCHICAL=1`` the flow then runs its own rule, which adds
-``keep_hierarchy`` to every module estimated above 1,000 gate equivalents
-(``SYNTH_MINIMUM_KEEP_SIZE`` of the platform) and flattens the rest. That
-rule only adds the attribute and ``flatten`` skips kept modules, so the small
-parts, such as the SECDED decoders, stay as well. The following was run on
-the hierarchy of the synthesis (not on a full ``make synth``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - Yosys on the default build: ``read_slang`` with the flow's options
-       (``--keep-hierarchy`` included), ``hierarchy``, ``syn/keep.tcl`` with
-       ``DESIGN_NAME=sae_top``, then ``flatten``
-     - 260 modules kept (the 13 units and the 255 instances, eight of them
-       both). After ``flatten`` all 255 instances are left, each at the same
-       path as in ``elab.il``.
-   * - The same, with the flow's ``synth -run :fine`` and the 1,000-gate rule
-       before ``flatten``
-     - The rule added no module on the whole design and removed none, so the
-       same 260 modules are kept and all 255 instances are left after
-       ``flatten``. This took 9 minutes and 0.36 GB. With the earlier
-       ``syn/keep.tcl`` the same run kept only the 13 units and left 8 of the
-       255 instances, as in the netlist of 83199f4.
-   * - The flow's hierarchical steps on ``sae_formatter``, ``sae_bypass`` and
-       ``sae_link_rx`` as top, mapped to the RVT SS cells with the default ABC
-       script, then ``syn/sta.tcl`` at WC
-     - The 1,000-gate rule dropped no kept module. ``synth_report.py`` found
-       the same flop and latch names as in a fully flattened netlist of the
-       formatter, and every triplicated register and clock-gate latch of the
-       three units. ``units.rpt`` named every laid-out instance by the path of
-       the elaboration, nested ones included (``u_regs/u_csr_slave``).
-
-The first full synthesis with this ``syn/keep.tcl`` (9e267c1) came to 704,964
-cells, against 686,472 for 4bf744d with the parts flattened, since a kept
-boundary stops constant propagation and the removal of unused logic between
-a part and its unit.
+and adds no attribute with the definition name, so we take the name up to the
+first dollar sign. The same script also runs in the layout flow of each unit,
+where it keeps the laid-out parts inside that unit as well. The flow's own
+rule (``SYNTH_HIERARCHICAL=1``) then keeps every module above 1,000 gate
+equivalents and flattens the rest, and since it only adds the attribute, the
+small laid-out parts such as the SECDED decoders stay as well.
 
 ``syn/unit_budget.tcl`` runs at the end of the WC session and writes two times
 for every port bit into ``units.rpt``:
@@ -273,19 +227,18 @@ listed with B = F rounded up and left failing, with a comment in the table.
 Both ends of a net between two units must agree as well. The driving output
 must be ready at 2500 ps less its budget, and the receiving input is laid
 out for an arrival at its own budget, so the two layouts fit together only if
-the first is no later than the second. The far side of the driver is the
-near side of the receiver and the other way round, so for one net the rule
-above puts both at the same time. Across a bus the worst bits of the two ends
-may differ, and the other end may keep 500 ps. For example, the read data of
-the register files (``sae_regfile`` ``rd_data``) takes up to 1,515.6 ps
-outside a file and up to 101.9 ps inside, so it gets B = 1,960 ps and must be
-ready 540 ps after the clock, while the maintenance unit's ``bank_rd_data`` input would have
+the first is no later than the second. For one net the rule above puts both
+at the same time, but across a bus the worst bits of the two ends may differ,
+and the other end may keep 500 ps. For example, the read data of the register
+files (``sae_regfile`` ``rd_data``) takes up to 1,515.6 ps outside a file and
+up to 101.9 ps inside, so it gets B = 1,960 ps and must be ready 540 ps after
+the clock, while the maintenance unit's ``bank_rd_data`` input would have
 assumed 500 ps. For every net from a unit output straight to a unit input
 (``link`` lines in ``units.rpt``), where either end is listed, the script
 moves the driver no later and the receiver no earlier than the middle of the
 times that fit both ends, and lists the other end too. The receiver in the
 example gets B = 540 ps. Nets with glue logic between the two units are not
-matched this way.
+matched this way, and only the far-side check holds them.
 
 Note that a port over budget is not a failing path in the block. The path may
 still have slack in ``make synth``, but no layout covers it, because the unit
@@ -315,8 +268,17 @@ elaboration that is not in the netlist, every port over budget on either
 side, and every net from one unit straight to another where the driver may be
 ready later than the receiver assumes. A net with 500 ps at both ends is only
 counted, because the uniform values let the two layouts claim 1,500 ps of the
-same period and only the far-side check holds each of them to its share. Like the
-rest of ``make synth``, the times assume an ideal clock and no wires.
+same period and only the far-side check holds each of them to its share. Like
+the rest of ``make synth``, the times assume an ideal clock and no wires.
+
+The table in the repository was derived from the netlist of 9e267c1 and has
+225 entries on 13,635 bits of module ports. On that netlist it passes by
+construction, with the smallest margins of 51.0 ps on the far side and
+58.9 ps on the near side (``sae_encoder_seq`` ``wt_rd``, B = 1,620 ps),
+while 500 ps on every port leaves 21,068 bits on 128 buses over budget. Most
+of those paths end at the enable latch of a clock gate (the weight store's
+root gate collects requests from five units) or run through the address and
+read-data ports of the weight banks' register files.
 
 The check can be run on an existing netlist without a new synthesis. From the
 repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
@@ -333,323 +295,64 @@ from an earlier ``make synth`` (the Makefile's own steps)::
 The summary then also fails on the missing BC reports unless the BC session
 is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 
-The synthesis of 9e267c1 is the first with every laid-out module kept. All
-255 instances are in the netlist, and with 500 ps on every port 21,068 port
-bits on 128 buses use more than the budget on the far side. Most of these
-paths end at the enable latch of a clock gate (the weight store's root gate
-collects requests from five units) or run through the address and read-data
-ports of the weight banks' register files. The table below gives these
-figures.
-
-.. list-table:: Unit ports on 9e267c1 with 500 ps on every port (``make synth``)
-   :header-rows: 1
-
-   * - Module
-     - Instances
-     - Port bits timed
-     - Latest output arrival (ps)
-     - Longest path from an input (ps)
-     - Port bits over budget
-   * - ``sae_axil_decoder``
-     - 1
-     - 485
-     - 716.7
-     - 1130.1
-     - 89
-   * - ``sae_clock_ctrl``
-     - 1
-     - 207
-     - 867.7
-     - 600.0
-     - 24
-   * - ``sae_csr_slave``
-     - 5
-     - 1,079
-     - 978.2
-     - 932.9
-     - 234
-   * - ``sae_encoder_column``
-     - 32
-     - 5,248
-     - 1170.2
-     - 1244.7
-     - 694
-   * - ``sae_encoder_hidden``
-     - 1
-     - 222
-     - 680.7
-     - 1189.6
-     - 16
-   * - ``sae_encoder_out``
-     - 1
-     - 978
-     - 316.8
-     - 591.1
-     - 776
-   * - ``sae_encoder_seq``
-     - 1
-     - 416
-     - 821.1
-     - 1758.3
-     - 187
-   * - ``sae_formatter``
-     - 1
-     - 959
-     - 661.0
-     - 1093.5
-     - 0
-   * - ``sae_link_align``
-     - 1
-     - 229
-     - 505.4
-     - 892.5
-     - 18
-   * - ``sae_link_lane``
-     - 8
-     - 776
-     - 674.4
-     - 730.0
-     - 229
-   * - ``sae_link_rx``
-     - 1
-     - 623
-     - 966.1
-     - 703.5
-     - 120
-   * - ``sae_quant``
-     - 1
-     - 585
-     - 533.3
-     - 938.0
-     - 209
-   * - ``sae_regfile``
-     - 148
-     - 16,476
-     - 101.9
-     - 415.7
-     - 12,665
-   * - ``sae_requant``
-     - 1
-     - 806
-     - 445.8
-     - 1660.2
-     - 80
-   * - ``sae_secded_dec``
-     - 42
-     - 8,820
-     - 1037.4
-     - 1439.2
-     - 2,704
-   * - ``sae_sort8``
-     - 1
-     - 348
-     - 185.1
-     - 514.0
-     - 1
-   * - ``sae_timing``
-     - 1
-     - 200
-     - 867.7
-     - 1499.0
-     - 21
-   * - ``sae_top_merge``
-     - 3
-     - 1,595
-     - 175.4
-     - 554.4
-     - 2
-   * - ``sae_trigger``
-     - 1
-     - 359
-     - 870.2
-     - 761.8
-     - 6
-   * - ``sae_weight_counters``
-     - 1
-     - 166
-     - 1375.4
-     - 1001.1
-     - 134
-   * - ``sae_weight_csr``
-     - 1
-     - 3,072
-     - 1399.1
-     - 1684.5
-     - 2,731
-   * - ``sae_weight_maintenance``
-     - 1
-     - 5,986
-     - 1261.5
-     - 1082.4
-     - 128
-   * - ``sae_zero_sup``
-     - 1
-     - 734
-     - 121.4
-     - 426.6
-     - 0
-
-The budget table in the repository was derived from the same netlist. It
-has 225 entries on 13,635 bits of module ports, the 128 buses above and the
-other ends of their nets. We ran the WC session of ``make synth`` alone on
-that netlist (the Makefile's ``synth_sta`` step, with the BC reports of the
-same synthesis) and then ``scripts/synth_report.py``, once with the table and
-once with an empty table:
-
-.. list-table:: Unit port check on the netlist of 9e267c1
-   :header-rows: 1
-
-   * - Table
-     - Port bits over budget
-     - Unit-to-unit nets compared
-     - Smallest margin of a listed port
-     - Result
-   * - ``syn/budgets.tcl``
-     - 0
-     - 11,163, none with a late driver
-     - 51.0 ps far side, 58.9 ps near side (``sae_encoder_seq`` ``wt_rd``,
-       B = 1,620 ps)
-     - pass
-   * - empty
-     - 21,068 on 128 buses
-     - none, every net keeps 500 ps at both ends
-     - none listed
-     - fail
-
-The far-side margin of 0 ps that the summary shows for ``sae_axil_decoder``
-and ``sae_formatter`` belongs to outputs that drive a block output straight,
-whose far side is the block's own 500 ps output delay. Ports just under
-500 ps are not listed and keep little margin (2.0 ps on ``read_done_resp``
-of ``sae_weight_maintenance``). Of the 30,288 unit input bits with a timed
-path on both sides, 18,136 are driven through glue logic or by logic outside
-the units (11,319 of them listed, mostly register file and encoder column
-inputs). For these only the far-side check holds, and the driving layout is
-not matched against the receiving one.
-
 Results
 ~~~~~~~
 
-The last ``make synth`` ran on a417ff9, which adds to 9e267c1 the weight
-store's registered root enable and the encoder's registered weight reads
-and column operands, and checks the port budgets of ``syn/budgets.tcl``. It
-took 79 minutes (4,716 s) on a machine shared with ``make ci`` and a layout.
-Every netlist check passed, and setup timing and the budget check failed.
+The last ``make synth`` ran on a417ff9. Every netlist check passed, and setup
+timing at WC and the port budget check failed. The RTL of 20a0b23 and later
+has not been synthesized.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Result
-     - a417ff9
-     - 9e267c1
-   * - Cells
-     - 695,779
-     - 704,964
-   * - Area
-     - 106,214 um2
-     - 107,132 um2
-   * - Flops, latches
-     - 124,695 flops, 6,198 latches
-     - 124,906 flops, 6,177 latches
-   * - Worst setup slack at WC to flops
-     - -166.5 ps
-     - +541.0 ps
-   * - Worst setup slack at WC at the gating checks
-     - +751.9 ps
-     - +396.2 ps
-   * - Worst setup slack at WC to outputs
-     - +1,673.6 ps
-     - +1,649.5 ps
-   * - Worst hold slack at BC and WC
-     - +32.3 ps and +35.3 ps
-     - +32.3 ps and +35.3 ps
-   * - Worst setup slack at BC
-     - +379.4 ps
-     - +341.9 ps
-   * - Redundant copies found
-     - 21,825 register copies (389 ``sae_tmr_reg``, 7,275 bits), 3 x 2
-       synchronizer flops, 52,992 weight-store flops, 3 latches in each of
-       2,066 gates
-     - 21,669 copies (387, 7,223 bits), 52,992 weight-store flops, 3
-       latches in each of 2,059 gates
-   * - Unit port bits over budget
-     - 263 on 20 buses, against the table of 9e267c1
-     - 21,068 on 128 buses, against 500 ps on every port
-
-The negative slack of a417ff9 is on the read address of every weight
-register file. That state steered the address of a bank by the maintenance
-read enable, which follows the maintenance grant and through it the
-encoder's clock enable from the clock controller, and synthesis built the
-per-bank multiplexer as one AO21 that drives 160 loads (858 ps without
-buffers). The path arrives at 2,115.8 ps at the address register. The next
-commit (20a0b23) steers each file's address by the array's read enable
-again, as on 9e267c1. Since the encoder now registers its read request,
-that enable arrives by about 1,370 ps (the regfile ``rd_en`` input, which
-already ORs it with the maintenance read), so we expect a positive margin
-there, but no synthesis has run on 20a0b23. Outside the register files the
-worst flop path of a417ff9 keeps +893.3 ps (from the alignment request of
-the link receiver into the orbit counter of the timing unit), found by an
-OpenSTA query on the same netlist that left every ``sae_regfile`` pin out,
-and the register files' write ports keep at least +198 ps. The root gate of the weight
-store, with its enable now taken from flops and port valid bits, gained
-356 ps at its gating check.
-
-Of the 263 bits over budget, 89 on 14 buses lie on that address path or
-feed it (the register files' ``rd_addr``, the maintenance unit's bank read
-outputs and its request handshake with the slow-control child, and the
-clock controller's ``clk_en``). Four are new ports that the table of
-9e267c1 does not list, so they keep 500 ps (the quantizer's ``act_next``,
-16 ps over, the sequencer's ``hidden_next_*_nonzero``, up to 156 ps over,
-and the hidden buffer's ``rd_en``, 21 ps over). Two are just over their
-500 ps: 154 bits of the SECDED decoders' ``code`` input (2.7 ps) and the
-sequencer's ``upset`` output (0.8 ps). The table was not derived again,
-so that the layouts made with it stay valid.
-
-These figures come from ``make synth`` at the default build on commit
-9e267c1, which has the clock-gate tree in every unit but the link receiver
-and the formatter, the registered result beats of the encoder and every
-laid-out module kept as its own hierarchy. Every netlist check passed, and
-the unit port budget check failed (see `Unit port budgets`_). Timing uses
-ideal clocks and no wire load, so it says nothing yet about clock skew or
-routing.
-
-.. list-table::
+.. list-table:: ``make synth`` on a417ff9
    :header-rows: 1
 
    * - Result
      - Figure
    * - Cells
-     - 704,964
+     - 695,779
    * - Area
-     - 107,132 um2
+     - 106,214 um2
    * - Flops, latches
-     - 124,906 flops, 6,177 latches (all in clock gates)
+     - 124,695 flops, 6,198 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +541.0 ps to flops, 0 ps to latches (met by borrowing), +396.2 ps at
-       the gating checks, +1,649.5 ps to outputs
+     - -166.5 ps to flops, 0 ps to latches (met by borrowing), +751.9 ps at
+       the gating checks, +1,673.6 ps to outputs
    * - Worst hold slack
      - +32.3 ps at BC, +35.3 ps at WC
    * - Worst setup slack at BC
-     - +341.9 ps
-   * - Unconstrained data pins or outputs
-     - none
+     - +379.4 ps
    * - Redundant copies found
-     - all 21,669 register copies (387 ``sae_tmr_reg``, 7,223 bits), 3 x 2
-       synchronizer flops, 52,992 weight-store flops
-   * - Clock-gate latches found
-     - 3 latches in each of the 2,059 ``sae_clock_gate`` instances
-   * - Run time
-     - 82 minutes (4,918 s) on a machine shared with a ``make ci`` run and a
-       layout, most of it in ABC
+     - all 21,825 register copies (389 ``sae_tmr_reg``, 7,275 bits), 3 x 2
+       synchronizer flops, 52,992 weight-store flops, 3 latches in each of
+       2,066 ``sae_clock_gate`` instances
+   * - Unit port bits over budget
+     - 263 on 20 buses
 
-The smallest margin is now at the root gate of the weight store. Its enable
-latch borrows on a 27-cell path from the decoder's write queue, and the
-gating check behind it keeps +396.2 ps. The worst flop paths run 46 cells
-from the quantizer's output control into the read registers of the weight
-banks (+544.5 ps) and 24 cells from the array's multiply tag into the pair
-registers of the columns (+541.0 ps). The earlier worst path, from the
-encoder's layer-two serializer through requantization into the array port's
-read-tag gate (+200.3 ps on 4bf744d), now starts at the registered result
-beat.
+The negative slack is on the read address of every weight register file.
+This RTL steered the address of a bank by the maintenance read enable, which
+follows the maintenance grant and through it the encoder's clock enable from
+the clock controller, and synthesis built the per-bank multiplexer as one AO21
+that drives 160 loads (858 ps without buffers). The path arrives at
+2,115.8 ps at the address register. 20a0b23 steers each file's address by the
+array's read enable again. Outside the register files the worst flop path
+keeps +893.3 ps (from the alignment request of the link receiver into the
+orbit counter of the timing unit), found by an OpenSTA query on the same
+netlist that left every ``sae_regfile`` pin out, and the register files'
+write ports keep at least +198 ps.
+
+Of the 263 bits over budget, 89 on 14 buses lie on that address path or feed
+it (the register files' ``rd_addr``, the maintenance unit's bank read outputs
+and its request handshake with the slow-control child, and the clock
+controller's ``clk_en``). Four are ports that the table does not list, so
+they keep 500 ps (the quantizer's ``act_next``, 16 ps over, the sequencer's
+``hidden_next_*_nonzero``, up to 156 ps over, and the hidden buffer's
+``rd_en``, 21 ps over). Two are just over their 500 ps: 154 bits of the
+SECDED decoders' ``code`` input (2.7 ps) and the sequencer's ``upset`` output
+(0.8 ps). The table was kept as derived from 9e267c1, so that the layouts made
+with it stay valid.
+
+The breakdown per unit below is from the synthesis of 9e267c1, the last one
+whose per-unit figures were recorded. On a417ff9 the weight store came to
+about 264,000 cells and the encoder to about 172,000.
 
 .. list-table:: Cells, area, flops and latches per unit (``make synth``, 9e267c1)
    :header-rows: 1
@@ -738,12 +441,13 @@ beat.
 Limitations
 ~~~~~~~~~~~
 
-Hold is reported but does not fail the run. Before clock-tree synthesis the
-clock is ideal, and hold is repaired in layout once the skew is known.
+Timing uses ideal clocks and no wire load, so it says nothing yet about clock
+skew or routing. Hold is reported but does not fail the run, because hold is
+repaired in layout once the skew is known.
 
 Logic that drives an unused output of a kept module has no register or port
 after it. OpenSTA lists its last pin as an unconstrained path, and the report
-counts these dead-end pins instead of failing on them (80 in the run above).
+counts these dead-end pins instead of failing on them.
 
 Twenty-nine triplicated registers load in every cycle, because their ``we``
 is tied high: the position, stage and lock state of each of the eight link
@@ -753,6 +457,6 @@ and the formatter. A clock gate on a constant enable could never shut, and
 synthesis removed its latches, so these registers are built without a gate
 (``GATED = 0`` of ``sae_tmr_reg``).
 
-The plan estimated 200,000 to 250,000 cells. Synthesis gives about three
-times that, mostly in the weight store and the encoder array, so layout takes
-the design unit by unit.
+The block is about three times the 200,000 to 250,000 cells of the plan,
+mostly in the weight store and the encoder array, so layout takes the design
+unit by unit.
