@@ -80,7 +80,7 @@ has +32 ps at WC and +26 ps at BC before any repair, and the flow found no
 hold violation to repair.
 
 Setup on port paths loses about the same insertion delay, because the
-neighbour now launches as late as the reference flop.
+neighbour launches as late as the reference flop.
 
 Pass criteria
 -------------
@@ -217,7 +217,7 @@ after placement and timing repair. The commit is that of the RTL and the
 settings in the run, and the last column says whether the module or one of
 the modules inside it has changed in ``rtl/`` since that commit. Every run
 but ``encoder_out`` and the ``secded_dec`` run on 293a0e4 above had 500 ps on
-every port, because the budget table did not exist yet. Figures that the run
+every port. Figures that the run
 did not record are left empty.
 
 .. list-table:: Latest ``make pnr`` run of each unit

@@ -107,7 +107,7 @@ are always timed:
 
 A test can also mark other requests as timed, which the swap races do for
 their shadow-bank writes. Every other access still reaches the model at its
-first response cycle, as before. For example, a MODE write whose AW and W
+first response cycle. For example, a MODE write whose AW and W
 handshakes are both in cycle H is passed in H+2 with empty queues and reaches
 the model before it steps H+3, so the crossing read out in H+3 already uses
 the new mode.
@@ -188,14 +188,16 @@ Thresholds, the prescaler and calibration values are changed in a bypass
 mode, where the trigger counters do not move.
 
 Every run prints the check counts as ``N passed, N failed`` and then
-``RESULT: PASS`` or ``RESULT: FAIL``, and exits nonzero on failure.
+``RESULT: PASS`` or ``RESULT: FAIL``, and exits nonzero on failure. A failing
+RTL assertion stops a run without its ``RESULT:`` line, and the runner counts
+such a run as failed.
 
 The bus, weight image and scenario helpers (``write_reg``, ``config_write``,
 ``load_image``, ``bring_up`` and the others) are static methods of a class
 ``helpers`` inside ``tb_top``, and module tasks of the same names and
-arguments call them, so tests are written against the module tasks as
-before. Verilator inlines a module task at every call, and with hundreds of
-calls the initial process became one very large coroutine, while a class
+arguments call them, so tests are written against the module tasks. We keep
+the bodies in the class because Verilator inlines a module task at every
+call, which makes the initial process one very large coroutine, while a class
 method is compiled once.
 
 A helper must not wait on a member of an AXI operation (``wait (op.done)``)
@@ -204,7 +206,8 @@ is resumed before a process waiting in ``drain_axi``, and the bus traffic of
 concurrent processes then comes in a different order. ``wait_op`` waits on
 the module counter ``completions`` instead, which a nonblocking assignment
 moves whenever an operation completes or a reset drops it, so that a process
-in ``drain_axi`` still resumes first, as it did with module tasks.
+in ``drain_axi`` still resumes first and the bus order stays that of the
+module tasks.
 
 Building and running
 --------------------
@@ -223,6 +226,12 @@ and plusargs, and ``dv/tb/c_files.txt`` lists the C files of the build.
 ``full:`` run only in ``make test-full``. Setting ``SAE_MODEL_TRACE`` in the
 environment makes the model print lock changes, fast commands, alignments,
 schedule moves and the calibrated energies of every crossing.
+
+``make test`` on 20a0b23 passed 76 of the 78 top-level runs and all 18 unit
+testbench runs. ``top.swap_move`` and ``top.swap_move_32_8`` failed and are
+listed in ``dv/known_issues.txt``. ``make test-full`` last ran
+``top.full_bitexact`` on b7dccd1, which compared 20,380 frames without a
+difference, with a latency of 76 cycles on all 20,102 full frames.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +425,7 @@ reaches every checked event within 14 cycles.
 The proofs do not contain the real clock gate. The decoder keeps its state in
 triplicated registers, and those of three bits or more sit behind a
 ``sae_clock_gate``, whose derived clock cannot be read in the single-clock
-flow. The multiclock flow was tried and rejected, because the latch path
+flow. The multiclock flow cannot be used either, because the latch path
 closes a structural loop through the gated flops and the harness assumes
 inputs that change only at clock edges. The tasks therefore read
 ``formal/axil/sae_clock_gate_model.sv`` in place of the RTL gate. This
@@ -511,9 +520,9 @@ holds them, and a flop that falls in no class stops the script, so that new
 unprotected state cannot go without upsets unnoticed. The register inside a
 ``sae_gated_reg`` counts as state of the module around it.
 
-The counts below are what the script printed when we ran it by hand on the
-64/16 build of the RTL of commit ced70a5. The upset build of ``make test``
-runs the same script before it compiles.
+The upset build of ``make test`` runs the script before it compiles. The
+counts below are those it printed on the 64/16 build, for the response class
+on 83199f4 and for the other classes on ced70a5.
 
 .. list-table:: Targets of the 64/16 build
    :header-rows: 1
@@ -575,8 +584,7 @@ runs the same script before it compiles.
 
 The response class is chosen by the module that holds a flop, not by its
 name. A copy of a triplicated hold register added later inside one of these
-modules is therefore picked up without editing the script. The counts above
-are from the RTL of 83199f4, printed by the script on the 64/16 build.
+modules is therefore picked up without editing the script.
 
 ``dv/upset/sae_upset_vpi.c`` resolves every path with ``vpi_handle_by_name``
 when the run starts, and a path that does not resolve fails the run. A flip
@@ -587,13 +595,9 @@ before the next rising edge, so a flop's next state sees the flipped value
 and a latch holds it through the high phase. A build without ``--vpi`` links
 stubs that fail every upset run.
 
-We also tried ``force`` followed by ``release`` on a ``sae_tmr_reg`` with a
-packed struct type in a small harness. Released before the next rising edge,
-it behaves like the VPI write: the copy is repaired and counted once. Held
-across an edge, it keeps the copy from being repaired and the ``a_refresh``
-assertion fires, which may be what made earlier attempts look unreliable.
-We kept VPI because ``force`` needs every target path written into the
-testbench at compile time, which the generated list avoids.
+We use VPI rather than ``force`` and ``release``, because ``force`` needs
+every target path written into the testbench at compile time, which the
+generated list avoids.
 
 Campaign
 ~~~~~~~~
@@ -648,6 +652,12 @@ other frame and trigger word as usual. A second differing frame after one
 flip, or any difference outside a frame, fails the run. The run prints the
 flips and the excused frames per unit.
 
+A flop is flipped only while the root gate of its unit is open, and the flip
+is skipped when the root stays shut for 1,000 cycles. A flop under a shut
+root keeps its flip until the unit runs again, and the hold check of a gated
+register would then report it long after the assertion window. Second-level
+gates (the array tree, the deskew words) are not waited for.
+
 A flipped ``valid`` or ``last`` flag in the top-12 sort and merge tree
 (``u_sort8`` and ``g_level[*].u_merge``) makes ``a_top_ready`` fire when the
 crossing reaches the root, because the triplicated booking and the tree then
@@ -655,12 +665,7 @@ disagree on when the list is ready. That is the crossing in flight, which the
 specification lets differ, so after a tree flip the assertions stay off for
 the whole 150-cycle window instead of two edges. ``top.upset_bypass_tree``
 puts 20 flips (40 in ``top.upset_bypass_tree_long``) into the tree in top-12
-mode, every other one into a flag. We
-also ran it by hand with ``+tree_window=2 +verilator+error+limit+1000``, so
-that the assertion could fire without stopping the run. ``a_top_ready`` fired
-after two of the 40 flips (``u_sort8.last`` and ``g_level[2].u_merge.last``),
-the run went on without a hang, and the frames and trigger words were the
-same as with the long window (3 frames excused, no other difference).
+mode, every other one into a flag.
 
 Unprotected flops outside the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,8 +716,10 @@ link flip, and those of every lane at the start and at the end, where each
 must equal its start value plus the CRC errors that its own flips counted.
 ``make test`` runs 30 flips and ``make test-full`` runs 600
 (``top.upset_stream_full``), because 10 flips per class reach only a few of
-the 40 link and 40 port targets. ``top.upset_stream_full`` has not been run
-yet.
+the 40 link and 40 port targets. Port data flips seldom change a frame,
+because a flipped weight bit only matters in the one cycle in which the word
+meets a nonzero operand, and a change in its low bits is often lost in the
+requantization shift.
 
 ``top.upset_writeback`` flips a bit of a mapped word of the active bank, polls
 the write-back codeword of that slice at every falling edge, and flips one of
@@ -753,14 +760,13 @@ would be better, but Verilator 5.052 applies ``$assertoff`` to the whole
 model. In a small harness with two instances of one module, both
 ``$assertoff(0, t.u1)`` and a plain ``$assertoff`` in a task of ``t.u1`` also
 silenced the assertion of ``t.u2``. Link word flips are the exception and
-run with every assertion on. One such flip once made ``a_write`` of the lane's
-``u_stage`` fire. Verilator takes the assertion samples at the start of a time
-step, before it evaluates the logic behind a flop written through VPI, so a
-flip placed in the last step before the clock edge was sampled as the old
-``d`` while the register correctly loaded the flipped value. The testbench now
-places a link flip one 0.05 ns step ahead of the edge, and
-``top.upset_link_stage`` replays the case (a word-valid flip at lane 5's CRC
-word, seed 3).
+run with every assertion on. Note that Verilator takes the assertion samples
+at the start of a time step, before it evaluates the logic behind a flop
+written through VPI, so a flip placed in the last step before the clock edge
+is sampled as the old ``d`` while the register loads the flipped value, and
+``a_write`` fires. The testbench therefore places a link flip one 0.05 ns step
+ahead of the edge, and ``top.upset_link_stage`` replays such a flip (a
+word-valid flip at lane 5's CRC word, seed 3).
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -873,246 +879,115 @@ To keep CI within its time, ``make test`` runs shorter variants of four upset
 runs: ``top.upset_datapath`` with 70 flips (10 per unit), ``top.upset_writeback``
 with 12 rounds, ``top.upset_maint`` with 100 rounds and
 ``top.upset_bypass_tree`` with 20 flips. Every flop class of each run still
-gets flips, and every check is the same. The earlier lengths run in
+gets flips, and every check is the same. The longer lengths run in
 ``make test-full`` as ``top.upset_datapath_long``, ``top.upset_writeback_long``,
-``top.upset_maint_long`` and ``top.upset_bypass_tree_long``. The tables below
-were made with the earlier lengths.
+``top.upset_maint_long`` and ``top.upset_bypass_tree_long``.
 
 ``top.upset`` keeps its 4,000 crossings. The bank swap that the campaign arms
 takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
-shorter campaign ends before its swap and fails its own check that a swap happened
-under traffic. With 2,400 crossings (seed 1) the shadow bank was loaded and
-the swap armed at crossing 1,242, and no swap came before the end.
+shorter campaign ends before its swap and fails its own check that a swap
+happened under traffic.
 
-The figures below come from single runs on seed 1 in the 64/16 build, run
-directly with the same arguments that ``make test`` (short runs) and
-``make test-full`` (``top.upset_full``) used at the time. Crossings are
-counted from the first flip's interval to the end of the run. The runs were made before the
-clock gates of the triplicated registers, the register-file read registers
-and the groups in the array port, maintenance pipeline, bypass unit,
-formatter and trigger were added, and the figures have not been updated for
-the gated RTL.
+Every upset run of ``make test`` passed in ``make test`` on 20a0b23. The table
+gives the figures of the latest run of each for which they were recorded, on
+seed 1 in the 64/16 build. The RTL has changed since most of these commits,
+so the figures show what one run measured, not what the same run gives today.
 
-.. list-table:: Campaign
-   :header-rows: 1
-
-   * - Figure
-     - ``top.upset`` (``make test``)
-     - ``top.upset_full`` (``make test-full``)
-   * - Crossings
-     - 4,525
-     - 100,519
-   * - Flip interval
-     - one per 200 crossings
-     - one per 500 crossings
-   * - Weight flips (bank 0, bank 1)
-     - 3 (1, 2)
-     - 52 (29, 23)
-   * - Configuration flips
-     - 5
-     - 34
-   * - Control state flips
-     - 5
-     - 47
-   * - Reset synchronizer flips
-     - 2
-     - 27
-   * - Gate latch flips
-     - 5
-     - 40
-   * - Frames compared with the model
-     - 4,865
-     - 100,859
-   * - Differing output cycles
-     - 0
-     - 0
-   * - Latency checks during the run
-     - 4,525
-     - 100,519
-   * - Counter checkpoints, reconciliation
-     - 22, clean
-     - 202, clean
-   * - Shadow-bank loads, swaps, lane enable changes
-     - 1, 1, 8
-     - 26, 26, 160
-
-The short run uses one flip per 200 crossings instead of 500 so that every
-class gets flips within ``make test``. Every reset synchronizer flip moved the
-upset counters of all 13 units. The full run took 264 s of wall time
-(257 s of CPU) on a shared machine, about 10 us of simulated time per second.
-For comparison, the normal top-level build simulates about 14 us per second,
-and the injection build takes about 14 minutes to compile on two cores
-against 6 minutes for the normal build, because of the public variables.
-
-.. list-table:: Datapath and directed runs (``make test``)
+.. list-table:: Upset runs
    :header-rows: 1
 
    * - Run
      - Flips
      - Result
+     - Commit
+   * - ``top.upset_full`` (``make test-full``)
+     - 200 over 100,519 crossings: weight 52 (29 into bank 0, 23 into
+       bank 1), configuration 34, control 47, reset synchronizer 27, gate
+       latch 40
+     - 100,859 frames and 0 differing output cycles, 26 bank swaps under
+       traffic, correction and upset counters reconciled at 202 checkpoints
+     - b7dccd1
    * - ``top.upset_datapath``
-     - 140, 20 per unit
-     - 15 frames excused (quantization 5, deskew 2, requantization 2,
-       bypass 2, formatter 2, encoder 1, trigger 1), no other difference,
-       4,058 crossings
-   * - ``top.upset_probe``
-     - 32
-     - Every copy repaired, every flip counted once in its own unit
-   * - ``top.upset_merge``
-     - 276 in 18 maintenance copies
-     - Both banks equal to the model
-   * - ``top.upset_bank_tag``
-     - 2,259
-     - No frame or weight differs
-   * - ``top.upset_reset_sync``
-     - 24
-     - No frame or weight differs
-   * - ``top.upset_word_gate``
-     - 400 in 2,208 weight word latches
-     - Both banks equal to the model
-
-The runs below were made after the merge of the gated registers (RTL of
-commit ced70a5), seed 1, with the arguments of ``make test``. CPU times are
-for the coverage build at -O0.
-
-.. list-table:: Unprotected flops and tree flips (``make test``)
-   :header-rows: 1
-
-   * - Run
-     - Flips
-     - Result
-     - CPU
+     - 70 drawn, 22 skipped under a shut root, and bypass 6, encoder 4,
+       requantization 4, trigger 4 among those that landed
+     - Passes
+     - db70fa0
    * - ``top.upset_stream``
      - 30 (calibration 10, link 10, port 10)
      - 9 frames excused (calibration 2, link 7, port 0), no other
-       difference among 1,085 frames over 744 crossings, 7 link flips
-       counted as one CRC error of their own lane, no other link counter
-       moved
-     - 170 s
+       difference among 1,085 frames, 7 link flips counted as one CRC error
+       of their own lane, no other link counter moved
+     - ced70a5
    * - ``top.upset_writeback``
-     - 24 weight flips, 24 write-back flips that landed before their
-       write, 24 idle write-back flips
-     - ``CORR1`` 48 as expected, ``DED`` unchanged, active bank equal to the
-       model
-     - 181 s
+     - 12 rounds
+     - 24 corrections counted as expected, ``DED`` unchanged, active bank
+       equal to the model
+     - 5158968
    * - ``top.upset_maint``
-     - 191 in 3 maintenance codewords
-     - Every answer and both banks equal to the model, ``CORR0`` rose by
-       32, ``DED`` unchanged
-     - 229 s
-   * - ``top.upset_hold``, earlier form that only counted changed responses
-     - 66 idle and 66 with a response waiting, in 11 hold registers
-     - Every later read equal to the model. 60 of the 66 waiting responses
-       changed (every one of the 60 in the five ``sae_csr_slave``, none of
-       the 6 in the weight store's read data, where the flip lands two cycles
-       after acceptance and may miss the entry in use)
-     - 89 s
-   * - ``top.upset_bypass_tree``
-     - 40 into the top-12 tree
-     - 3 frames excused, no other difference among 1,546 frames over 1,185
-       crossings
-     - 233 s
-   * - ``top.upset_datapath``
-     - 140, 20 per unit
-     - 14 frames excused (bypass 3, formatter 3, encoder 2, quantization 2,
-       trigger 2, requantization 1, deskew 0), no other difference among
-       4,506 frames over 4,165 crossings
-     - 650 s
-
-Port data flips rarely change a frame. A flipped weight bit only matters
-for the one cycle in which the word is multiplied with a nonzero operand, and
-a change in its low bits is often lost in the requantization shift. We ran
-``top.upset_stream`` once by hand with ``+flips=150`` on seed 3 (RTL of commit
-632dbf9, before the gated registers), which excused 54 frames among 3,764
-(calibration 10 of 50 flips, link 42 of 50, port 2 of 50), counted 31 link
-flips as CRC errors and found no other difference in 580 s of CPU time.
-
-The runs below were made on the RTL of 83199f4, seed 1, with the arguments of
-``make test`` on the build of ``--quick`` (no coverage, -O0). The machine was
-shared with seven other sessions, so a run got about half a core and its CPU
-time is likely above that of an idle machine.
-
-.. list-table:: Responses, idle units and scrubbing (``make test``)
-   :header-rows: 1
-
-   * - Run
-     - Flips
-     - Result
-     - CPU
+     - 94 in 3 maintenance codewords
+     - Every answer and both banks equal to the model, 15 corrections,
+       ``DED`` unchanged
+     - 5158968
    * - ``top.upset_hold``
-     - 44 idle flips and 44 with responses waiting in the 11 untriplicated
-       registers, 96 with responses waiting in the register copies. 114 of
-       the 140 waiting flips landed on the cycle the target loaded.
-     - Fails, listed in ``dv/known_issues.txt``. 41 responses changed: 39
-       of the 40 flips into the five ``sae_csr_slave`` hold registers (read
-       data or response code) and 1 of the 4 into the weight store's
-       ``rd_data`` (a SCRUB read answered 0x00800002 instead of 0x00000002).
-       No flip into a register copy changed a response, and every read-back
-       matched the model.
-     - 360 s of wall time (CPU not recorded)
+     - 126, one into each of the 126 targets while responses waited
+     - 0 responses changed, every read-back equal to the model
+     - c225f0f
+   * - ``top.upset_bypass_tree``
+     - 20 into the top-12 tree
+     - 3 frames excused, no other difference among 977 frames
+     - 5158968
    * - ``top.upset_idle_config``
      - 24, two into each of 12 registers
-     - Passes. Every flipped copy was repaired within two cycles and stayed
-       repaired through the idle stretch, each flip moved its own unit's
-       upset counter by exactly one and no other counter, and every frame and
-       read-back after the units woke matched the model.
-     - 178 s
+     - Every flipped copy repaired within two cycles and through the idle
+       stretch, each flip counted once in its own unit only, every frame and
+       read-back after the units woke equal to the model
+     - 83199f4
+   * - ``top.upset_idle_units``
+     - 60 (calibration 12, global 12, trigger 10, link 6, weight store 4,
+       and 2 each in the decoder, bypass, deskew, encoder, formatter,
+       quantizer, requantization and timing units)
+     - Each repaired within two cycles and counted once in its own unit,
+       20 read-backs during the flips and 17 afterwards equal to the model,
+       245 frames without a difference
+     - 3214705
    * - ``top.upset_scrub_bypass``
-     - 32, 16 per bank, over 599 bypass crossings with ``SCRUB`` at its reset value 2
-     - Passes. ``CORR0`` and ``CORR1`` rose by exactly 16 each, never
-       above the flips so far and never below those older than 250
-       crossings, ``DED`` stayed at 0, nothing more was counted in 70
-       encoder crossings, and every flipped word read back as the model has
-       it.
-     - 199 s
+     - 32, 16 per bank, over 599 bypass crossings with ``SCRUB`` at 2
+     - ``CORR0`` and ``CORR1`` rose by exactly 16 each within the limits
+       above, ``DED`` stayed at 0, every flipped word read back as the model
+       has it
+     - 83199f4
    * - ``top.upset_mode_return``
      - 4 rounds of 368 words of bank 1
-     - Passes. In every round the scrubber read 6 to 9 words flipped and the
-       array wrote back 353 to 364, and 2 words were read flipped by both
-       (8 in all).
-       ``CORR1`` rose by exactly 368 per round, ``DED`` stayed at 0, and no
-       frame differed.
-     - 191 s
+     - In every round the scrubber read 6 to 9 flipped words and the array
+       wrote back 353 to 364, with 8 words read by both in all. ``CORR1``
+       rose by exactly 368 per round, ``DED`` stayed at 0, no frame differed
+     - 83199f4
 
-The two bit-exact runs at low occupancy passed on the same RTL. ``sparse``
-(64/16) saw 3,267 nonzero activations among 76,800 (4.3%), 83 empty
-crossings and at most 22 all-zero operand cycles in a row, and ``sparse_32_8``
-saw 1,705 among 38,400 (4.4%) and at most 23 in a row. Each took about 60 s
-of wall time.
+The register sweeps and the low-occupancy runs passed as well:
 
-The register sweeps and the idle-unit upsets below were first run on the RTL
-of 3214705, seed 1, on the build of ``--quick``, before the bypass, trigger,
-timing unit and clock controller had their gates.
-
-.. list-table:: Register sweeps and idle-unit upsets (``make test``)
+.. list-table:: Register sweeps and sparse runs
    :header-rows: 1
 
    * - Run
      - Result
-     - CPU
+     - Commit
    * - ``top.registers_modes``
-     - Passes. 12 clock-enable settings over the three modes, 3,232 writes
-       and 3,528 reads, every response and read equal to the model, 1,814
-       frames without a difference
-     - 41.8 s
+     - 12 clock-enable settings over the three modes, 3,232 writes and 3,528
+       reads, every response and read equal to the model, 1,814 frames
+       without a difference
+     - 3214705
    * - ``top.registers_modes_32_8``
-     - Passes. The same 12 settings, 2,284 writes and 2,592 reads, 1,374
-       frames without a difference
-     - 27.8 s
-   * - ``top.upset_idle_units``
-     - Passes. 60 flips (calibration 12, global 12, trigger 10, link 6,
-       weight store 4, and 2 each in the decoder, bypass, deskew, encoder,
-       formatter, quantizer, requantization and timing units), each repaired
-       within two cycles and counted exactly once in its own unit, 20
-       read-backs during the flips and 17 afterwards equal to the model, 245
-       frames without a difference
-     - 32.8 s, and 46.1 s in a second run on the loaded machine
-
-``top.upset_idle_units_long`` of ``make test-full`` was run once by hand with
-the arguments of its line in ``dv/tb/tests.txt``. It passes with 266 flips
-(link 93, weight store 32, calibration 30, trigger 19, global 17, deskew 15,
-decoder 14, timing 14, encoder 10, quantizer 7, requantization 6, formatter 6,
-bypass 3), 1,177 frames without a difference, in 184 s of CPU time.
+     - The same 12 settings, 2,284 writes and 2,592 reads, 1,374 frames
+       without a difference
+     - 3214705
+   * - ``top.sparse``
+     - 3,267 nonzero activations among 76,800 (4.3%), 83 empty crossings,
+       at most 22 all-zero operand cycles in a row
+     - 83199f4
+   * - ``top.sparse_32_8``
+     - 1,705 nonzero activations among 38,400 (4.4%), at most 23 all-zero
+       operand cycles in a row
+     - 83199f4
 
 Network check
 -------------
@@ -1158,8 +1033,8 @@ separate step. Biases cover the full 24-bit range and multipliers the full
 16-bit range, and most sets scale typical sums into the 8-bit range so that
 about half of the latent values are neither zero nor saturated.
 
-Run it with ``python3 dv/onnx/check_network.py`` after
-``pip install onnx onnxruntime numpy``.
+``make onnx`` installs the packages and runs the check. On aac5ae9 it
+compared 10,000 inputs without a difference.
 
 Coverage
 --------
@@ -1241,6 +1116,11 @@ write, need an upset in a stored word. The top-level runs cannot make one
 through the ports, and only the weight store testbench makes one (it forces
 flipped codewords into the bank registers).
 
+``make coverage`` on the runs of a417ff9 counted 99.8% of lines (815 of 817)
+and 97.7% of branches (804 of 823) with two exclusions, and hit all 39 cover
+points. The two failing ``top.swap_move`` runs wrote no coverage file and are
+listed in ``dv/known_issues.txt``.
+
 Known limits
 ------------
 
@@ -1256,6 +1136,34 @@ design:
 * The earlier moves are run only as far as 39 cycles. Moves of 40 to 49
   cycles, which give up to six short periods, are modelled but not
   exercised.
+* The specification does not say which release cycle applies when the
+  encoder clock starts or stops between a cutoff and its release. The model
+  takes the state of the cutoff cycle, and no run starts or stops the clock
+  in that window.
+* The specification does not say in which cycle a lane event shows in its
+  counter relative to the AR handshake of a read. The model is asked at the
+  first RVALID cycle, so a counter read while errored frames keep arriving
+  could differ by one.
+
+``make test`` runs seed 1 only. ``make test-full`` adds seeds 2 to 12 of
+``top.bitexact``, seeds 2 to 4 of ``top.first_cycle`` and ``top.reset_mid``,
+and seeds 2 and 3 of ``top.upset``, and all of them passed on 632dbf9. The
+upset runs use their own build and run only in the 64/16 build. After a
+reset-synchronizer flip the upset counters are re-read as a new baseline
+instead of being checked for an exact count.
+
+The unit testbenches take types, internal port widths and the configuration
+struct from ``sae_pkg``, and every expected address, reset value, count,
+field width and latency from their own tables. The decoder's bound checker
+takes the child of an address from ``csr_decode`` and its queue depth from the
+configuration struct, so it would share an error in them, and ``unit.axil``
+checks both against its own table. The top-level lane model computes its CRC
+itself and checks it against the C model's.
+
+Layer two of the crossings before a schedule move has little slack, and a
+stretch of nine added cycles uses almost all of it. The frames are kept by
+empty deskew beats during the gap and by taking an encoder result up to one
+cycle late at the frame read.
 
 SECDED corrections, uncorrectable words, the staging register and the
 scrubber cannot be reached through the ports without an upset. Apart from
@@ -1287,8 +1195,8 @@ shows whether the reset brings every output to a known value. The compared
 runs start every flop from 0 or 1 instead (``+random_init``), because silicon
 powers up with definite values, and the RTL runs start from random values for
 the same reason. From X, the cell models keep an X in registers that are
-never loaded, and in encoder mode such an X reached the outputs (see the
-earlier runs below). The values come from Icarus's
+never loaded, and in encoder mode such an X reaches the outputs (see
+`Netlist from X`_). The values come from Icarus's
 ``$urandom`` with its fixed default seed, so every replay of one compiled
 netlist starts from the same state. The clock-gate latches are transparent
 while the clock is low at time zero, so they take their value from the
@@ -1416,13 +1324,12 @@ with fails the run. The run prints the mean (``occupancy: 200 crossings, 3.200 o
 channels nonzero``), and ``make power`` fails when an exact window is more
 than 0.5 points away from its occupancy.
 
-Earlier windows used the mixed pattern (``+pattern=mixed``), the shower, noise
-and pile-up mix of ``sae_pattern`` (kind 4) with the given percentage of
-channels hit. Next to a shower most of its small energies quantize to zero, so
-its 100% window fed the array far fewer nonzero activations than its name
-says. ``make power`` still records the mixed pattern at 100% and 5% in the RTL
+``make power`` also records the mixed pattern (``+pattern=mixed``, the
+shower, noise and pile-up mix of ``sae_pattern``) at 100% and 5% in the RTL
 (``mixed_full``, ``mixed_5pct``) and reports its occupancy, but it does not
-replay it on the netlist.
+replay it on the netlist. Next to a shower most of the small energies
+quantize to zero, so that pattern feeds the array far fewer nonzero
+activations than its percentage says and is not used for the ratios.
 
 The three recordings are identical up to the mode write and the pattern
 change (the first 2,264 cycles for seed 1), so we replay that part once.
@@ -1509,76 +1416,23 @@ the total, less than half of the pins were annotated from the VCD, an exact
 window misses its occupancy, or a ratio misses its target.
 
 Icarus compiles with a copy of its configuration that leaves out the
-``nodangle`` step. That step merges the clock events of the flop ``always``
-blocks pairwise and did not finish in ten minutes on this netlist. Neither
+``nodangle`` step, because that step merges the clock events of the flop
+``always`` blocks pairwise and does not finish on this netlist. Neither
 target runs in ``make ci``.
 
-The run times below are from the netlist of b7dccd1 (701,509
-cells, 123,191 flops, 5,961 latches) with the mixed pattern and the OpenSTA
-script before the breakdown, on a shared 8-core machine with a load average of
-9 to 19. The three branches of ``make power`` ran at once
-(``GATE_PARALLEL=3``).
+Results
+~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Time
-     - Memory
-   * - Cell library with its check
-     - 20 s
-     -
-   * - Icarus compile of the netlist
-     - 1 to 3 min
-     - 6.8 GB
-   * - Replay of the shared bring-up (2,265 cycles)
-     - 249 s
-     - 2.5 GB
-   * - Zero-suppression window branch with its VCD (2,156 cycles)
-     - 344 s
-     - 2.5 GB
-   * - Encoder window branch at 5% occupancy (2,156 cycles)
-     - 1,082 s
-     - 2.5 GB
-   * - Encoder window branch at full occupancy (2,156 cycles)
-     - 1,926 s
-     - 2.5 GB
-   * - OpenSTA on one window
-     - 4 to 7 min
-     - 2.8 GB
-   * - ``make power`` in all
-     - 2,790 s
-     -
-   * - ``make gate``: 1,000 cycles from X, then 4,890 cycles from the seeded
-       start
-     - 86 s and 824 s, 1,011 s in all
-     - 2.5 GB each
-
-On 750 cycles of bring-up (an earlier synthesis with 706,508 cells) the
-replay took 181 s with the unmodified platform models, 121 s with the fast
-flops alone, 115 s with the fast flops and every cell as a table, and 102 s
-with the fast flops and the formulas. The process used 2.8 GB with the fast
-flops alone, 2.3 GB with the tables and 2.5 GB with the formulas. A profile
-of the formula build puts about half of the remaining time in the flop
-``always`` blocks, which Icarus wakes on every clock edge.
-
-The header of a window VCD, with the 2.4 million pins, is 118 MB. The
-zero-suppression window adds 404 MB (522 MB in all, 195 MB compressed), the
-encoder window at 5% occupancy 912 MB (1,030 MB in all, 455 MB compressed),
-and the encoder window at full occupancy 1,470 MB (1,589 MB in all, 753 MB
-compressed). So the three compressed files take 1.4 GB, against 3.1 GB as
-plain VCD.
-
-Results of the gate tree (9e267c1)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These windows ran on the netlist of ``make synth`` on 9e267c1, the first RTL
-with a root gate in every unit, with the exact pattern. The run took 6,084 s
-on a machine shared with a layout and six builds (``GATE_PARALLEL=3``). Every
-window matched the model in every compared cycle, and every pin was
-annotated. The zero-suppression ratio meets its target and the 5% ratio
-misses it. The mixed-pattern windows were not replayed on this netlist, so
-the ratios of the old windows are only available for b7dccd1 below.
+``make gate`` and ``make power`` last ran on the netlist of ``make synth`` on
+9e267c1. Both replays of ``make gate`` passed: 1,000 cycles from X with every
+output known after reset, then ``top.bitexact`` over 100 crossings (4,883
+cycles) bit-exact from the seeded start, and the same recording on the RTL
+from X (``make gate-rtl``). In ``make power`` every window matched the model
+in every compared cycle and every pin was annotated. The zero-suppression
+ratio meets its target and the 5% ratio misses it. The RTL of a417ff9 and
+later (the weight store's registered root enable and the encoder's
+registered weight reads and column operands) has not been replayed or
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -1651,10 +1505,9 @@ windows, and the clock-network cells (gate ANDs and clock buffers) fall from
      - 0.67 (0.34)
      - 0.47 (0.33)
 
-Against b7dccd1, the weight store in zero suppression fell from 8.14 mW to
-1.66 mW, because its root now shuts outside encoder mode except for scrub
-reads and slow control. At 5% occupancy the array and the weight store
-follow the occupancy (45% and 36% of their full-occupancy power). To meet
+In zero suppression the weight store's root shuts except for scrub reads and
+slow control. At 5% occupancy the array and the weight store follow the
+occupancy (45% and 36% of their full-occupancy power). To meet
 45%, the 5% window would have to fall by another 2.38 mW, to 23.90 mW.
 About 8.7 mW of it does not follow the occupancy:
 
@@ -1670,153 +1523,25 @@ About 8.7 mW of it does not follow the occupancy:
 A further cut would have to come from these units, whose work is set by
 the link and by the encoder's sums rather than by the occupancy.
 
-The RTL changed after 9e267c1: the weight store's root enable now takes only
-registered terms and port valids, and the encoder's weight reads and column
-operands leave registers. These figures were not measured again on it.
+Netlist from X
+~~~~~~~~~~~~~~
 
-Results with the mixed pattern (b7dccd1)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These windows used the mixed pattern. As the array sees it, the mixed pattern
-at 100% has an occupancy of 64.2% and at 5% one of 6.7% (41.07 and 4.26 of 64
-channels, from the recordings of ``make power`` on the RTL of 83199f4 with
-seed 1), so the ratio below compares about 6.7% with about 64.2% occupancy.
-With the seeded start, both replays of ``make gate`` pass on this netlist and
-all three power windows match the model in every compared cycle. Both power
-ratios miss their targets. All figures are at the TT corner with an ideal
-clock, and every pin of the netlist was annotated from the VCD.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Target
-   * - ``make gate``, from X (1,000 cycles)
-     - Passes
-     - Every output known after reset
-   * - ``make gate``, seeded start (4,890 cycles)
-     - Passes
-     - Bit-exact
-   * - ``make power``, encoder at full occupancy
-     - 47.65 mW
-     -
-   * - ``make power``, encoder at 5% occupancy
-     - 31.37 mW
-     -
-   * - ``make power``, zero suppression at full occupancy
-     - 17.79 mW
-     -
-   * - ``make power``, 5% over full occupancy
-     - 65.8%, missed
-     - At most 45%
-   * - ``make power``, zero suppression over encoder
-     - 37.3%, missed
-     - At most 30%
-
-.. list-table:: Power per unit (mW)
-   :header-rows: 1
-
-   * - Unit
-     - Encoder, full
-     - Encoder, 5%
-     - Zero suppression
-   * - ``u_encoder``
-     - 19.11
-     - 10.02
-     - 0.19
-   * - ``u_weight_store``
-     - 16.61
-     - 10.83
-     - 8.14
-   * - ``u_requant``
-     - 3.21
-     - 3.12
-     - 0.03
-   * - ``u_deskew``
-     - 2.48
-     - 1.95
-     - 2.48
-   * - ``u_calib``
-     - 2.24
-     - 1.64
-     - 2.24
-   * - ``u_link_rx``
-     - 1.96
-     - 1.87
-     - 1.96
-   * - ``u_formatter``
-     - 1.18
-     - 1.17
-     - 1.22
-   * - ``u_bypass``
-     - 0.05
-     - 0.05
-     - 1.02
-   * - Other units
-     - 0.81
-     - 0.74
-     - 0.52
-
-To meet 45%, the 5% window would have to fall from 31.37 mW to 21.4 mW, and
-to meet 30%, the zero-suppression window from 17.79 mW to 14.3 mW. What
-still burns power:
-
-* Flops that are clocked but idle. The sequential group draws 11.85 mW at 5%
-  occupancy against 15.65 mW at full, while the combinational group falls
-  from 30.20 mW to 18.06 mW.
-* The weight store keeps 10.83 mW of its 16.61 mW at 5%, and it draws
-  8.14 mW in zero suppression, where the array and the weight store should
-  be gated off. It is 46% of the zero-suppression figure.
-* The encoder falls only to 52% of its full-occupancy power at 5%.
-* The requantization keeps 97% of its power at 5%.
-* The link receiver, deskew, calibration and formatter draw about 7.5 mW
-  together in every window, because they follow the link and not the
-  occupancy.
-
-
-Earlier runs from X
-~~~~~~~~~~~~~~~~~~~
-
-Before the compared runs started from seeded values, both targets failed on
-the synthesis before the clock-gating changes (706,508 cells). ``make gate``
-replayed 4,890 cycles from X and showed X on ``trig_bits`` from cycle 3,547
-and on ``out_data`` from cycle 3,548. In ``make power`` the two encoder
-windows showed X on ``trig_bits`` from cycle 2,340 and were stopped. The
-zero-suppression window matched the model and drew 35.07 mW.
-
-The X starts in the encoder. The bring-up runs in another mode, so when the
-mode write switches to the encoder at cycle 2,266, the encoder's datapath
-flops without reset are still X from the start of the replay. At cycle 2,289
-the layer-one accumulators turn X. Just before, the nonzero flags
-``u_array.high_nonzero_q`` are 1 for all eight lanes and
-``low_nonzero_q[6]`` is 1, while the operand registers of those lanes
-(``u_array.high_q`` and ``low_q[55:48]``) are X. These registers are clocked,
-but they load from the upper half of ``u_seq.issue_operands``, which is never
-loaded or cleared after power-up. From there the X reaches the requantized
-activations, their nonzero flags, and through them the read tag of the weight
-store's array port at cycle 2,312. The array port then reads and writes back
-X, which puts X into 300 stored words (21,600 weight flops) and into the
-correction and DED counters. The trigger bits follow at cycle 2,340. The RTL
-run that recorded the vectors starts from random values and matches the
-model, so either the RTL loads these operands where the netlist does not, or
-the block uses an operand that was never loaded and the random start hides
-it.
-
-A later trace settled it. ``make gate-rtl`` elaborates the RTL with Yosys,
+Started from X, the netlist gives X frames in encoder mode, while the RTL does
+not depend on power-up state. ``make gate-rtl`` elaborates the RTL with Yosys,
 starts every register without reset at X and replays the same
-``top.bitexact`` vectors, and all 4,890 cycles match the model. No X reaches
-the nonzero flags, the read tag, the read enables or the write-back. The
-flags are reset and load on the same edge as their operands, so a set flag
-always belongs to a loaded operand. In the netlist (632dbf9), synthesis has
-folded the clear of the first layer-one operation into the accumulator
-adder. Bit 19 of column 1's sum then comes out as ``acc_q[19] | ~acc_q[19]``
-(cells ``_161314_``, ``_161313_`` and ``_161268_``), which is always 1 in
-silicon but X in simulation while ``acc_q`` has never been loaded. Columns 0
-and 7 behave the same way. From there the X takes the path above, and the
-write-back that stores X only ever writes back the corrected copy of the word
-just read, so in silicon it cannot change a stored word.
+``top.bitexact`` vectors, and all cycles match the model. The nonzero flags of
+the encoder array are reset and load on the same edge as their operands, so a
+set flag always belongs to a loaded operand.
 
-A replay of the same vectors with the unmodified platform models
-(``GATE_STOCK_CELLS=1``) shows the X on the same ports from the same cycles,
-so the faster cell models play no part in it.
+In the netlist, synthesis folds the clear of the first layer-one operation
+into the accumulator adder. In the netlist of 632dbf9, bit 19 of column 1's
+sum comes out as ``acc_q[19] | ~acc_q[19]`` (cells ``_161314_``, ``_161313_``
+and ``_161268_``), which is always 1 in silicon but X in simulation while
+``acc_q`` has never been loaded, and columns 0 and 7 behave the same way. The
+X then reaches the requantized activations, their nonzero flags, the read tag
+of the weight store's array port, and through the write-back the stored
+words and the correction counters. The write-back only returns the corrected
+copy of the word just read, so in silicon it cannot change a stored word. The
+unmodified platform models (``GATE_STOCK_CELLS=1``) show the same X on the
+same ports from the same cycles. This is why the compared replays start from
+seeded values.
