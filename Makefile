@@ -8,7 +8,7 @@ NETLIST ?= build/synth/sae_top.v
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full coverage formal mutants onnx synth gate gate-rtl power clean
+.PHONY: ci lint elab test test-full coverage formal mutants onnx synth gate gate-rtl power activity clean
 
 CI_STAGES := lint elab test formal mutants coverage
 
@@ -85,6 +85,10 @@ gate-rtl:
 
 power:
 	GATE_PARALLEL=$(GATE_PARALLEL) scripts/gate.sh power $(NETLIST)
+
+# Work counts, gate openings and flop toggles of the three power windows on the RTL
+activity:
+	python3 scripts/activity.py $(ACTIVITY_ARGS)
 
 clean:
 	rm -rf build
