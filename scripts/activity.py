@@ -115,6 +115,8 @@ def run_windows(window_length, seed):
 
 def read_counts(name):
     path = os.path.join(BUILD, name + ".log")
+    if not os.path.exists(path):
+        fail(f"{name}: no log in build/activity, run make activity first")
     text = open(path).read()
     if "RESULT: PASS" not in text:
         fail(f"{name}: the power scenario failed, see build/activity/{name}.log")
@@ -343,9 +345,16 @@ def main():
                 totals[index][(depth, collapse(level(path, depth)))] += value
         for path, value in full["bits"].items():
             bit_totals[(depth, collapse(level(path, depth)))] += value
-    keys = sorted(set(totals[0]) | set(totals[1]) | set(totals[2]), key=lambda k: (k[1].split(".")[0], k[0], k[1]))
+    keys = sorted(set(totals[0]) | set(totals[1]) | set(totals[2]),
+                  key=lambda k: (k[1].replace(" (own)", "").split("."), k[0]))
     rows = []
+    shown = set()
     for key in keys:
+        # the own flops of an instance without instances below it are the instance's row
+        parent = (key[0] - 1, key[1].replace(" (own)", ""))
+        if key[1] in shown or (key[1].endswith(" (own)") and bit_totals.get(parent) == bit_totals[key]):
+            continue
+        shown.add(key[1])
         values = [t[key] for t in totals]
         rows.append(("  " * (key[0] - 1) + key[1], bit_totals[key], *values, ratio(values[1], values[0])))
     grand = [sum(c["toggles"].values()) for c in counts]
