@@ -4,17 +4,13 @@
 /* The move request reaches the schedule this many cycles after the latest CRC word */
 #define SAE_ALIGN_REQUEST_DELAY 3
 
-#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #define RING 64
-/* Cycles from the cutoff to the last draining cycle, with the encoder clocked or gated */
-#define DRAIN_ENCODER 59
-#define DRAIN_GATED   15
-/* Cycles from a mode change out of encoder mode until the encoder clock stops */
-#define ENCODER_DRAIN 116
+/* Cycles after the cutoff, added cycles not counted, up to the last draining cycle */
+#define DRAIN_CYCLES 59
 #define SHORT_MODE 3
 
 typedef struct {
@@ -132,8 +128,7 @@ struct sae_model {
   int      swap_armed;
   long     swap_arm_at;
   long     last_cutoff;
-  long     drain_until;
-  long     encoder_left;
+  long     release;
   int      stage_valid;
   int      stage_bank;
   int      stage_slice;
@@ -365,7 +360,7 @@ static int bank_writable(const sae_model_t *m, int bank)
 {
   if (bank == m->active_bank)
     return 0;
-  if (m->cycle < m->drain_until)
+  if (m->cycle <= m->release)
     return 0;
   return 1;
 }
@@ -862,13 +857,6 @@ static void next_period(sae_model_t *m)
   }
 }
 
-static int encoder_gated(const sae_model_t *m)
-{
-  if (!((m->clk_en >> 2) & 1))
-    return 1;
-  return m->mode != SAE_MODE_ENCODER && m->cycle >= m->encoder_left + ENCODER_DRAIN;
-}
-
 static void end_period(sae_model_t *m)
 {
   xing_t *x = &m->ring[m->head % RING];
@@ -905,7 +893,7 @@ static void end_period(sae_model_t *m)
     m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);
     m->active_bank ^= 1;
     m->last_cutoff = m->cycle;
-    m->drain_until = m->cycle + 1 + (encoder_gated(m) ? DRAIN_GATED : DRAIN_ENCODER);
+    m->release = m->cycle + DRAIN_CYCLES;
   }
 }
 
@@ -974,9 +962,8 @@ void sae_model_reset(sae_model_t *m)
   m->last_cutoff = -1000000;
   m->last_move = -1000000;
   m->last_readout = -1000000;
-  m->drain_until = 0;
+  m->release = -1000000;
   m->swap_arm_at = -1;
-  m->encoder_left = LONG_MAX / 2;
   m->align_state = ALIGN_WAIT_LOCK;
   for (int l = 0; l < SAE_MAX_LANES; l++) {
     lane_to_hunt(&m->lane[l]);
@@ -1014,6 +1001,11 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
   } else {
     m->phase++;
   }
+
+  /* Every added cycle before the release moves it one cycle later. Until the release is
+     reached, m->release assumes that no further added cycle comes. */
+  if (m->added && m->cycle > m->last_cutoff && m->cycle <= m->release)
+    m->release++;
 
   /* link */
   for (int l = 0; l < m->lanes; l++)
@@ -1126,7 +1118,7 @@ static int status_bank(const sae_model_t *m)
 
 static int status_draining(const sae_model_t *m)
 {
-  return m->cycle > m->last_cutoff && m->cycle < m->drain_until;
+  return m->cycle > m->last_cutoff && m->cycle <= m->release;
 }
 
 /* Looks a register up; check is the part of its value that the testbench can predict */
@@ -1256,13 +1248,7 @@ static void store_rw(sae_model_t *m, unsigned addr, uint32_t value)
   unsigned offset = addr & 0x3FF;
   if (region == 0x0000) {
     switch (offset) {
-    case 0x008:
-      if (m->mode == SAE_MODE_ENCODER && value != SAE_MODE_ENCODER)
-        m->encoder_left = m->cycle + 1;
-      else if (value == SAE_MODE_ENCODER)
-        m->encoder_left = LONG_MAX / 2;
-      m->mode = value;
-      break;
+    case 0x008: m->mode = value; break;
     case 0x00C: m->out_lanes = value; break;
     case 0x010: m->lane_en = value; break;
     case 0x014: m->clk_en = value; break;
@@ -1405,6 +1391,7 @@ long sae_model_info(sae_model_t *m, int key)
   case SAE_INFO_FRAMES: return m->frames;
   case SAE_INFO_ALIGN_BUSY: return m->align_state != ALIGN_IDLE || m->move_pending;
   case SAE_INFO_LAST_READOUT: return m->last_readout;
+  case SAE_INFO_RELEASE: return m->release;
   default: return -1;
   }
 }

@@ -299,6 +299,74 @@ static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending
   sae_model_free(m);
 }
 
+/* Release of the old bank after a swap at C, with lane 0 distance cycles behind the others and
+   enabled by a resync shortly before the cutoff, so that the move to its schedule puts distance
+   added cycles into the drain. The release must come 59 cycles after C plus the added cycles,
+   whatever the mode and encoder clock. */
+static void test_swap_release(int distance, unsigned mode, unsigned clk_en)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  uint16_t words[8];
+  sae_ports_t out;
+  long cutoff = -1;
+  long release = -1;
+  long counted = 0;
+  int added = 0;
+  int ok = 1;
+  char what[120];
+
+  sae_model_write(m, 0x0010, 0xFE, 0xF);
+  sae_model_write(m, 0x0008, mode, 0xF);
+  sae_model_write(m, 0x0014, clk_en, 0xF);
+  for (long cycle = 0; cycle < 2000; cycle++) {
+    int resync = 0;
+    for (int l = 0; l < 8; l++) {
+      long sent = cycle - 3 - (l == 0 ? 1 + distance : 1);
+      unsigned bx = (unsigned)((3450 + sent / 10) % SAE_ORBIT_LEN);
+      int index = (int)(sent % 10);
+      uint16_t crc = sae_crc16_word(0xFFFF, (uint16_t)(0xA000 | bx));
+      for (int i = 0; i < 8; i++)
+        crc = sae_crc16_word(crc, (uint16_t)(bx * 7 + l * 8 + i));
+      words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 7 + l * 8 + index - 1) : crc;
+    }
+    if (cycle == 700) {
+      sae_model_write(m, 0x0018, 1, 0xF);
+      cutoff = sae_model_info(m, SAE_INFO_CYCLE) + 9 - sae_model_info(m, SAE_INFO_PHASE) +
+               10 * ((SAE_ORBIT_LEN - 1 - sae_model_info(m, SAE_INFO_BX) + SAE_ORBIT_LEN) % SAE_ORBIT_LEN);
+    }
+    if (cutoff > 0 && cycle == cutoff - 45 && distance > 0) {
+      sae_model_write(m, 0x0010, 0xFF, 0xF);
+      resync = 1;
+    }
+    sae_model_cycle(m, words, 0xFF, resync, SAE_FC_RESYNC, &out);
+
+    /* the test's own count of the non-added cycles after C */
+    if (cutoff > 0 && cycle > cutoff && release < 0) {
+      if (sae_model_info(m, SAE_INFO_PHASE) == 10)
+        added++;
+      else if (++counted == 59)
+        release = cycle;
+    }
+    if (cutoff > 0 && cycle >= cutoff && (release < 0 || cycle <= release + 1)) {
+      uint32_t data, mask;
+      int draining = cycle > cutoff && (release < 0 || cycle <= release);
+      sae_model_t *probe = sae_model_clone(m);
+      int old_bank = sae_model_info(m, SAE_INFO_ACTIVE_BANK) ^ 1;
+      int resp = sae_model_write(probe, old_bank ? 0xA000 : 0x8000, 0x1234, 0xF);
+      sae_model_free(probe);
+      sae_model_read(m, 0x2000, &data, &mask);
+      ok = ok && (int)((data >> 2) & 1) == draining && resp == (draining || cycle == cutoff ? SAE_SLVERR : SAE_OKAY);
+    }
+  }
+  ok = ok && sae_model_info(m, SAE_INFO_LAST_CUTOFF) == cutoff && added == distance &&
+       release == cutoff + 59 + distance && sae_model_info(m, SAE_INFO_RELEASE) == release;
+  snprintf(what, sizeof what, "release after %d added cycles, mode %u, CLK_EN %02x", distance, mode, clk_en);
+  expect(ok, what);
+  printf("swap with %d added cycles in the drain, mode %u, CLK_EN %02x: release at C+%ld\n", added, mode, clk_en,
+         release - cutoff);
+  sae_model_free(m);
+}
+
 int main(void)
 {
   test_arithmetic();
@@ -322,6 +390,13 @@ int main(void)
   test_swap_cutoff(-7, -3, 1, 0);
   test_swap_cutoff(NO_WRITE, -5, 0, 1);
   test_swap_cutoff(NO_WRITE, 1, 0, 1);
+
+  /* release of the old bank */
+  test_swap_release(0, 0, 0x1F);
+  test_swap_release(0, 1, 0x1B);
+  test_swap_release(3, 0, 0x1F);
+  test_swap_release(9, 0, 0x1F);
+  test_swap_release(7, 1, 0x1B);
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }

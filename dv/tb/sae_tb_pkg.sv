@@ -36,6 +36,7 @@ package sae_tb_pkg;
   localparam int INFO_FRAMES = 9;
   localparam int INFO_ALIGN_BUSY = 10;
   localparam int INFO_LAST_READOUT = 11;
+  localparam int INFO_RELEASE = 12;
 
   localparam int ORBIT_LEN = 3564;
 
