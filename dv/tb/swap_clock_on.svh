@@ -3,7 +3,7 @@
   localparam logic [4:0] ENCODER_OFF = 5'h1B;
 
   // The lanes stay in a bypass mode, where the encoder clock counts as off with
-  // or without bit 2, so every frame is defined and draining must end at C+15.
+  // or without bit 2, so every frame is defined. Draining must still end at C+59.
   task automatic clock_on_round(int pass_offset, int parity);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int cutoff;
@@ -19,8 +19,8 @@
 
     $display("cutoff in cycle %0d, CLK_EN write aimed at %s", cutoff, after_cutoff(pass_offset));
     plan_access(PLAN_WRITE, cutoff + pass_offset - 2, 32'h0014, 32'h1F);
-    plan_release_checks(cutoff, 15, parity, pass_offset - 2);
-    run_plan(cutoff, cutoff + 40);
+    plan_release_checks(cutoff, parity);
+    run_plan(cutoff, cutoff + 90);
     foreach (plan_ops[i])
       if (plan_ops[i].addr == 32'h0014) clock_write = plan_passes[i] - cutoff;
     wait_crossings(12);
@@ -30,7 +30,7 @@
     sae_checks::check(clock_write == pass_offset,
                       $sformatf("cutoff %0d: CLK_EN write passed in %s, aimed at %s", cutoff,
                                 after_cutoff(clock_write), after_cutoff(pass_offset)));
-    check_release(cutoff, 15);
+    check_release(cutoff, cutoff + 59);
 
     config_write(32'h0014, 32'(ENCODER_OFF));
   endtask
@@ -46,9 +46,9 @@
       lanes.pattern.kind = $urandom_range(4, 0);
       clock_on_round(offsets[i], i % 2);
     end
-    $display("weight STATUS reads by pass cycle after C: %p", release_reads);
-    $display("old-bank writes by pass cycle after C: %p", release_writes);
-    check_release_writes(15);
+    $display("weight STATUS reads by pass cycle after D: %p", release_reads);
+    $display("old-bank writes by pass cycle after D: %p", release_writes);
+    check_release_writes();
     read_image(0);
     read_image(1);
     read_counters();

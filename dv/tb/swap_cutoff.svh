@@ -94,7 +94,7 @@
       config_write(32'h0008, 32'h0);
     end
     while (sae_dpi_info(INFO_CYCLE) <= cutoff) wait_cycles(1);
-    race_single(cutoff, cutoff + 57 + kind, kind == 0 ? "end of draining" : "after draining");
+    race_single(cutoff, sae_dpi_info(INFO_RELEASE) - 2 + kind, kind == 0 ? "end of draining" : "after draining");
     if (behind >= 5) begin
       while (sae_dpi_info(INFO_CYCLE) < cutoff + 10 * behind - 10) wait_cycles(1);
       config_write(32'h0008, 32'h0);
@@ -137,7 +137,7 @@
     cutoff_round(0, -5, 0, 1, 3);
     cutoff_round(0, NO_COMMAND, 1, 0);
 
-    // draining ends at C+15 once the encoder clock is off
+    // the encoder clock off, which leaves draining to C+59 as well
     config_write(32'h0008, 32'h1);
     wait_crossings(13);
     cutoff_round(1, NO_COMMAND, 1, 0);

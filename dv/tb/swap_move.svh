@@ -5,9 +5,12 @@
   localparam int PLAN_COMMAND = 2;
   localparam int NOT_PASSED = -1000000;
 
+  // A handshake counts from the cutoff, or from the model's release D when from_release is set
   typedef struct {
     int          kind;
     int          handshake;
+    bit          from_release;
+    bit          posted;
     logic [31:0] addr;
     logic [31:0] data;
   } plan_entry;
@@ -19,10 +22,13 @@
   int          release_writes[int];
   int          release_reads[int];
 
-  function automatic void plan_access(int kind, int handshake, logic [31:0] addr, logic [31:0] data = 0);
+  function automatic void plan_access(int kind, int handshake, logic [31:0] addr, logic [31:0] data = 0,
+                                      bit from_release = 0);
     plan_entry entry;
     entry.kind = kind;
     entry.handshake = handshake;
+    entry.from_release = from_release;
+    entry.posted = 0;
     entry.addr = addr;
     entry.data = data;
     plan.push_back(entry);
@@ -49,6 +55,9 @@
   // Each entry is posted two model cycles ahead of its handshake, the same lead
   // as in race_single. Pass cycles are picked up one cycle after the response
   // appears, before the next response of the same direction can overwrite them.
+  // An entry counted from the release is placed only after the cutoff, on the
+  // release as the model then expects it. Added cycles that come later move the
+  // release again, and check_release reports such an entry as missed.
   task automatic run_plan(int cutoff, int stop);
     bit saved_rush = rush;
     plan_ops.delete();
@@ -58,19 +67,27 @@
     rush = 1;
     while (sae_dpi_info(INFO_CYCLE) < stop) begin
       int at;
+      bit swapped;
       wait_cycles(1);
       #0.5ns;
       at = sae_dpi_info(INFO_CYCLE);
+      swapped = sae_dpi_info(INFO_LAST_CUTOFF) == cutoff;
       note_passes();
       foreach (plan[i]) begin
-        if (plan[i].handshake != at + 2) continue;
+        int handshake = plan[i].handshake;
+        if (plan[i].from_release) begin
+          if (!swapped) continue;
+          handshake += sae_dpi_info(INFO_RELEASE);
+        end
+        if (plan[i].posted || handshake != at + 2) continue;
+        plan[i].posted = 1;
         if (plan[i].kind == PLAN_COMMAND) begin
           fc_queue.push_back(int'(plan[i].data));
         end else begin
           sae_axi_op op = post(plan[i].kind == PLAN_WRITE, plan[i].addr, plan[i].data);
           if (plan[i].kind == PLAN_WRITE) timed_ops.push_back(op);
           plan_ops.push_back(op);
-          plan_offsets.push_back(plan[i].handshake - cutoff);
+          plan_offsets.push_back(handshake - cutoff);
           plan_passes.push_back(NOT_PASSED);
         end
       end
@@ -88,10 +105,12 @@
 
     foreach (plan_ops[i]) begin
       int pass = plan_passes[i] - cutoff;
-      if (plan_ops[i].addr >= 32'h8000) release_writes[pass]++;
-      else if (plan_ops[i].addr == 32'h2000) release_reads[pass]++;
-      $display("  %s %h handshake %s pass %s resp %0d", plan_ops[i].write ? "write" : "read", plan_ops[i].addr,
-               after_cutoff(plan_offsets[i]), after_cutoff(pass), plan_ops[i].resp);
+      int from_release = plan_passes[i] - sae_dpi_info(INFO_RELEASE);
+      if (plan_ops[i].addr >= 32'h8000) release_writes[from_release]++;
+      else if (plan_ops[i].addr == 32'h2000) release_reads[from_release]++;
+      $display("  %s %h handshake %s pass %s (D%s%0d) resp %0d", plan_ops[i].write ? "write" : "read",
+               plan_ops[i].addr, after_cutoff(plan_offsets[i]), after_cutoff(pass), from_release < 0 ? "-" : "+",
+               from_release < 0 ? -from_release : from_release, plan_ops[i].resp);
     end
   endtask
 
@@ -103,25 +122,29 @@
     return 0;
   endfunction
 
-  // STATUS reads passed at C, C+1 and around the release, and two old-bank
+  // STATUS reads passed at C, C+1 and around the release D, and two old-bank
   // writes. The decoder takes no write in the cycle after one, so a round
-  // covers the last draining cycle or the one after, chosen by parity, and
-  // drops a write that would sit next to the handshake of another.
-  function automatic void plan_release_checks(int cutoff, int last_draining, int parity, int taken = -1000);
+  // covers D or D+1, chosen by parity.
+  function automatic void plan_release_checks(int cutoff, int parity);
     int old_bank = sae_dpi_info(INFO_ACTIVE_BANK);
-    int first_write = last_draining - 2 - parity;
+    int first_write = -2 - parity;
     plan_access(PLAN_READ, cutoff - 1, 32'h2000);
     plan_access(PLAN_READ, cutoff, 32'h2000);
-    for (int t = last_draining - 3; t <= last_draining + 1; t++) plan_access(PLAN_READ, cutoff + t, 32'h2000);
+    for (int t = -3; t <= 1; t++) plan_access(PLAN_READ, t, 32'h2000, 0, 1);
     for (int t = first_write; t <= first_write + 2; t += 2)
-      if (t < taken - 1 || t > taken + 1) plan_access(PLAN_WRITE, cutoff + t, old_bank_word(old_bank), $urandom);
+      plan_access(PLAN_WRITE, t, old_bank_word(old_bank), $urandom, 1);
   endfunction
 
-  // Confirms that the plan reached the cycles it was aimed at
-  function automatic void check_release(int cutoff, int last_draining);
-    for (int t = last_draining; t <= last_draining + 1; t++)
-      sae_checks::check(passed_at(0, 32'h2000, cutoff, t),
-                        $sformatf("cutoff %0d: no weight STATUS read passed in %s", cutoff, after_cutoff(t)));
+  // Confirms that the model released the old bank where the round expected it
+  // and that the plan reached the cycles it was aimed at
+  function automatic void check_release(int cutoff, int expected_release);
+    int release = sae_dpi_info(INFO_RELEASE);
+    sae_checks::check(release == expected_release,
+                      $sformatf("cutoff %0d: model releases the old bank after %s, expected %s", cutoff,
+                                after_cutoff(release - cutoff), after_cutoff(expected_release - cutoff)));
+    for (int t = release; t <= release + 1; t++)
+      sae_checks::check(passed_at(0, 32'h2000, cutoff, t - cutoff),
+                        $sformatf("cutoff %0d: no weight STATUS read passed in %s", cutoff, after_cutoff(t - cutoff)));
     foreach (plan_ops[i])
       if (plan_ops[i].write)
         sae_checks::check(plan_passes[i] == cutoff + plan_offsets[i] + 2,
@@ -129,9 +152,14 @@
                                     after_cutoff(plan_offsets[i] + 2), after_cutoff(plan_passes[i] - cutoff)));
   endfunction
 
-  function automatic void check_release_writes(int last_draining);
-    for (int t = last_draining; t <= last_draining + 1; t++)
-      sae_checks::check(release_writes.exists(t), $sformatf("no old-bank write passed in %s", after_cutoff(t)));
+  function automatic void check_release_writes();
+    for (int t = 0; t <= 1; t++)
+      sae_checks::check(release_writes.exists(t), $sformatf("no old-bank write passed in D+%0d", t));
+  endfunction
+
+  // Release for a stretch of added cycles that starts in first_added
+  function automatic int stretch_release(int cutoff, int first_added, int added);
+    return cutoff + 59 + (first_added <= cutoff + 59 ? added : 0);
   endfunction
 
   // The schedule follows all lanes but one, which runs distance cycles behind
@@ -183,7 +211,7 @@
     $display("cutoff in cycle %0d, late lane %0d by %0d cycles, move request %s, %0d period late", cutoff, latest,
              distance, after_cutoff(request - cutoff), periods_late);
     plan_access(PLAN_COMMAND, cutoff - 10 * target - 54, 32'd0, 32'd1);
-    plan_release_checks(cutoff, 59, parity);
+    plan_release_checks(cutoff, parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
     latency_armed = 1;
@@ -196,8 +224,9 @@
                       $sformatf("move after the cutoff in cycle %0d: first new period in %s, planned %s", cutoff,
                                 after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff),
                                 after_cutoff(expected_move - cutoff)));
-    check_release(cutoff, 59);
-    $display("first period on the new schedule in %s", after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff));
+    check_release(cutoff, stretch_release(cutoff, expected_move - distance, distance));
+    $display("first period on the new schedule in %s, release after %s",
+             after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff), after_cutoff(sae_dpi_info(INFO_RELEASE) - cutoff));
   endtask
 
   task automatic test_swap_move();
@@ -210,9 +239,9 @@
       lanes.pattern.kind = kinds[$urandom_range(2, 0)];
       move_round(distance, round == 8 ? 1 : 0, round % 2);
     end
-    $display("weight STATUS reads by pass cycle after C: %p", release_reads);
-    $display("old-bank writes by pass cycle after C: %p", release_writes);
-    check_release_writes(59);
+    $display("weight STATUS reads by pass cycle after D: %p", release_reads);
+    $display("old-bank writes by pass cycle after D: %p", release_writes);
+    check_release_writes();
     read_image(0);
     read_image(1);
     read_counters();

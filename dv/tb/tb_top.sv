@@ -1249,11 +1249,12 @@ module tb_top
     drain_axi();
   endtask
 
-  // Writes either side of the two edges of a swap: the cutoff C and the end of draining D.
-  // D is C+59 with the encoder clocked and C+15 with it gated.
-  task automatic race_round(int kind, int last_draining);
+  // Writes either side of the two edges of a swap: the cutoff C and the last draining
+  // cycle D, which the model gives once the cutoff has passed
+  task automatic race_round(int kind);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int cutoff;
+    int release;
     lanes.active = 0;
     latency_armed = 0;
     make_image(shadow, 0, 0);
@@ -1264,7 +1265,11 @@ module tb_top
     if (kind < 2) begin
       race_single(cutoff, cutoff - 30, "before");
       race_single(cutoff, cutoff - 3 + kind, kind == 0 ? "last OKAY" : "first SLVERR");
-      race_single(cutoff, cutoff + last_draining - 2 + kind, kind == 0 ? "end of draining" : "after draining");
+      release = sae_dpi_info(INFO_RELEASE);
+      sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff && release == cutoff + 59,
+                        $sformatf("cutoff %0d: model swaps at %0d and releases at %0d", cutoff,
+                                  sae_dpi_info(INFO_LAST_CUTOFF), release));
+      race_single(cutoff, release - 2 + kind, kind == 0 ? "end of draining" : "after draining");
     end else begin
       race_burst(cutoff, kind - 3);
     end
@@ -1274,14 +1279,14 @@ module tb_top
 
   task automatic test_swap_race();
     bring_up(20);
-    for (int kind = 0; kind < 5; kind++) race_round(kind, 59);
+    for (int kind = 0; kind < 5; kind++) race_round(kind);
 
     // encoder clock off: bypass mode past the drain
     config_write(32'h0008, 32'h1);
     wait_crossings(13);
-    race_round(0, 15);
-    race_round(1, 15);
-    race_round(3, 15);
+    race_round(0);
+    race_round(1);
+    race_round(3);
     config_write(32'h0008, 32'h0);
     wait_crossings(13);
 
