@@ -1224,7 +1224,6 @@ static reg_t lookup(sae_model_t *m, unsigned addr)
       r.kind = REG_RO;
       r.value = (unsigned)status_bank(m) | ((unsigned)status_pending(m) << 1) |
                 ((unsigned)status_draining(m) << 2) | ((unsigned)(m->cycle >= 10) << 3);
-      r.check = 0xB;
       break;
     case 0x004: r.kind = REG_RW; r.value = m->scrub; r.mask = 0xFFFF; break;
     case 0x008: r.kind = REG_COUNTER; r.counter = &m->corr[0]; break;

@@ -138,11 +138,11 @@
   // Confirms that the model released the old bank where the round expected it
   // and that the plan reached the cycles it was aimed at
   function automatic void check_release(int cutoff, int expected_release);
-    int release = sae_dpi_info(INFO_RELEASE);
-    sae_checks::check(release == expected_release,
+    int release_cycle = sae_dpi_info(INFO_RELEASE);
+    sae_checks::check(release_cycle == expected_release,
                       $sformatf("cutoff %0d: model releases the old bank after %s, expected %s", cutoff,
-                                after_cutoff(release - cutoff), after_cutoff(expected_release - cutoff)));
-    for (int t = release; t <= release + 1; t++)
+                                after_cutoff(release_cycle - cutoff), after_cutoff(expected_release - cutoff)));
+    for (int t = release_cycle; t <= release_cycle + 1; t++)
       sae_checks::check(passed_at(0, 32'h2000, cutoff, t - cutoff),
                         $sformatf("cutoff %0d: no weight STATUS read passed in %s", cutoff, after_cutoff(t - cutoff)));
     foreach (plan_ops[i])
@@ -163,12 +163,12 @@
   endfunction
 
   // The schedule follows all lanes but one, which runs distance cycles behind
-  task automatic early_schedule(int distance, output int latest);
+  task automatic early_schedule(int distance, output int latest, input int unsigned first_bx = 3480);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int base = $urandom_range(40 - distance, 0);
     lanes.active = 0;
     latency_armed = 0;
-    start_lanes(0);
+    start_lanes(0, first_bx);
     latest = $urandom_range(N_LANES - 1, 0);
     for (int l = 0; l < int'(N_LANES); l++) lanes.delay[l] = base;
     lanes.delay[latest] = base + distance;
@@ -183,8 +183,10 @@
   // one delivers crossing B-5 in the cycle before, so B is the alignment target,
   // and the move request reaches the timing unit three cycles after the late
   // lane's CRC word of B. B is picked so that this falls in the first period on
-  // the new bank (or the one after), which puts the added cycles right behind it.
-  task automatic move_round(int distance, int periods_late, int parity);
+  // the new bank (or periods_late periods later), which puts the added cycles
+  // right behind it.
+  task automatic move_round(int distance, int periods_late, int parity, bit reload = 1,
+                            int unsigned first_bx = 3480);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int latest;
@@ -193,10 +195,12 @@
     int request;
     int expected_move;
 
-    make_image(shadow, 0, 0);
-    load_image(shadow, shadow);
+    if (reload) begin
+      make_image(shadow, 0, 0);
+      load_image(shadow, shadow);
+    end
     write_reg(32'h0018, 32'h1);
-    early_schedule(distance, latest);
+    early_schedule(distance, latest, first_bx);
     config_write(32'h000C, 32'($urandom_range(4, 2)));
 
     latency_armed = 0;

@@ -161,6 +161,11 @@ module tb_top
   int  frame_lanes;
   int  frames_dumped;
   int  short_frames;
+  // Encoder crossings read out in [undefined_from, undefined_to) have no defined payload
+  int  undefined_from = -1;
+  int  undefined_to = -1;
+  bit  payload_free;
+  int  payload_free_frames;
 
   `include "upset.svh"
   `include "gate_tree.svh"
@@ -407,17 +412,27 @@ module tb_top
       expected_bx = e_trig_bx;
       first_mismatch = "";
       upset_frame_excused = 0;
+      payload_free = e_data[1][7:6] == 2'd0 && cycle - 62 >= undefined_from && cycle - 62 < undefined_to;
+      if (payload_free) payload_free_frames++;
     end
     for (int lane = 0; lane < 4; lane++) begin
       logic [15:0] expect_word = 16'(e_data[lane]);
-      if (out_data[lane] != expect_word) mismatch = 1;
+      logic [15:0] compared = 16'hFFFF;
+      // Such a frame keeps its header, BX, lane error mask, mode, lane count, realign and
+      // saturation flags, and its CRC is checked against the words sent at the end
+      if (payload_free && in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
+        int index = frame_cycle * frame_lanes + lane;
+        compared = index == 0 ? 16'hFFFF : (index == 1 ? 16'hFFF3 : 16'h0000);
+      end
+      if (((out_data[lane] ^ expect_word) & compared) != 0) mismatch = 1;
       if (in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
         seen_words[frame_cycle * frame_lanes + lane] = out_data[lane];
         model_words[frame_cycle * frame_lanes + lane] = expect_word;
       end
     end
     vectors_expect(e_data, e_valid, e_sof, e_eof, e_trig_valid, e_trig_bits, e_trig_bx);
-    trig_mismatch = trig_valid != e_trig_valid[0] || trig_bits != 2'(e_trig_bits) || trig_bx != 12'(e_trig_bx);
+    trig_mismatch = trig_valid != e_trig_valid[0] || (trig_bits != 2'(e_trig_bits) && !(payload_free && e_sof != 0)) ||
+                    trig_bx != 12'(e_trig_bx);
     if (e_sof != 0) begin
       sae_checks::check(!trig_mismatch || upset_excuse(expected_bx), $sformatf(
                         "trigger port cycle %0d: valid %0b bits %0d bx %0d, model bits %0d bx %0d",
@@ -436,6 +451,14 @@ module tb_top
       if (in_expected_frame && frame_ok) upset_frame_excused = upset_excuse(expected_bx);
       if (in_expected_frame) frame_ok = 0;
       else sae_checks::check(0, $sformatf("output outside a model frame, %s", first_mismatch));
+    end
+    if (in_expected_frame && e_eof != 0 && payload_free) begin
+      logic [15:0] crc = 16'hFFFF;
+      for (int i = 0; i < 10 * frame_lanes - 1; i++) crc = crc16_word(crc, seen_words[i]);
+      sae_checks::check(crc == seen_words[10 * frame_lanes - 1],
+                        $sformatf("frame bx %0d ending cycle %0d: CRC %h over the words sent, frame %h", expected_bx,
+                                  cycle, crc, seen_words[10 * frame_lanes - 1]));
+      payload_free = 0;
     end
     if (in_expected_frame && e_eof != 0) begin
       sae_checks::check(frame_ok || upset_frame_excused, $sformatf("frame bx %0d ending cycle %0d, first difference %s",
@@ -569,6 +592,7 @@ module tb_top
     $display("%0d passed, %0d failed", sae_checks::passed, sae_checks::failed);
     $display("frames %0d (%0d short), latency checks %0d, mismatching output cycles %0d",
              frames_seen, short_frames, latency_checks, mismatch_cycles);
+    if (payload_free_frames > 0) $display("frames without a defined payload %0d", payload_free_frames);
     if (sae_checks::failed == 0 && sae_checks::passed > 0) begin
       $display("RESULT: PASS");
       $finish;
@@ -1254,7 +1278,7 @@ module tb_top
   task automatic race_round(int kind);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int cutoff;
-    int release;
+    int release_cycle;
     lanes.active = 0;
     latency_armed = 0;
     make_image(shadow, 0, 0);
@@ -1265,11 +1289,11 @@ module tb_top
     if (kind < 2) begin
       race_single(cutoff, cutoff - 30, "before");
       race_single(cutoff, cutoff - 3 + kind, kind == 0 ? "last OKAY" : "first SLVERR");
-      release = sae_dpi_info(INFO_RELEASE);
-      sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff && release == cutoff + 59,
+      release_cycle = sae_dpi_info(INFO_RELEASE);
+      sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff && release_cycle == cutoff + 59,
                         $sformatf("cutoff %0d: model swaps at %0d and releases at %0d", cutoff,
-                                  sae_dpi_info(INFO_LAST_CUTOFF), release));
-      race_single(cutoff, release - 2 + kind, kind == 0 ? "end of draining" : "after draining");
+                                  sae_dpi_info(INFO_LAST_CUTOFF), release_cycle));
+      race_single(cutoff, release_cycle - 2 + kind, kind == 0 ? "end of draining" : "after draining");
     end else begin
       race_burst(cutoff, kind - 3);
     end
@@ -1381,6 +1405,7 @@ module tb_top
   `include "registers_modes.svh"
   `include "swap_move.svh"
   `include "swap_clock_on.svh"
+  `include "swap_window.svh"
 
   initial begin
     string name;
@@ -1425,6 +1450,7 @@ module tb_top
       "upset_idle_units": test_upset_idle_units();
       "swap_move": test_swap_move();
       "swap_clock_on": test_swap_clock_on();
+      "swap_window": test_swap_window();
       default: upset_run(name);
     endcase
     finish();
