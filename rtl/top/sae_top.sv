@@ -431,6 +431,7 @@ module sae_top
     .swap_go      (swap_go),
     .swap_seq     (swap_seq),
     .swap_armed   (swap_pending),
+    .added_cycle  (!sched.run),
     .init_done    (init_done),
     .status_bank  (active_bank),
     .upset        (unit_upset[UNIT_WEIGHT])

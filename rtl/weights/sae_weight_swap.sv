@@ -2,9 +2,9 @@
 // weights, layer-one bias, layer-two bias) has its own triplicated bank bit.
 // After swap_go a class moves to the new bank at its first read of crossing
 // swap_seq or a later one, so one crossing never mixes banks. The old bank is
-// released a fixed number of cycles after the cutoff, when the reads and
-// write-backs of the crossings before swap_seq are over, and any class that
-// has not moved by then moves with it.
+// released at the 59th cycle after the cutoff that is not an added cycle of a
+// schedule move, because every added cycle also delays the last reads of the
+// crossings before swap_seq. Any class that has not moved by then moves with it.
 module sae_weight_swap
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -23,6 +23,7 @@ module sae_weight_swap
     input logic swap_cutoff,
     input logic swap_go,
     input seq_t swap_seq,
+    input logic added_cycle,
 
     // Banks of this cycle's array reads
     output logic wt_bank,
@@ -43,13 +44,19 @@ module sae_weight_swap
 
   localparam int unsigned QUIET_CYCLES = 2;  // array write-back lands two cycles after the read
 
-  // Draining cycles after the cutoff, with the encoder clock running or off
-  localparam int unsigned DRAIN_ENCODER = 59;
-  localparam int unsigned DRAIN_GATED = 15;
-  localparam int unsigned TIMER_W = $clog2(DRAIN_ENCODER);
+  // Draining cycles after the cutoff, added cycles not counted
+  localparam int unsigned DRAIN_CYCLES = 59;
+  localparam int unsigned TIMER_W = $clog2(DRAIN_CYCLES);
 
-  // Crossings before swap_seq that can still read the array after swap_go
-  localparam int unsigned OLD_CROSSINGS = 4;
+  // Crossings before swap_seq whose first read of a class can come after
+  // swap_go, per class. A crossing's act beats start eleven cycles after its
+  // phase 9, so the last such first reads are those of swap_seq-1 for layer-one
+  // weights (C+11), swap_seq-2 for layer-one biases (C+17), swap_seq-3 for
+  // layer-two weights (C+19) and swap_seq-4 for layer-two biases (C+15). One
+  // window of four for every class would take the layer-one reads of
+  // swap_seq+4 for old ones, and with a move after its period they come
+  // before the release.
+  localparam logic [N_CLASSES-1:0][2:0] OLD_CROSSINGS = {3'd4, 3'd2, 3'd3, 3'd1};
 
   // Cycles either side of the release in which reads are checked
   localparam int unsigned LATE_CYCLES = 6;
@@ -100,18 +107,19 @@ module sae_weight_swap
   assign class_seq[CLASS_L1_BIAS]     = bias_seq;
   assign class_seq[CLASS_L2_BIAS]     = bias_seq;
 
-  // A class moves at its first read of a crossing that is not one of the
+  // A class moves at its first read of a crossing that is not one of its
   // OLD_CROSSINGS before swap_seq. We do not use the sign of the 3-bit
   // distance, because bypass crossings after swap_seq read nothing and the
-  // first one that does can be four or more crossings later. The window holds
-  // since the release comes before the act beat of swap_seq+4. A gated array
-  // reads nothing, so its classes move at once.
-  assign release_now = !idle && (regs.state != SWAP_CUTOFF) && (regs.timer == '0);
+  // first one that does can be four or more crossings later. First reads come
+  // with the encoder clock off as well, so a crossing that starts reading
+  // before the clock returns still keeps to one bank.
+  assign release_now = !idle && (regs.state != SWAP_CUTOFF) && (regs.timer == '0) && !added_cycle;
 
   always_comb begin
     for (int c = 0; c < N_CLASSES; c++) begin
       switch_now[c] = (regs.state == SWAP_SWITCH) && (regs.class_bank[c] != regs.new_bank) &&
-                      (!array_en || (class_first[c] && !old_crossing(class_seq[c], regs.seq, OLD_CROSSINGS)));
+                      class_first[c] &&
+                      !old_crossing(class_seq[c], regs.seq, int'(OLD_CROSSINGS[c]));
       bank_now[c] = switch_now[c] ? regs.new_bank : regs.class_bank[c];
     end
   end
@@ -125,17 +133,17 @@ module sae_weight_swap
     regs_next.class_bank    = bank_now;
     regs_next.array_history = {regs.array_history[QUIET_CYCLES-2:0], array_en};
 
-    // The drain length follows the encoder clock of the cutoff cycle
+    // The timer holds in added cycles
     case (regs.state)
       SWAP_IDLE: begin
         regs_next.new_bank = !regs.class_bank[CLASS_L1_WEIGHT];
         if (swap_cutoff) begin
           regs_next.state = SWAP_CUTOFF;
-          regs_next.timer = array_en ? TIMER_W'(DRAIN_ENCODER - 1) : TIMER_W'(DRAIN_GATED - 1);
+          regs_next.timer = TIMER_W'(DRAIN_CYCLES - 1);
         end
       end
       SWAP_CUTOFF: begin
-        regs_next.timer = regs.timer - 1'b1;
+        if (!added_cycle) regs_next.timer = regs.timer - 1'b1;
         if (swap_go) begin
           regs_next.state = SWAP_SWITCH;
           regs_next.seq   = swap_seq;
@@ -146,7 +154,7 @@ module sae_weight_swap
           regs_next.state      = SWAP_IDLE;
           regs_next.class_bank = {N_CLASSES{regs.new_bank}};
           regs_next.new_bank   = !regs.new_bank;
-        end else begin
+        end else if (!added_cycle) begin
           regs_next.timer = regs.timer - 1'b1;
         end
       end
@@ -214,8 +222,7 @@ module sae_weight_swap
   assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |=> status_bank != $past(active_bank));
 
   // No crossing reads the old bank just before the release, so the last
-  // write-backs have landed, and no old crossing reads just after it. A read
-  // of swap_seq+4 can come right after the release, so that one is left out.
+  // write-backs have landed, and no old crossing reads just after it
   int unsigned since_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -232,7 +239,62 @@ module sae_weight_swap
     a_no_old_read_after_release :
     assert property (@(posedge clk) disable iff (!rst_n)
       array_en && class_first[c] && idle && since_release < LATE_CYCLES |->
-        !old_crossing(class_seq[c], regs.seq, OLD_CROSSINGS - 1));
+        !old_crossing(class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])));
+  end
+
+  // Non-added cycles since the cutoff, counted apart from the timer
+  int unsigned drain_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_count <= 0;
+    else if (swap_cutoff) drain_count <= 0;
+    else if (!idle && !added_cycle) drain_count <= drain_count + 1;
+  end
+
+  a_release_at_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !idle |-> release_now == (!added_cycle && drain_count == DRAIN_CYCLES - 1));
+
+  // Crossings of the schedule since the cutoff, unwrapped from swap_seq, which
+  // the store clock sees in every cycle of a swap. No read lags the schedule
+  // by eight crossings, so the crossing of a read is the latest one with its
+  // sequence number, and we can tell old from new without the window.
+  seq_t                        seen_seq;
+  int unsigned                 seen_crossings;
+  int unsigned                 schedule_crossings;
+  logic        [N_CLASSES-1:0] crossing_old;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_seq       <= '0;
+      seen_crossings <= 0;
+    end else if (swap_cutoff || !idle) begin
+      seen_seq       <= swap_seq;
+      seen_crossings <= swap_cutoff ? 0 : schedule_crossings;
+    end
+  end
+
+  assign schedule_crossings = seen_crossings + int'(seq_t'(swap_seq - seen_seq));
+
+  always_comb begin
+    for (int c = 0; c < N_CLASSES; c++) begin
+      crossing_old[c] = int'(seq_t'(swap_seq - class_seq[c])) >= schedule_crossings;
+    end
+  end
+
+  // Every first read of a swap goes to the bank of its own crossing, and the
+  // window classes every first read after swap_go as its crossing is
+  for (genvar c = 0; c < N_CLASSES; c++) begin : g_crossing_bank
+    a_old_crossing_old_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !idle && class_first[c] && crossing_old[c] |-> bank_now[c] != regs.new_bank);
+    a_new_crossing_new_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !idle && class_first[c] && !crossing_old[c] |-> bank_now[c] == regs.new_bank);
+    a_window_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs.state == SWAP_SWITCH && class_first[c] |->
+        old_crossing(class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])) == crossing_old[c]);
   end
 `endif
 
