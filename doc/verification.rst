@@ -76,9 +76,13 @@ The weight store is modelled as two arrays of 72-bit words with the Hsiao code
 built from the column rule of the specification. Bank reads decode and write
 back corrections, writes merge into the corrected word, and the staging
 register for full-strobe halves of uncorrectable words is kept as in the
-specification. The old bank drains up to cycle C+59 after a cutoff C while
-the encoder is clocked, and up to C+15 once its clock is off (``CLK_EN`` bit 2
-clear, or a bypass mode entered 116 or more cycles before the cutoff). In the
+specification. The old bank drains up to cycle D, the 59th cycle after the
+cutoff C that is not an added cycle, in every mode and whatever the encoder
+clock does. The model counts the added cycles of its own schedule, so D is
+C+59 without a move and, for example, C+68 after nine added cycles behind
+C+50. Until D is reached the model reports it as if no further added cycle
+came. Every crossing takes the bank that was active at the start of its
+period, so the crossings up to the cutoff's own use the old bank. In the
 cutoff cycle itself the three STATUS registers still show the old roles,
 while a bank write passed in that cycle already meets the new ones.
 
@@ -119,8 +123,8 @@ the design in every top-level run, not only in the race tests.
 
 Registers are one table with the access type, the reset value and the field
 mask of each address. Every read also returns a mask of the bits that the
-testbench can predict at the time it sees the response. Only BX, ORBIT, the
-timing phase and the draining bit are masked.
+testbench can predict at the time it sees the response. Only BX, ORBIT and
+the timing phase are masked.
 
 Testbench
 ---------
@@ -280,8 +284,8 @@ schedule moves and the calibrated energies of every crossing.
      - Single shadow-bank writes with empty queues whose pass cycles are
        C-28, C-1 and C, and D and D+1 at the end of draining, then bursts of
        24 writes, one posted per cycle, across the cutoff with the weight
-       store queue full. Encoder mode (D = C+59) and zero suppression with
-       the encoder clock off (D = C+15). Then a read-back of both banks
+       store queue full. Encoder mode and zero suppression with the encoder
+       clock off, with D = C+59 in both. Then a read-back of both banks
    * - ``weights_mixed``
      - Random reads and partial writes to both banks with back-pressure,
        including the active bank, then a read-back
@@ -337,17 +341,16 @@ schedule moves and the calibrated energies of every crossing.
        is applied at the end of the first period on the new bank, which puts
        d added cycles right behind it, for d = 1 to 9, and in one more round
        (d = 9) one period later. Every round reads the weight store STATUS
-       with pass cycles C, C+1 and C+57 to C+61 and writes the old bank twice,
-       passed in C+59 and C+61 or in C+58 and C+60. A round fails when the
-       model's move or a pass cycle is not where it was aimed
+       with pass cycles C, C+1 and D-2 to D+2 and writes the old bank twice,
+       passed in D and D+2 or in D-1 and D+1, where D is C+59 plus the added
+       cycles before it. A round fails when the model's move, its release or
+       a pass cycle is not where it was aimed
    * - ``swap_clock_on`` on 64/16 and 32/8
      - A swap taken in zero suppression or top-12 with ``CLK_EN`` bit 2
        clear, and a write that sets the bit passed in C+1, C+5, C+10, C+14,
-       C+15 or C+16 (one round each). STATUS reads are passed in C, C+1 and
-       C+13 to C+17, and two old-bank writes per round in C+15 and C+17 or in
-       C+14 and C+16, leaving out one that would meet the ``CLK_EN`` write.
-       In these modes the encoder clock counts as off with the bit set too,
-       so draining must end at C+15
+       C+15 or C+16 (one round each). STATUS reads and old-bank writes are
+       placed as in ``swap_move``, and draining must end at C+59 as in
+       encoder mode
 
 In ``registers_modes`` a write whose effect on the frames would depend on
 the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
@@ -390,7 +393,7 @@ model in both cases.
 C+65 around each cutoff, one read at a time in some rounds (pass cycle one
 after the AR handshake) and up to three in flight in the others. Every read
 is compared with the model at its pass cycle. Two of the rounds run with the
-encoder clock off, where draining ends at C+15.
+encoder clock off, where draining still ends at C+59.
 
 ``swap_bypass`` (64/16 and 32/8, ``swap_cutoff`` with ``+bypass``) covers a
 swap whose first crossings on the new bank are not encoder crossings. Each of

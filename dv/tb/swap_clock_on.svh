@@ -19,7 +19,7 @@
 
     $display("cutoff in cycle %0d, CLK_EN write aimed at %s", cutoff, after_cutoff(pass_offset));
     plan_access(PLAN_WRITE, cutoff + pass_offset - 2, 32'h0014, 32'h1F);
-    plan_release_checks(cutoff, parity);
+    plan_release_checks(cutoff, cutoff + 59, parity);
     run_plan(cutoff, cutoff + 90);
     foreach (plan_ops[i])
       if (plan_ops[i].addr == 32'h0014) clock_write = plan_passes[i] - cutoff;

@@ -5,12 +5,9 @@
   localparam int PLAN_COMMAND = 2;
   localparam int NOT_PASSED = -1000000;
 
-  // A handshake counts from the cutoff, or from the model's release D when from_release is set
   typedef struct {
     int          kind;
     int          handshake;
-    bit          from_release;
-    bit          posted;
     logic [31:0] addr;
     logic [31:0] data;
   } plan_entry;
@@ -22,13 +19,10 @@
   int          release_writes[int];
   int          release_reads[int];
 
-  function automatic void plan_access(int kind, int handshake, logic [31:0] addr, logic [31:0] data = 0,
-                                      bit from_release = 0);
+  function automatic void plan_access(int kind, int handshake, logic [31:0] addr, logic [31:0] data = 0);
     plan_entry entry;
     entry.kind = kind;
     entry.handshake = handshake;
-    entry.from_release = from_release;
-    entry.posted = 0;
     entry.addr = addr;
     entry.data = data;
     plan.push_back(entry);
@@ -55,9 +49,6 @@
   // Each entry is posted two model cycles ahead of its handshake, the same lead
   // as in race_single. Pass cycles are picked up one cycle after the response
   // appears, before the next response of the same direction can overwrite them.
-  // An entry counted from the release is placed only after the cutoff, on the
-  // release as the model then expects it. Added cycles that come later move the
-  // release again, and check_release reports such an entry as missed.
   task automatic run_plan(int cutoff, int stop);
     bit saved_rush = rush;
     plan_ops.delete();
@@ -67,27 +58,19 @@
     rush = 1;
     while (sae_dpi_info(INFO_CYCLE) < stop) begin
       int at;
-      bit swapped;
       wait_cycles(1);
       #0.5ns;
       at = sae_dpi_info(INFO_CYCLE);
-      swapped = sae_dpi_info(INFO_LAST_CUTOFF) == cutoff;
       note_passes();
       foreach (plan[i]) begin
-        int handshake = plan[i].handshake;
-        if (plan[i].from_release) begin
-          if (!swapped) continue;
-          handshake += sae_dpi_info(INFO_RELEASE);
-        end
-        if (plan[i].posted || handshake != at + 2) continue;
-        plan[i].posted = 1;
+        if (plan[i].handshake != at + 2) continue;
         if (plan[i].kind == PLAN_COMMAND) begin
           fc_queue.push_back(int'(plan[i].data));
         end else begin
           sae_axi_op op = post(plan[i].kind == PLAN_WRITE, plan[i].addr, plan[i].data);
           if (plan[i].kind == PLAN_WRITE) timed_ops.push_back(op);
           plan_ops.push_back(op);
-          plan_offsets.push_back(handshake - cutoff);
+          plan_offsets.push_back(plan[i].handshake - cutoff);
           plan_passes.push_back(NOT_PASSED);
         end
       end
@@ -122,17 +105,19 @@
     return 0;
   endfunction
 
-  // STATUS reads passed at C, C+1 and around the release D, and two old-bank
-  // writes. The decoder takes no write in the cycle after one, so a round
-  // covers D or D+1, chosen by parity.
-  function automatic void plan_release_checks(int cutoff, int parity);
+  // STATUS reads passed at C, C+1 and around the release D that the round
+  // expects, and two old-bank writes. The decoder takes no write in the cycle
+  // after one, so a round covers D or D+1, chosen by parity. The model's own
+  // release is compared with the expected one afterwards, because added cycles
+  // can still move it after the requests near D have been sent.
+  function automatic void plan_release_checks(int cutoff, int expected_release, int parity);
     int old_bank = sae_dpi_info(INFO_ACTIVE_BANK);
-    int first_write = -2 - parity;
+    int first_write = expected_release - 2 - parity;
     plan_access(PLAN_READ, cutoff - 1, 32'h2000);
     plan_access(PLAN_READ, cutoff, 32'h2000);
-    for (int t = -3; t <= 1; t++) plan_access(PLAN_READ, t, 32'h2000, 0, 1);
+    for (int t = expected_release - 3; t <= expected_release + 1; t++) plan_access(PLAN_READ, t, 32'h2000);
     for (int t = first_write; t <= first_write + 2; t += 2)
-      plan_access(PLAN_WRITE, t, old_bank_word(old_bank), $urandom, 1);
+      plan_access(PLAN_WRITE, t, old_bank_word(old_bank), $urandom);
   endfunction
 
   // Confirms that the model released the old bank where the round expected it
@@ -168,6 +153,7 @@
     int base = $urandom_range(40 - distance, 0);
     lanes.active = 0;
     latency_armed = 0;
+    lanes.sent.delete();
     start_lanes(0, first_bx);
     latest = $urandom_range(N_LANES - 1, 0);
     for (int l = 0; l < int'(N_LANES); l++) lanes.delay[l] = base;
@@ -215,13 +201,13 @@
     $display("cutoff in cycle %0d, late lane %0d by %0d cycles, move request %s, %0d period late", cutoff, latest,
              distance, after_cutoff(request - cutoff), periods_late);
     plan_access(PLAN_COMMAND, cutoff - 10 * target - 54, 32'd0, 32'd1);
-    plan_release_checks(cutoff, parity);
+    expected_move = cutoff + 11 + 10 * periods_late + distance;
+    plan_release_checks(cutoff, stretch_release(cutoff, expected_move - distance, distance), parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
     latency_armed = 1;
     wait_crossings(10);
 
-    expected_move = cutoff + 11 + 10 * periods_late + distance;
     sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff,
                       $sformatf("no swap at the cutoff in cycle %0d", cutoff));
     sae_checks::check(sae_dpi_info(INFO_LAST_MOVE) == expected_move,

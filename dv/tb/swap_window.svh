@@ -20,6 +20,7 @@
 
   task automatic window_restart();
     latency_armed = 0;
+    lanes.sent.delete();
     start_lanes(20, WINDOW_FIRST_BX);
     wait_crossings(2);
     fast_command(2);
@@ -32,6 +33,7 @@
     int base = $urandom_range(40 - distance, 0);
     lanes.active = 0;
     latency_armed = 0;
+    lanes.sent.delete();
     start_lanes(0, WINDOW_FIRST_BX);
     latest = $urandom_range(N_LANES - 1, 0);
     for (int l = 0; l < int'(N_LANES); l++) lanes.delay[l] = base;
@@ -76,7 +78,7 @@
     $display("cutoff in cycle %0d, lane %0d left out, earlier by %0d, short periods from %s, added cycles from %s",
              cutoff, latest, distance, after_cutoff(last_full + 1 - cutoff), after_cutoff(first_added - cutoff));
     plan_access(PLAN_COMMAND, resync - 5, 32'd0, 32'd1);
-    plan_release_checks(cutoff, parity);
+    plan_release_checks(cutoff, stretch_release(cutoff, first_added, added), parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
     latency_armed = 1;
@@ -115,7 +117,7 @@
     plan_access(PLAN_COMMAND, cutoff - 64, 32'd0, 32'd1);
     plan_access(PLAN_WRITE, cutoff + 1, 32'h0010, 32'(all_lanes & ~(8'(1) << latest)));
     plan_access(PLAN_COMMAND, cutoff + 5, 32'd0, 32'd1);
-    plan_release_checks(cutoff, parity);
+    plan_release_checks(cutoff, cutoff + 68, parity);
     run_plan(cutoff, cutoff + 100);
     reference_lanes = all_lanes & ~(8'(1) << latest);
     wait_crossings(12);
@@ -167,13 +169,33 @@
         plan_access(PLAN_WRITE, cutoff + effect - 3, 32'h0014, 32'h1B);
       end
     endcase
-    plan_release_checks(cutoff, parity);
+    plan_release_checks(cutoff, cutoff + 59, parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
 
     sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff,
                       $sformatf("no swap at the cutoff in cycle %0d", cutoff));
     check_release(cutoff, cutoff + 59);
+  endtask
+
+  // PRESCALE 1 selects every crossing, so that undefined frames cannot shift the
+  // selection. The first encoder crossing after PRESCALE is lowered below the
+  // running count is selected by the design and not by the model, so THR_LO
+  // stays above every score until that crossing has passed.
+  task automatic select_every_crossing();
+    int threshold;
+    int mask;
+    config_write(32'h0008, 32'h1);
+    wait_crossings(12);
+    void'(sae_dpi_read(32'h1804, threshold, mask));
+    write_reg(32'h1804, 32'hFFFFF);
+    write_reg(32'h1808, 32'h1);
+    config_write(32'h0008, 32'h0);
+    wait_crossings(3);
+    config_write(32'h0008, 32'h1);
+    wait_crossings(12);
+    write_reg(32'h1804, 32'(threshold));
+    config_write(32'h0008, 32'h0);
   endtask
 
   task automatic test_swap_window();
@@ -203,15 +225,13 @@
     end else begin
       int kinds[2] = '{WINDOW_CLOCK_OFF, WINDOW_CLOCK_ON};
       if (part == "mode") kinds = '{WINDOW_MODE_OFF, WINDOW_MODE_ON};
-      // PRESCALE 1 selects every crossing, so that undefined frames cannot shift the selection
-      config_write(32'h0008, 32'h1);
-      write_reg(32'h1808, 32'h1);
-      config_write(32'h0008, 32'h0);
-      for (int effect = 1; effect <= 16; effect++)
-        foreach (kinds[i]) begin
-          lanes.pattern.kind = $urandom_range(4, 0);
-          clock_window_round(kinds[i], effect, (effect + i) % 2);
-        end
+      if (part == "clock") select_every_crossing();
+      for (int parity = 0; parity < 2; parity++)
+        for (int effect = 1; effect <= 16; effect++)
+          foreach (kinds[i]) begin
+            lanes.pattern.kind = $urandom_range(4, 0);
+            clock_window_round(kinds[i], effect, (effect + i + parity) % 2);
+          end
       // trigger counts of undefined frames are not defined either
       config_write(32'h0008, 32'h1);
       wait_crossings(12);
