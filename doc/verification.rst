@@ -63,8 +63,10 @@ latency of the new schedule.
 
 ``dv/model/sae_model_test.c`` is a small self-test of the model (CRC check
 value, every single and double SECDED error, rounding, lock, alignment and
-latency on lanes with fixed delays, and the moves of the specification's
-table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9). Build it with
+latency on lanes with fixed delays, the moves of the specification's
+table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9, and the
+release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
+encoder mode and with the encoder clock off). Build it with
 ``gcc -std=c99 -O2 dv/model/sae_model_test.c dv/model/sae_model.c``.
 
 The encoder arithmetic is one function, ``sae_network``, which the network
@@ -351,6 +353,21 @@ schedule moves and the calibrated energies of every crossing.
        C+15 or C+16 (one round each). STATUS reads and old-bank writes are
        placed as in ``swap_move``, and draining must end at C+59 as in
        encoder mode
+   * - ``swap_window`` on 64/16 and 32/8
+     - Moves between a cutoff and its release, on two different random
+       images that swap roles in every round: nine added cycles after each
+       period from C+10 to C+60, earlier moves by 25, 9, 10, 39, 1 and 39
+       cycles whose short periods start in C+51, C+41, C+31, C+51, C+51 and
+       C+11, and two resyncs in a row. Each case runs twice, so that an
+       old-bank write is passed in D in one round and in D+1 in the other
+   * - ``swap_window_mode`` on 64/16 and 32/8
+     - MODE writes that start the encoder clock in each cycle from C+1 to
+       C+16 (into encoder mode from a bypass mode past the drain) and that
+       stop it there (out of encoder mode 116 cycles earlier), two rounds
+       for each cycle as in ``swap_window``
+   * - ``swap_window_clock`` on 64/16 and 32/8
+     - The same with ``CLK_EN`` bit 2, set in encoder mode and cleared in a
+       bypass mode entered in C-90, while the drain still clocks the encoder
 
 In ``registers_modes`` a write whose effect on the frames would depend on
 the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
@@ -405,6 +422,32 @@ the model. An earlier design released the old bank only at the first read of
 an encoder crossing on the new bank, so it answered SLVERR up to C+89 and,
 after four bypass crossings, took the first encoder crossing for an old one
 and computed three frames on the old bank (``mode_phase`` on 64/16 showed it).
+
+The ``swap_window`` runs check the release rule where the schedule or the
+encoder clock changes between C and D. Each round plans its STATUS reads and
+old-bank writes around the release that it expects from its own moves, for
+example D = C+66 for an earlier move by 25 whose seven added cycles start in
+C+59, and fails when the model's release differs. Both banks hold random
+images, so a crossing that takes the wrong bank shows in its frame. Every
+crossing up to the cutoff's own must use the old bank, including one that a
+MODE or ``CLK_EN`` write in C+1 to C+5 turns into an encoder crossing after
+the cutoff.
+
+In ``swap_window_clock`` the encoder runs in encoder mode with ``CLK_EN`` bit
+2 clear until the write. The frames of the encoder crossings read out before
+the bit is set are not defined, so the testbench compares only their header
+words, except the weight and truncation flags, and checks their CRC against
+the words sent. The run sets ``PRESCALE`` to 1 first, so that the trigger
+selection cannot depend on these crossings, and clears ``CNT_HI`` and
+``CNT_LO`` before the counters are read.
+
+A second alignment cannot move the schedule before the release. A resync
+sent in the window takes effect only at the first full period on the new
+schedule, C+12 or later, and its request reaches the timing unit at least 52
+cycles after that, while the first move has added as many cycles to D as to
+that period. The round with two resyncs therefore moves back to the earlier
+schedule from C+80, 12 cycles after D = C+68, and checks that this move
+leaves D alone.
 
 Decoder properties
 ------------------

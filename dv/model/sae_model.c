@@ -724,7 +724,7 @@ static void align_check(sae_model_t *m)
         lane->offset = (unsigned)(latest - m->deliver_cycle[l]);
         lane->in_window = lane->offset <= 40;
       } else {
-        lane->offset = 0;
+        lane->offset = 255;
         lane->in_window = 0;
       }
     }
