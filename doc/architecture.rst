@@ -137,6 +137,32 @@ two kinds of bias reads) comes from triplicated swap state, so a swap at the
 orbit wrap moves each kind over exactly when the first crossing on the new bank
 reaches it.
 
+The crossings before a swap keep reading the old bank for a while after the
+cutoff, because a crossing's layer two runs two periods after its layer one
+and its bias reads follow the accumulators into requantization. Each kind of
+read moves to the new bank at its first read of a crossing after the cutoff,
+which we recognize by the 3-bit sequence number. The first reads of a kind
+trail the act beats of their crossing by a fixed number of cycles, so only the
+last one to four crossings before the swap can still start reading after the
+first period on the new bank ends: one for layer-one weights, two for
+layer-one biases, three for layer-two weights and four for layer-two biases.
+Each kind takes exactly that many crossings as old. A single window of four
+would take the fifth crossing on the new bank for an old one, and that
+crossing can start its layer one before the release when a move follows its
+period.
+
+The old bank is released by a timer of 59 cycles that holds in the added
+cycles of a move, since those delay the old crossings' last reads too. Without
+a move the last layer-two bias reads of the cutoff's own crossing come at C+45
+and C+46, well before the six-cycle guard that the swap unit's assertions
+check before the release. Short periods do not hold the timer, and a move that
+gives four short periods right after the first period on the new bank delays
+those reads by eight cycles more than it adds, which leaves their first read
+just outside the guard. The timer runs the same way whatever the mode and the
+encoder clock do. A kind also moves on a first read that comes while the
+encoder clock is off, because the sequencer still issues it, so a crossing
+that starts its reads before the clock returns stays on one bank.
+
 Slow control and the scrubber share one in-order maintenance pipeline on the
 shadow bank. Reads of the active bank in encoder mode borrow the array's own
 corrected read of the word, forcing it if the operand would skip it.

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan and worked concrete cases through it. Every fault
 they could show is listed here with the fix that went into the design and the
 test or run that covers it. A second review of the plan added cases R2-1 to
-R2-6, and a review of the clock-gate tree added PG-1 to PG-5.
+R2-6, and a review of the clock-gate tree added PG-1 to PG-5. Case SW-1 came
+from a top-level run that failed on the design's own assertions.
 
 .. list-table::
    :header-rows: 1
@@ -176,3 +177,18 @@ R2-6, and a review of the clock-gate tree added PG-1 to PG-5.
        cut the weight store's floor in every mode, and measure occupancy as
        the array sees it.
      - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. Not yet run on a netlist of the tree RTL.
+   * - SW-1
+     - Nine added cycles follow a swap cutoff. The last reads of the old
+       crossings move to about C+54, and the fixed release at C+59 falls
+       inside the six-cycle guard before it.
+     - High
+     - The old bank is released at the 59th cycle after the cutoff that is
+       not an added cycle, with one rule for every mode and encoder clock
+       state. Each read class takes only the crossings before the swap that
+       can still start reading it after swap_go as old (one to four).
+     - ``top.swap_move`` and ``top.swap_move_32_8``: moves with one to nine
+       added cycles after the first period on the new bank. ``top.swap_window``
+       and ``top.swap_window_32_8``: added cycles, short periods and mode and
+       clock-enable writes inside the drain window, with shadow-bank writes at
+       the release. Assertions in ``sae_weight_swap`` check the release count
+       and the bank of every first read against its crossing.

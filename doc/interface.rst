@@ -491,10 +491,33 @@ into that swap. A ``SWAP`` write arms the swap two cycles after its pass cycle
 (defined below). A ``SWAP`` write passed in cycle C-2 or earlier therefore
 belongs to the swap at C, and one passed in C-1 or later arms the next wrap.
 
-The draining bit of the weight store STATUS reads 1 from C+1 until the old bank
-is released in cycle D+1. In every build D is C+59 while the array runs in
-encoder mode, and C+15 while the encoder clock is off (bypass modes once the
-last encoder crossing has left, or ``CLK_EN`` bit 2 clear).
+The old bank is released after cycle D, the 59th cycle after C that is not an
+added cycle (C+1 is the first that counts). Without a move D is C+59, and
+every added cycle between C and D makes it one cycle later, because a move
+delays the last reads of the crossings before the swap as well. Short periods
+are not added cycles. The draining bit of the weight store STATUS
+reads 1 for pass cycles C+1 to D, and the new roles apply from pass cycle
+D+1. This rule holds in every build and mode, whatever the encoder clock does.
+
+For example, take a move to a later schedule whose request reaches the timing
+unit during the first period on the new bank and adds nine cycles, C+11 to
+C+19. D is then C+68. A STATUS read passed in C+68 returns draining 1, and one
+passed in C+69 returns draining 0.
+
+Every crossing read out of the deskew buffer up to and including the cutoff's
+own crossing (the crossings before the swap) reads only the old bank, and
+every later crossing reads only the new bank, whatever ``MODE`` and ``CLK_EN``
+writes take effect in the meantime. None of those writes moves D. For example,
+take a cutoff in a bypass mode with the encoder clock off, followed by a
+``CLK_EN`` write that sets bit 2 and a ``MODE`` write into encoder mode. If the
+``MODE`` write takes effect from C+1 to C+5, the cutoff's own crossing (read
+out at C+5) is an encoder crossing. It is computed with the old bank, and the
+release at D comes after its last reads. If the ``MODE`` write takes effect at
+C+6 or later, the first encoder crossing comes after the cutoff and uses the
+new bank. A crossing whose frame is not defined because the encoder clock
+started or stopped while it was held (see ``CLK_EN`` written while the units
+run) still reads only the bank of its own side of the swap, so no crossing
+mixes banks and none reads a released bank.
 
 Pass cycle
 ^^^^^^^^^^
@@ -552,7 +575,8 @@ all. A write with partial strobes to an uncorrectable word, for example, ends
 in SLVERR whenever it is passed. Every bank write passed from C to D ends in
 SLVERR, whichever bank it addresses. A write passed in D+1 or later is answered
 under the new roles, so the old active bank takes writes again as the shadow
-bank.
+bank. In the example above with D = C+68, a write to the old active bank passed
+in C+68 ends in SLVERR, and one passed in C+69 ends in OKAY.
 
 The B handshake does not change the outcome of the write. It only decides when
 later requests find room. With empty queues, a write that ends in SLVERR

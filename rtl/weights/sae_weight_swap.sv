@@ -50,12 +50,12 @@ module sae_weight_swap
 
   // Crossings before swap_seq whose first read of a class can come after
   // swap_go, per class. A crossing's act beats start eleven cycles after its
-  // phase 9, so the last such first reads are those of swap_seq-1 for layer-one
-  // weights (C+11), swap_seq-2 for layer-one biases (C+17), swap_seq-3 for
-  // layer-two weights (C+19) and swap_seq-4 for layer-two biases (C+15). One
-  // window of four for every class would take the layer-one reads of
-  // swap_seq+4 for old ones, and with a move after its period they come
-  // before the release.
+  // phase 9, so the oldest crossing that still starts a class after swap_go
+  // is swap_seq-1 for layer-one weights (C+11), swap_seq-2 for layer-one
+  // biases (C+17 with eight input lanes), swap_seq-3 for layer-two weights
+  // (C+19) and swap_seq-4 for layer-two biases (C+15). One window of four for
+  // every class would take the layer-one reads of swap_seq+4 for old ones,
+  // and with a move after its period they come before the release.
   localparam logic [N_CLASSES-1:0][2:0] OLD_CROSSINGS = {3'd4, 3'd2, 3'd3, 3'd1};
 
   // Cycles either side of the release in which reads are checked
