@@ -255,10 +255,12 @@ module sae_weight_swap
   assert property (@(posedge clk) disable iff (!rst_n)
     !idle |-> release_now == (!added_cycle && drain_count == DRAIN_CYCLES - 1));
 
-  // Crossings of the schedule since the cutoff, unwrapped from swap_seq, which
-  // the store clock sees in every cycle of a swap. No read lags the schedule
-  // by eight crossings, so the crossing of a read is the latest one with its
-  // sequence number, and we can tell old from new without the window.
+  // Crossings of the schedule since the cutoff, unwrapped from swap_seq. This
+  // takes swap_seq as the schedule's sequence number in every cycle, as the
+  // timing unit drives it, and the store clock runs in every cycle of a swap.
+  // No read lags the schedule by eight crossings, so the crossing of a read is
+  // the latest one with its sequence number, and we can tell old from new
+  // without the window.
   seq_t                        seen_seq;
   int unsigned                 seen_crossings;
   int unsigned                 schedule_crossings;
