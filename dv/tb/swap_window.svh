@@ -18,6 +18,9 @@
     endcase
   endfunction
 
+  // The senders keep the crossings they built by index. We clear them on every
+  // restart, because those of an earlier start with another first BX would
+  // come back once the new start reaches their index.
   task automatic window_restart();
     latency_armed = 0;
     lanes.sent.delete();
@@ -27,7 +30,7 @@
     wait_aligned();
   endtask
 
-  // Every lane but one on the schedule, which follows the late one
+  // All lanes enabled, one of them distance cycles late, so that the schedule follows it
   task automatic late_schedule(int distance, output int latest);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int base = $urandom_range(40 - distance, 0);
