@@ -151,14 +151,15 @@ would take the fifth crossing on the new bank for an old one, and that
 crossing can start its layer one before the release when a move follows its
 period.
 
-The old bank is released by a timer of 59 cycles that holds in the added
-cycles of a move, since those delay the old crossings' last reads too. Without
-a move the last layer-two bias reads of the cutoff's own crossing come at C+45
-and C+46, well before the six-cycle guard that the swap unit's assertions
-check before the release. Short periods do not hold the timer, and a move that
-gives four short periods right after the first period on the new bank delays
-those reads by eight cycles more than it adds, which leaves their first read
-just outside the guard. The timer runs the same way whatever the mode and the
+The old bank is released by a timer of 59 cycles that counts only the cycles
+of full periods. Added cycles and short periods both delay the act beats that
+start the old crossings' layer two, by at most their own length, so the timer
+holds in them. Without a move the last layer-two bias reads of the cutoff's
+own crossing come at C+45 and C+46, and the release keeps the same distance
+from them after any move, well clear of the six-cycle guard that the swap
+unit's assertions check. When a move leaves ten cycles or more without a full
+period, the deskew's empty beat keeps the old crossings on time and the timer
+simply waits longer than needed. The timer runs the same way whatever the mode and the
 encoder clock do. A kind also moves on a first read that comes while the
 encoder clock is off, because the sequencer still issues it, so a crossing
 that starts its reads before the clock returns stays on one bank.

@@ -182,9 +182,9 @@ from a top-level run that failed on the design's own assertions.
        crossings move to about C+54, and the fixed release at C+59 falls
        inside the six-cycle guard before it.
      - High
-     - The old bank is released at the 59th cycle after the cutoff that is
-       not an added cycle, with one rule for every mode and encoder clock
-       state. Each read class takes only the crossings before the swap that
+     - The old bank is released at the 59th cycle after the cutoff that
+       belongs to a full period, so added cycles and short periods both hold
+       it, with one rule for every mode and encoder clock state. Each read class takes only the crossings before the swap that
        can still start reading it after swap_go as old (one to four).
      - ``top.swap_move`` and ``top.swap_move_32_8``: moves with one to nine
        added cycles after the first period on the new bank. ``top.swap_window``

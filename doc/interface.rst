@@ -491,18 +491,21 @@ into that swap. A ``SWAP`` write arms the swap two cycles after its pass cycle
 (defined below). A ``SWAP`` write passed in cycle C-2 or earlier therefore
 belongs to the swap at C, and one passed in C-1 or later arms the next wrap.
 
-The old bank is released after cycle D, the 59th cycle after C that is not an
-added cycle (C+1 is the first that counts). Without a move D is C+59, and
-every added cycle between C and D makes it one cycle later, because a move
-delays the last reads of the crossings before the swap as well. Short periods
-are not added cycles. The draining bit of the weight store STATUS
+The old bank is released after cycle D, the 59th cycle after C that belongs
+to a full period (C+1 is the first that counts). Added cycles and the two
+cycles of each short period are not counted. Without a move D is C+59, and
+every added or short-period cycle between C and D makes it one cycle later,
+because a move delays the last reads of the crossings before the swap by at
+most that much. The draining bit of the weight store STATUS
 reads 1 for pass cycles C+1 to D, and the new roles apply from pass cycle
 D+1. This rule holds in every build and mode, whatever the encoder clock does.
 
 For example, take a move to a later schedule whose request reaches the timing
 unit during the first period on the new bank and adds nine cycles, C+11 to
 C+19. D is then C+68. A STATUS read passed in C+68 returns draining 1, and one
-passed in C+69 returns draining 0.
+passed in C+69 returns draining 0. A move to an earlier schedule in the same
+place that gives four short periods, C+11 to C+18, and no added cycle also
+gives D = C+67.
 
 Every crossing read out of the deskew buffer up to and including the cutoff's
 own crossing (the crossings before the swap) reads only the old bank, and

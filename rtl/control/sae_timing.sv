@@ -400,6 +400,7 @@ module sae_timing
   assign sched.orbit     = orbit;
   assign sched.slot      = state.slot;
   assign sched.short_end = short_end;
+  assign sched.short_period = state.run && state.short_period;
 
   assign resync       = pulses.resync;
   assign link_reset   = pulses.link_reset;

@@ -179,7 +179,7 @@ module sae_deskew
   end
 
   logic unused_sched;
-  assign unused_sched = ^{sched.orbit};
+  assign unused_sched = ^{sched.orbit, sched.short_period};
 
   // Delayed clear and short-period drops
   clear_delay_t clear_line;

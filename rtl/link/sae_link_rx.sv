@@ -178,7 +178,7 @@ module sae_link_rx
   // Only the crossing and slot numbers of the schedule matter here
   logic unused_inputs;
   assign unused_inputs = ^{sched.run, sched.phase, sched.last, sched.realign, sched.orbit,
-                          sched.seq, sched.short_end, cfg_lane_en};
+                          sched.seq, sched.short_end, sched.short_period, cfg_lane_en};
 
   assign upset = |lane_upset || crossing_upset || align_upset || regs_upset;
 

@@ -579,7 +579,8 @@ module sae_formatter
   assign upset      = |tmr_upset;
 
   logic unused_inputs;
-  assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.orbit, sched.slot};
+  assign unused_inputs = ^{sched.run, sched.phase, sched.realign, sched.orbit, sched.slot,
+                           sched.short_period};
 
 `ifndef SYNTHESIS
   initial begin

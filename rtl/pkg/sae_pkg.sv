@@ -281,6 +281,7 @@ package sae_pkg;
     logic [ORBIT_W-1:0]     orbit;
     seq_t                   slot;      // deskew slot, advances with every period, short ones too
     logic                   short_end; // last cycle of a short period
+    logic                   short_period; // both cycles of a short period
   } sae_sched_t;
 
   // Tag of a crossing, sampled when it is read out of the deskew buffer.

@@ -431,7 +431,7 @@ module sae_top
     .swap_go      (swap_go),
     .swap_seq     (swap_seq),
     .swap_armed   (swap_pending),
-    .added_cycle  (!sched.run),
+    .full_cycle   (sched.run && !sched.short_period),
     .init_done    (init_done),
     .status_bank  (active_bank),
     .upset        (unit_upset[UNIT_WEIGHT])

@@ -47,7 +47,7 @@ module sae_weight_store
     input logic swap_go,
     input seq_t swap_seq,
     input logic swap_armed,
-    input logic added_cycle,
+    input logic full_cycle,
 
     output logic init_done,
     output logic status_bank,
@@ -224,7 +224,7 @@ module sae_weight_store
       .swap_cutoff   (swap_cutoff),
       .swap_go       (swap_go),
       .swap_seq      (swap_seq),
-      .added_cycle   (added_cycle),
+      .full_cycle    (full_cycle),
       .wt_bank       (wt_bank),
       .bias_bank     (bias_bank),
       .active_bank   (active_bank),

@@ -2,9 +2,10 @@
 // weights, layer-one bias, layer-two bias) has its own triplicated bank bit.
 // After swap_go a class moves to the new bank at its first read of crossing
 // swap_seq or a later one, so one crossing never mixes banks. The old bank is
-// released at the 59th cycle after the cutoff that is not an added cycle of a
-// schedule move, because every added cycle also delays the last reads of the
-// crossings before swap_seq. Any class that has not moved by then moves with it.
+// released at the 59th cycle after the cutoff that belongs to a full period,
+// because the added cycles and short periods of a schedule move also delay
+// the last reads of the crossings before swap_seq. Any class that has not
+// moved by then moves with it.
 module sae_weight_swap
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -23,7 +24,7 @@ module sae_weight_swap
     input logic swap_cutoff,
     input logic swap_go,
     input seq_t swap_seq,
-    input logic added_cycle,
+    input logic full_cycle,
 
     // Banks of this cycle's array reads
     output logic wt_bank,
@@ -44,7 +45,7 @@ module sae_weight_swap
 
   localparam int unsigned QUIET_CYCLES = 2;  // array write-back lands two cycles after the read
 
-  // Draining cycles after the cutoff, added cycles not counted
+  // Draining cycles after the cutoff, full periods only
   localparam int unsigned DRAIN_CYCLES = 59;
   localparam int unsigned TIMER_W = $clog2(DRAIN_CYCLES);
 
@@ -113,7 +114,7 @@ module sae_weight_swap
   // first one that does can be four or more crossings later. First reads come
   // with the encoder clock off as well, so a crossing that starts reading
   // before the clock returns still keeps to one bank.
-  assign release_now = !idle && (regs.state != SWAP_CUTOFF) && (regs.timer == '0) && !added_cycle;
+  assign release_now = !idle && (regs.state != SWAP_CUTOFF) && (regs.timer == '0) && full_cycle;
 
   always_comb begin
     for (int c = 0; c < N_CLASSES; c++) begin
@@ -133,7 +134,7 @@ module sae_weight_swap
     regs_next.class_bank    = bank_now;
     regs_next.array_history = {regs.array_history[QUIET_CYCLES-2:0], array_en};
 
-    // The timer holds in added cycles
+    // The timer holds in added cycles and short periods
     case (regs.state)
       SWAP_IDLE: begin
         regs_next.new_bank = !regs.class_bank[CLASS_L1_WEIGHT];
@@ -143,7 +144,7 @@ module sae_weight_swap
         end
       end
       SWAP_CUTOFF: begin
-        if (!added_cycle) regs_next.timer = regs.timer - 1'b1;
+        if (full_cycle) regs_next.timer = regs.timer - 1'b1;
         if (swap_go) begin
           regs_next.state = SWAP_SWITCH;
           regs_next.seq   = swap_seq;
@@ -154,7 +155,7 @@ module sae_weight_swap
           regs_next.state      = SWAP_IDLE;
           regs_next.class_bank = {N_CLASSES{regs.new_bank}};
           regs_next.new_bank   = !regs.new_bank;
-        end else if (!added_cycle) begin
+        end else if (full_cycle) begin
           regs_next.timer = regs.timer - 1'b1;
         end
       end
@@ -242,18 +243,18 @@ module sae_weight_swap
         !old_crossing(class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])));
   end
 
-  // Non-added cycles since the cutoff, counted apart from the timer
+  // Full-period cycles since the cutoff, counted apart from the timer
   int unsigned drain_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) drain_count <= 0;
     else if (swap_cutoff) drain_count <= 0;
-    else if (!idle && !added_cycle) drain_count <= drain_count + 1;
+    else if (!idle && full_cycle) drain_count <= drain_count + 1;
   end
 
   a_release_at_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !idle |-> release_now == (!added_cycle && drain_count == DRAIN_CYCLES - 1));
+    !idle |-> release_now == (full_cycle && drain_count == DRAIN_CYCLES - 1));
 
   // Crossings of the schedule since the cutoff, unwrapped from swap_seq. This
   // takes swap_seq as the schedule's sequence number in every cycle, as the

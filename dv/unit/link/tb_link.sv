@@ -662,7 +662,8 @@ module tb_link
         seq: 3'(s_seq),
         orbit: '0,
         slot: 3'(s_seq),
-        short_end: 1'b0
+        short_end: 1'b0,
+        short_period: 1'b0
     };
 
     // Lane words of the next cycle
