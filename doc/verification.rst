@@ -79,11 +79,11 @@ built from the column rule of the specification. Bank reads decode and write
 back corrections, writes merge into the corrected word, and the staging
 register for full-strobe halves of uncorrectable words is kept as in the
 specification. The old bank drains up to cycle D, the 59th cycle after the
-cutoff C that is not an added cycle, in every mode and whatever the encoder
-clock does. The model counts the added cycles of its own schedule, so D is
-C+59 without a move and, for example, C+68 after nine added cycles behind
-C+50. Until D is reached the model reports it as if no further added cycle
-came. Every crossing takes the bank that was active at the start of its
+cutoff C that belongs to a full period, in every mode and whatever the encoder
+clock does. The model counts the added cycles and short periods of its own
+schedule, so D is C+59 without a move and, for example, C+68 after nine added
+cycles behind C+50. Until D is reached the model reports it as if no further
+such cycle came. Every crossing takes the bank that was active at the start of its
 period, so the crossings up to the cutoff's own use the old bank. In the
 cutoff cycle itself the three STATUS registers still show the old roles,
 while a bank write passed in that cycle already meets the new ones.
@@ -426,8 +426,8 @@ and computed three frames on the old bank (``mode_phase`` on 64/16 showed it).
 The ``swap_window`` runs check the release rule where the schedule or the
 encoder clock changes between C and D. Each round plans its STATUS reads and
 old-bank writes around the release that it expects from its own moves, for
-example D = C+66 for an earlier move by 25 whose seven added cycles start in
-C+59, and fails when the model's release differs. Both banks hold random
+example D = C+74 for an earlier move by 25 whose four short periods start in
+C+51 and whose seven added cycles follow them, and fails when the model's release differs. Both banks hold random
 images, so a crossing that takes the wrong bank shows in its frame. Every
 crossing up to the cutoff's own must use the old bank, including one that a
 MODE or ``CLK_EN`` write in C+1 to C+5 turns into an encoder crossing after

@@ -9,7 +9,7 @@
 #include <string.h>
 
 #define RING 64
-/* Cycles after the cutoff, added cycles not counted, up to the last draining cycle */
+/* Full-period cycles after the cutoff up to the last draining cycle */
 #define DRAIN_CYCLES 59
 #define SHORT_MODE 3
 
@@ -1002,9 +1002,9 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
     m->phase++;
   }
 
-  /* Every added cycle before the release moves it one cycle later. Until the release is
-     reached, m->release assumes that no further added cycle comes. */
-  if (m->added && m->cycle > m->last_cutoff && m->cycle <= m->release)
+  /* Every added or short-period cycle before the release moves it one cycle later. Until the
+     release is reached, m->release assumes that no further such cycle comes. */
+  if ((m->added || m->short_period) && m->cycle > m->last_cutoff && m->cycle <= m->release)
     m->release++;
 
   /* link */

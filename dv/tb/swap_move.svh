@@ -142,7 +142,7 @@
       sae_checks::check(release_writes.exists(t), $sformatf("no old-bank write passed in D+%0d", t));
   endfunction
 
-  // Release for a stretch of added cycles that starts in first_added
+  // Release for a stretch of cycles outside full periods that starts in first_added
   function automatic int stretch_release(int cutoff, int first_added, int added);
     return cutoff + 59 + (first_added <= cutoff + 59 ? added : 0);
   endfunction

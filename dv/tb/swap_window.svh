@@ -81,7 +81,7 @@
     $display("cutoff in cycle %0d, lane %0d left out, earlier by %0d, short periods from %s, added cycles from %s",
              cutoff, latest, distance, after_cutoff(last_full + 1 - cutoff), after_cutoff(first_added - cutoff));
     plan_access(PLAN_COMMAND, resync - 5, 32'd0, 32'd1);
-    plan_release_checks(cutoff, stretch_release(cutoff, first_added, added), parity);
+    plan_release_checks(cutoff, stretch_release(cutoff, last_full + 1, 2 * short_periods + added), parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
     latency_armed = 1;
@@ -92,7 +92,7 @@
     sae_checks::check(sae_dpi_info(INFO_LAST_MOVE) == first_full,
                       $sformatf("earlier move after the cutoff in cycle %0d: first new period in %s, planned %s", cutoff,
                                 after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff), after_cutoff(first_full - cutoff)));
-    check_release(cutoff, stretch_release(cutoff, first_added, added));
+    check_release(cutoff, stretch_release(cutoff, last_full + 1, 2 * short_periods + added));
     $display("release after %s", after_cutoff(sae_dpi_info(INFO_RELEASE) - cutoff));
   endtask
 
