@@ -63,8 +63,10 @@ latency of the new schedule.
 
 ``dv/model/sae_model_test.c`` is a small self-test of the model (CRC check
 value, every single and double SECDED error, rounding, lock, alignment and
-latency on lanes with fixed delays, and the moves of the specification's
-table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9). Build it with
+latency on lanes with fixed delays, the moves of the specification's
+table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9, and the
+release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
+encoder mode and with the encoder clock off). Build it with
 ``gcc -std=c99 -O2 dv/model/sae_model_test.c dv/model/sae_model.c``.
 
 The encoder arithmetic is one function, ``sae_network``, which the network
@@ -76,9 +78,13 @@ The weight store is modelled as two arrays of 72-bit words with the Hsiao code
 built from the column rule of the specification. Bank reads decode and write
 back corrections, writes merge into the corrected word, and the staging
 register for full-strobe halves of uncorrectable words is kept as in the
-specification. The old bank drains up to cycle C+59 after a cutoff C while
-the encoder is clocked, and up to C+15 once its clock is off (``CLK_EN`` bit 2
-clear, or a bypass mode entered 116 or more cycles before the cutoff). In the
+specification. The old bank drains up to cycle D, the 59th cycle after the
+cutoff C that belongs to a full period, in every mode and whatever the encoder
+clock does. The model counts the added cycles and short periods of its own
+schedule, so D is C+59 without a move and, for example, C+68 after nine added
+cycles behind C+50. Until D is reached the model reports it as if no further
+such cycle came. Every crossing takes the bank that was active at the start of its
+period, so the crossings up to the cutoff's own use the old bank. In the
 cutoff cycle itself the three STATUS registers still show the old roles,
 while a bank write passed in that cycle already meets the new ones.
 
@@ -119,8 +125,8 @@ the design in every top-level run, not only in the race tests.
 
 Registers are one table with the access type, the reset value and the field
 mask of each address. Every read also returns a mask of the bits that the
-testbench can predict at the time it sees the response. Only BX, ORBIT, the
-timing phase and the draining bit are masked.
+testbench can predict at the time it sees the response. Only BX, ORBIT and
+the timing phase are masked.
 
 Testbench
 ---------
@@ -289,8 +295,8 @@ difference, with a latency of 76 cycles on all 20,102 full frames.
      - Single shadow-bank writes with empty queues whose pass cycles are
        C-28, C-1 and C, and D and D+1 at the end of draining, then bursts of
        24 writes, one posted per cycle, across the cutoff with the weight
-       store queue full. Encoder mode (D = C+59) and zero suppression with
-       the encoder clock off (D = C+15). Then a read-back of both banks
+       store queue full. Encoder mode and zero suppression with the encoder
+       clock off, with D = C+59 in both. Then a read-back of both banks
    * - ``weights_mixed``
      - Random reads and partial writes to both banks with back-pressure,
        including the active bank, then a read-back
@@ -346,17 +352,31 @@ difference, with a latency of 76 cycles on all 20,102 full frames.
        is applied at the end of the first period on the new bank, which puts
        d added cycles right behind it, for d = 1 to 9, and in one more round
        (d = 9) one period later. Every round reads the weight store STATUS
-       with pass cycles C, C+1 and C+57 to C+61 and writes the old bank twice,
-       passed in C+59 and C+61 or in C+58 and C+60. A round fails when the
-       model's move or a pass cycle is not where it was aimed
+       with pass cycles C, C+1 and D-2 to D+2 and writes the old bank twice,
+       passed in D and D+2 or in D-1 and D+1, where D is C+59 plus the added
+       cycles before it. A round fails when the model's move, its release or
+       a pass cycle is not where it was aimed
    * - ``swap_clock_on`` on 64/16 and 32/8
      - A swap taken in zero suppression or top-12 with ``CLK_EN`` bit 2
        clear, and a write that sets the bit passed in C+1, C+5, C+10, C+14,
-       C+15 or C+16 (one round each). STATUS reads are passed in C, C+1 and
-       C+13 to C+17, and two old-bank writes per round in C+15 and C+17 or in
-       C+14 and C+16, leaving out one that would meet the ``CLK_EN`` write.
-       In these modes the encoder clock counts as off with the bit set too,
-       so draining must end at C+15
+       C+15 or C+16 (one round each). STATUS reads and old-bank writes are
+       placed as in ``swap_move``, and draining must end at C+59 as in
+       encoder mode
+   * - ``swap_window`` on 64/16 and 32/8
+     - Moves between a cutoff and its release, on two different random
+       images that swap roles in every round: nine added cycles after each
+       period from C+10 to C+60, earlier moves by 25, 9, 10, 39, 1 and 39
+       cycles whose short periods start in C+51, C+41, C+31, C+51, C+51 and
+       C+11, and two resyncs in a row. Each case runs twice, so that an
+       old-bank write is passed in D in one round and in D+1 in the other
+   * - ``swap_window_mode`` on 64/16 and 32/8
+     - MODE writes that start the encoder clock in each cycle from C+1 to
+       C+16 (into encoder mode from a bypass mode past the drain) and that
+       stop it there (out of encoder mode 116 cycles earlier), two rounds
+       for each cycle as in ``swap_window``
+   * - ``swap_window_clock`` on 64/16 and 32/8
+     - The same with ``CLK_EN`` bit 2, set in encoder mode and cleared in a
+       bypass mode entered in C-90, while the drain still clocks the encoder
 
 In ``registers_modes`` a write whose effect on the frames would depend on
 the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
@@ -399,7 +419,7 @@ model in both cases.
 C+65 around each cutoff, one read at a time in some rounds (pass cycle one
 after the AR handshake) and up to three in flight in the others. Every read
 is compared with the model at its pass cycle. Two of the rounds run with the
-encoder clock off, where draining ends at C+15.
+encoder clock off, where draining still ends at C+59.
 
 ``swap_bypass`` (64/16 and 32/8, ``swap_cutoff`` with ``+bypass``) covers a
 swap whose first crossings on the new bank are not encoder crossings. Each of
@@ -411,6 +431,32 @@ the model. An earlier design released the old bank only at the first read of
 an encoder crossing on the new bank, so it answered SLVERR up to C+89 and,
 after four bypass crossings, took the first encoder crossing for an old one
 and computed three frames on the old bank (``mode_phase`` on 64/16 showed it).
+
+The ``swap_window`` runs check the release rule where the schedule or the
+encoder clock changes between C and D. Each round plans its STATUS reads and
+old-bank writes around the release that it expects from its own moves, for
+example D = C+74 for an earlier move by 25 whose four short periods start in
+C+51 and whose seven added cycles follow them, and fails when the model's release differs. Both banks hold random
+images, so a crossing that takes the wrong bank shows in its frame. Every
+crossing up to the cutoff's own must use the old bank, including one that a
+MODE or ``CLK_EN`` write in C+1 to C+5 turns into an encoder crossing after
+the cutoff.
+
+In ``swap_window_clock`` the encoder runs in encoder mode with ``CLK_EN`` bit
+2 clear until the write. The frames of the encoder crossings read out before
+the bit is set are not defined, so the testbench compares only their header
+words, except the weight and truncation flags, and checks their CRC against
+the words sent. The run sets ``PRESCALE`` to 1 first, so that the trigger
+selection cannot depend on these crossings, and clears ``CNT_HI`` and
+``CNT_LO`` before the counters are read.
+
+A second alignment cannot move the schedule before the release. A resync
+sent in the window takes effect only at the first full period on the new
+schedule, C+12 or later, and its request reaches the timing unit at least 52
+cycles after that, while the first move has added as many cycles to D as to
+that period. The round with two resyncs therefore moves back to the earlier
+schedule from C+80, 12 cycles after D = C+68, and checks that this move
+leaves D alone.
 
 Decoder properties
 ------------------

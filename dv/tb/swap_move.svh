@@ -88,10 +88,12 @@
 
     foreach (plan_ops[i]) begin
       int pass = plan_passes[i] - cutoff;
-      if (plan_ops[i].addr >= 32'h8000) release_writes[pass]++;
-      else if (plan_ops[i].addr == 32'h2000) release_reads[pass]++;
-      $display("  %s %h handshake %s pass %s resp %0d", plan_ops[i].write ? "write" : "read", plan_ops[i].addr,
-               after_cutoff(plan_offsets[i]), after_cutoff(pass), plan_ops[i].resp);
+      int from_release = plan_passes[i] - sae_dpi_info(INFO_RELEASE);
+      if (plan_ops[i].addr >= 32'h8000) release_writes[from_release]++;
+      else if (plan_ops[i].addr == 32'h2000) release_reads[from_release]++;
+      $display("  %s %h handshake %s pass %s (D%s%0d) resp %0d", plan_ops[i].write ? "write" : "read",
+               plan_ops[i].addr, after_cutoff(plan_offsets[i]), after_cutoff(pass), from_release < 0 ? "-" : "+",
+               from_release < 0 ? -from_release : from_release, plan_ops[i].resp);
     end
   endtask
 
@@ -103,25 +105,31 @@
     return 0;
   endfunction
 
-  // STATUS reads passed at C, C+1 and around the release, and two old-bank
-  // writes. The decoder takes no write in the cycle after one, so a round
-  // covers the last draining cycle or the one after, chosen by parity, and
-  // drops a write that would sit next to the handshake of another.
-  function automatic void plan_release_checks(int cutoff, int last_draining, int parity, int taken = -1000);
+  // STATUS reads passed at C, C+1 and around the release D that the round
+  // expects, and two old-bank writes. The decoder takes no write in the cycle
+  // after one, so a round covers D or D+1, chosen by parity. The model's own
+  // release is compared with the expected one afterwards, because added cycles
+  // can still move it after the requests near D have been sent.
+  function automatic void plan_release_checks(int cutoff, int expected_release, int parity);
     int old_bank = sae_dpi_info(INFO_ACTIVE_BANK);
-    int first_write = last_draining - 2 - parity;
+    int first_write = expected_release - 2 - parity;
     plan_access(PLAN_READ, cutoff - 1, 32'h2000);
     plan_access(PLAN_READ, cutoff, 32'h2000);
-    for (int t = last_draining - 3; t <= last_draining + 1; t++) plan_access(PLAN_READ, cutoff + t, 32'h2000);
+    for (int t = expected_release - 3; t <= expected_release + 1; t++) plan_access(PLAN_READ, t, 32'h2000);
     for (int t = first_write; t <= first_write + 2; t += 2)
-      if (t < taken - 1 || t > taken + 1) plan_access(PLAN_WRITE, cutoff + t, old_bank_word(old_bank), $urandom);
+      plan_access(PLAN_WRITE, t, old_bank_word(old_bank), $urandom);
   endfunction
 
-  // Confirms that the plan reached the cycles it was aimed at
-  function automatic void check_release(int cutoff, int last_draining);
-    for (int t = last_draining; t <= last_draining + 1; t++)
-      sae_checks::check(passed_at(0, 32'h2000, cutoff, t),
-                        $sformatf("cutoff %0d: no weight STATUS read passed in %s", cutoff, after_cutoff(t)));
+  // Confirms that the model released the old bank where the round expected it
+  // and that the plan reached the cycles it was aimed at
+  function automatic void check_release(int cutoff, int expected_release);
+    int release_cycle = sae_dpi_info(INFO_RELEASE);
+    sae_checks::check(release_cycle == expected_release,
+                      $sformatf("cutoff %0d: model releases the old bank after %s, expected %s", cutoff,
+                                after_cutoff(release_cycle - cutoff), after_cutoff(expected_release - cutoff)));
+    for (int t = release_cycle; t <= release_cycle + 1; t++)
+      sae_checks::check(passed_at(0, 32'h2000, cutoff, t - cutoff),
+                        $sformatf("cutoff %0d: no weight STATUS read passed in %s", cutoff, after_cutoff(t - cutoff)));
     foreach (plan_ops[i])
       if (plan_ops[i].write)
         sae_checks::check(plan_passes[i] == cutoff + plan_offsets[i] + 2,
@@ -129,18 +137,24 @@
                                     after_cutoff(plan_offsets[i] + 2), after_cutoff(plan_passes[i] - cutoff)));
   endfunction
 
-  function automatic void check_release_writes(int last_draining);
-    for (int t = last_draining; t <= last_draining + 1; t++)
-      sae_checks::check(release_writes.exists(t), $sformatf("no old-bank write passed in %s", after_cutoff(t)));
+  function automatic void check_release_writes();
+    for (int t = 0; t <= 1; t++)
+      sae_checks::check(release_writes.exists(t), $sformatf("no old-bank write passed in D+%0d", t));
+  endfunction
+
+  // Release for a stretch of cycles outside full periods that starts in first_added
+  function automatic int stretch_release(int cutoff, int first_added, int added);
+    return cutoff + 59 + (first_added <= cutoff + 59 ? added : 0);
   endfunction
 
   // The schedule follows all lanes but one, which runs distance cycles behind
-  task automatic early_schedule(int distance, output int latest);
+  task automatic early_schedule(int distance, output int latest, input int unsigned first_bx = 3480);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int base = $urandom_range(40 - distance, 0);
     lanes.active = 0;
     latency_armed = 0;
-    start_lanes(0);
+    lanes.sent.delete();
+    start_lanes(0, first_bx);
     latest = $urandom_range(N_LANES - 1, 0);
     for (int l = 0; l < int'(N_LANES); l++) lanes.delay[l] = base;
     lanes.delay[latest] = base + distance;
@@ -155,8 +169,10 @@
   // one delivers crossing B-5 in the cycle before, so B is the alignment target,
   // and the move request reaches the timing unit three cycles after the late
   // lane's CRC word of B. B is picked so that this falls in the first period on
-  // the new bank (or the one after), which puts the added cycles right behind it.
-  task automatic move_round(int distance, int periods_late, int parity);
+  // the new bank (or periods_late periods later), which puts the added cycles
+  // right behind it.
+  task automatic move_round(int distance, int periods_late, int parity, bit reload = 1,
+                            int unsigned first_bx = 3480);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int latest;
@@ -165,10 +181,12 @@
     int request;
     int expected_move;
 
-    make_image(shadow, 0, 0);
-    load_image(shadow, shadow);
+    if (reload) begin
+      make_image(shadow, 0, 0);
+      load_image(shadow, shadow);
+    end
     write_reg(32'h0018, 32'h1);
-    early_schedule(distance, latest);
+    early_schedule(distance, latest, first_bx);
     config_write(32'h000C, 32'($urandom_range(4, 2)));
 
     latency_armed = 0;
@@ -183,21 +201,22 @@
     $display("cutoff in cycle %0d, late lane %0d by %0d cycles, move request %s, %0d period late", cutoff, latest,
              distance, after_cutoff(request - cutoff), periods_late);
     plan_access(PLAN_COMMAND, cutoff - 10 * target - 54, 32'd0, 32'd1);
-    plan_release_checks(cutoff, 59, parity);
+    expected_move = cutoff + 11 + 10 * periods_late + distance;
+    plan_release_checks(cutoff, stretch_release(cutoff, expected_move - distance, distance), parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
     latency_armed = 1;
     wait_crossings(10);
 
-    expected_move = cutoff + 11 + 10 * periods_late + distance;
     sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff,
                       $sformatf("no swap at the cutoff in cycle %0d", cutoff));
     sae_checks::check(sae_dpi_info(INFO_LAST_MOVE) == expected_move,
                       $sformatf("move after the cutoff in cycle %0d: first new period in %s, planned %s", cutoff,
                                 after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff),
                                 after_cutoff(expected_move - cutoff)));
-    check_release(cutoff, 59);
-    $display("first period on the new schedule in %s", after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff));
+    check_release(cutoff, stretch_release(cutoff, expected_move - distance, distance));
+    $display("first period on the new schedule in %s, release after %s",
+             after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff), after_cutoff(sae_dpi_info(INFO_RELEASE) - cutoff));
   endtask
 
   task automatic test_swap_move();
@@ -210,9 +229,9 @@
       lanes.pattern.kind = kinds[$urandom_range(2, 0)];
       move_round(distance, round == 8 ? 1 : 0, round % 2);
     end
-    $display("weight STATUS reads by pass cycle after C: %p", release_reads);
-    $display("old-bank writes by pass cycle after C: %p", release_writes);
-    check_release_writes(59);
+    $display("weight STATUS reads by pass cycle after D: %p", release_reads);
+    $display("old-bank writes by pass cycle after D: %p", release_writes);
+    check_release_writes();
     read_image(0);
     read_image(1);
     read_counters();
