@@ -227,6 +227,12 @@ finish.
    * - weight store
      - one write gate per bank, below the root
      - init, a write-back or a maintenance write to that bank
+   * - weight store
+     - one read gate per bank, below the root
+     - an array or maintenance read of that bank
+   * - weight store
+     - weight and bias groups of the array port, below the root
+     - a read of a weight (or bias) slice in the cycle before, or reset
    * - bypass
      - root
      - its clock enable, or a booked result (a flight entry, a deferred or
@@ -274,8 +280,9 @@ Only what must see every cycle stays on the free clock:
 
 - the link receiver, which must keep lock, counters and window results of a
   disabled lane,
-- the scrub pacing counter of the weight store, whose request opens the
-  store's root,
+- the low four bits and due flag of the weight store's scrub pacing
+  counter, whose request opens the store's root. The upper bits change at
+  most once in 16 cycles and have a gate of their own,
 - the encoder's period counter and crossing registers,
 - the schedule of the timing unit (phase, BX, sequence, orbit, commands,
   pulses, swap and events), which advances in every cycle,
@@ -288,7 +295,9 @@ Only what must see every cycle stays on the free clock:
 The second level is storage. A word of a ``sae_regfile`` is clocked only when
 it is written, and the read register of the file only when it is read
 (``rd_en``). A weight word therefore sees a clock edge only at initialization,
-at the write-back of a corrected word and at a slow-control write. A deskew word is written only
+at the write-back of a corrected word and at a slow-control write. The 40 read
+gates of a weight bank hang below one read gate of the bank, so in encoder
+mode the shadow bank's read gates see the clock only for scrub reads. A deskew word is written only
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
 Triplicated registers of three bits or more (343 of the 375 in the default
@@ -308,7 +317,21 @@ main example. A zero operand keeps its operand register, and the weight and
 bias words in the weight store's array port are loaded only for the slices
 that an operand asked for. Refresh reads and the capture reads of slow
 control still read and correct their words, but they leave these registers
-alone, so the multipliers behind a zero operand do not toggle.
+alone, so the multipliers behind a zero operand do not toggle. The data and
+write-back registers of the weight slices hang below one gate that opens in
+the cycle after any weight slice was read, and those of the bias slices below
+another.
+
+The control registers of the weight store are split by how often their fields
+change, because a triplicated register clocks all of its copies whenever one
+field changes. A maintenance stage clears only its valid bit after an
+operation. It keeps the word address in a small register and reloads the rest
+of the request (operation, queue entry, half, data and strobes) only when it
+differs, which it never does from one scrub to the next. In the array port the
+mask of forced reads has a register of its own, because refresh and capture
+reads are rare. The result and written tags load their bank and word fields
+only together with an error flag, so without errors they stay still, and two
+trail bits keep the port busy for the two cycles after the last read.
 
 .. list-table:: Gated groups of the default build (64 channels, latent 16)
    :header-rows: 1

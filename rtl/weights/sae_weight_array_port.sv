@@ -69,6 +69,7 @@ module sae_weight_array_port
   refresh_t                 refresh_next;
   logic                     refresh_we;
   logic                     read_tag_we;
+  logic                     forced_we;
   logic                     result_tag_we;
   logic                     written_tag_we;
   logic                     corr_we;
@@ -170,47 +171,91 @@ module sae_weight_array_port
   assign rd_wt_word   = wt_rd.word;
   assign rd_bias_word = bias_rd.word;
 
-  // Tags of the reads, one cycle later
+  // Tags of the reads, one cycle later. Forced reads are rare, so their mask
+  // has a register of its own and the tag register only sees the reads that
+  // operands asked for.
   typedef struct packed {
-    logic              active;     // any slice read
+    logic              wt_active;    // any weight slice read
+    logic              bias_active;
+    logic [SLICES-1:0] used;         // the operand asked for it
+    logic              wt_bank;
+    logic              bias_bank;
+    word_t             wt_word;
+    bias_word_t        bias_word;
+  } read_state_t;
+
+  typedef struct packed {
+    logic              active;
+    logic              wt_active;
+    logic              bias_active;
     logic [SLICES-1:0] read;
-    logic [SLICES-1:0] used;       // the operand asked for it
+    logic [SLICES-1:0] used;
     logic              wt_bank;
     logic              bias_bank;
     word_t             wt_word;
     bias_word_t        bias_word;
   } read_tag_t;
 
-  read_tag_t read_tag;
-  read_tag_t read_tag_next;
-  logic      read_tag_upset;
+  read_state_t              read_state;
+  read_state_t              read_state_next;
+  logic        [SLICES-1:0] forced;
+  logic        [SLICES-1:0] forced_next;
+  read_tag_t                read_tag;
+  logic                     read_tag_upset;
+  logic                     forced_upset;
 
   always_comb begin
-    read_tag_next        = read_tag;
-    read_tag_next.active = (wt_read != '0) || (bias_read != '0);
-    read_tag_next.read   = {bias_read, wt_read};
-    read_tag_next.used   = {bias_read & bias_rd.en, wt_read & wt_rd.en};
+    read_state_next             = read_state;
+    read_state_next.wt_active   = wt_read != '0;
+    read_state_next.bias_active = bias_read != '0;
+    read_state_next.used        = {bias_read & bias_rd.en, wt_read & wt_rd.en};
     if (wt_read != '0) begin
-      read_tag_next.wt_bank = wt_bank;
-      read_tag_next.wt_word = wt_rd.word;
+      read_state_next.wt_bank = wt_bank;
+      read_state_next.wt_word = wt_rd.word;
     end
     if (bias_read != '0) begin
-      read_tag_next.bias_bank = bias_bank;
-      read_tag_next.bias_word = bias_rd.word;
+      read_state_next.bias_bank = bias_bank;
+      read_state_next.bias_word = bias_rd.word;
     end
   end
 
+  assign forced_next = {bias_read & ~bias_rd.en, wt_read & ~wt_rd.en};
+
   sae_tmr_reg #(
-      .T    (read_tag_t),
-      .RESET(read_tag_t'(0))
+      .T    (read_state_t),
+      .RESET(read_state_t'(0))
   ) u_read_tag (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (read_tag_we),
-      .d        (read_tag_next),
-      .q        (read_tag),
+      .d        (read_state_next),
+      .q        (read_state),
       .upset    (read_tag_upset)
   );
+
+  sae_tmr_reg #(
+      .T    (logic [SLICES-1:0]),
+      .RESET('0)
+  ) u_forced (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (forced_we),
+      .d        (forced_next),
+      .q        (forced),
+      .upset    (forced_upset)
+  );
+
+  assign read_tag = '{
+          active: read_state.wt_active || read_state.bias_active,
+          wt_active: read_state.wt_active,
+          bias_active: read_state.bias_active,
+          read: read_state.used | forced,
+          used: read_state.used,
+          wt_bank: read_state.wt_bank,
+          bias_bank: read_state.bias_bank,
+          wt_word: read_state.wt_word,
+          bias_word: read_state.bias_word
+      };
 
   // ---------------------------------------------------------------------------
   // Correct stage
@@ -237,6 +282,25 @@ module sae_weight_array_port
   assign slice_valid = read_tag.read;
   assign slice_ded   = err_double;
 
+  // Weight and bias groups. The data and write-back registers of a slice can
+  // only load in the cycle after the slice was read. Both gates also open in
+  // reset, as the unit gates do, so that a hold check of these registers
+  // started just before a reset is judged at an edge inside it.
+  logic weight_clk;
+  logic bias_clk;
+
+  sae_clock_gate u_gate_weight (
+      .clk (clk),
+      .en  (read_tag.wt_active || !rst_n),
+      .gclk(weight_clk)
+  );
+
+  sae_clock_gate u_gate_bias (
+      .clk (clk),
+      .en  (read_tag.bias_active || !rst_n),
+      .gclk(bias_clk)
+  );
+
   // Data to the array, clocked only for the slices that the operands asked
   // for. Forced refresh and capture reads leave these registers alone, so that
   // the multipliers behind a zero operand do not toggle.
@@ -244,7 +308,7 @@ module sae_weight_array_port
     sae_gated_reg #(
         .T(dataword_t)
     ) u_data (
-        .clk  (clk),
+        .clk  (weight_clk),
         .rst_n(rst_n),
         .en   (read_tag.used[s]),
         .d    (slice_data[s]),
@@ -256,7 +320,7 @@ module sae_weight_array_port
     sae_gated_reg #(
         .T(dataword_t)
     ) u_data (
-        .clk  (clk),
+        .clk  (bias_clk),
         .rst_n(rst_n),
         .en   (read_tag.used[WT_SLICES+l]),
         .d    (slice_data[WT_SLICES+l]),
@@ -264,9 +328,9 @@ module sae_weight_array_port
     );
   end
 
-  // Write-back and counting tags
+  // Write-back and counting tags. Their bank and word fields matter only next
+  // to an error flag, so they are loaded only with one.
   typedef struct packed {
-    logic              active;
     logic [SLICES-1:0] single;
     logic [SLICES-1:0] uncorrectable;
     logic              wt_ded;
@@ -286,7 +350,6 @@ module sae_weight_array_port
   logic        [SLICES-1:0] repeat_read;
 
   typedef struct packed {
-    logic              active;
     logic [SLICES-1:0] single;
     logic              wt_bank;
     logic              bias_bank;
@@ -327,7 +390,7 @@ module sae_weight_array_port
     sae_gated_reg #(
         .T(codeword_t)
     ) u_code (
-        .clk  (clk),
+        .clk  ((s < WT_SLICES) ? weight_clk : bias_clk),
         .rst_n(rst_n),
         .en   (wb_load[s]),
         .d    (corrected[s]),
@@ -336,7 +399,6 @@ module sae_weight_array_port
   end
 
   assign written_tag_next = '{
-          active: result_tag.active,
           single: result_tag.single,
           wt_bank: result_tag.wt_bank,
           bias_bank: result_tag.bias_bank,
@@ -357,7 +419,6 @@ module sae_weight_array_port
   );
 
   always_comb begin
-    result_tag_next.active = read_tag.active;
     result_tag_next.single = wb_load;
     result_tag_next.uncorrectable = read_tag.read & err_double;
     result_tag_next.wt_ded = |(read_tag.used[WT_SLICES-1:0] & err_double[WT_SLICES-1:0]);
@@ -445,21 +506,75 @@ module sae_weight_array_port
       .upset    (ded_upset)
   );
 
-  // Work in flight
+  // Register writes
+  logic result_error;
+  logic result_flags_new;
+  logic result_place_new;
+  logic written_place_new;
+
+  assign result_error = result_tag_next.single != '0 || result_tag_next.uncorrectable != '0;
+  assign result_flags_new = {
+    result_tag_next.single,
+    result_tag_next.uncorrectable,
+    result_tag_next.wt_ded,
+    result_tag_next.bias_ded
+  } != {
+    result_tag.single, result_tag.uncorrectable, result_tag.wt_ded, result_tag.bias_ded
+  };
+  assign result_place_new = {
+    result_tag_next.wt_bank,
+    result_tag_next.bias_bank,
+    result_tag_next.wt_word,
+    result_tag_next.bias_word
+  } != {
+    result_tag.wt_bank, result_tag.bias_bank, result_tag.wt_word, result_tag.bias_word
+  };
+  assign written_place_new = {
+    written_tag_next.wt_bank,
+    written_tag_next.bias_bank,
+    written_tag_next.wt_word,
+    written_tag_next.bias_word
+  } != {
+    written_tag.wt_bank, written_tag.bias_bank, written_tag.wt_word, written_tag.bias_word
+  };
+
   assign refresh_we     = refresh_next != refresh;
-  assign read_tag_we    = read_tag_next != read_tag;
-  assign result_tag_we  = result_tag_next != result_tag;
-  assign written_tag_we = written_tag_next != written_tag;
+  assign read_tag_we    = read_state_next != read_state;
+  assign forced_we      = forced_next != forced;
+  assign result_tag_we  = result_flags_new || (result_error && result_place_new);
+  assign written_tag_we = written_tag_next.single != written_tag.single ||
+                          (written_tag_next.single != '0 && written_place_new);
   assign corr_we        = corr_next != corr_inc;
   assign ded_we         = ded_next != ded_inc;
 
-  // Reads issue only while array_on is high, and the root gate sees that as
-  // array_en. After the last read the active bits walk down the three tag
-  // stages, which also covers the event counts and the write-back codewords.
-  assign busy = read_tag.active || result_tag.active || written_tag.active;
+  // Work in flight. Reads issue only while array_on is high, and the root gate
+  // sees that as array_en. After the last read the trail bits keep the result
+  // and written stages clocked for two more cycles, which also covers the
+  // event counts and the write-back codewords.
+  typedef struct packed {
+    logic result;
+    logic written;
+  } trail_t;
 
-  assign upset = refresh_upset || read_tag_upset || result_tag_upset || written_tag_upset ||
-                 corr_upset || ded_upset;
+  trail_t trail;
+  logic   trail_upset;
+
+  sae_tmr_reg #(
+      .T    (trail_t),
+      .RESET(trail_t'(0))
+  ) u_trail (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (read_tag.active || trail != '0),
+      .d        ('{result: read_tag.active, written: trail.result}),
+      .q        (trail),
+      .upset    (trail_upset)
+  );
+
+  assign busy = read_tag.active || trail.result || trail.written;
+
+  assign upset = refresh_upset || read_tag_upset || forced_upset || result_tag_upset ||
+                 written_tag_upset || corr_upset || ded_upset || trail_upset;
 
 `ifndef SYNTHESIS
   a_wb_single_bank :
@@ -468,8 +583,15 @@ module sae_weight_array_port
   assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
   a_busy_covers_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (read_tag_we || result_tag_we || written_tag_we || corr_we || ded_we ||
+    (read_tag_we || forced_we || result_tag_we || written_tag_we || corr_we || ded_we ||
      read_tag.used != '0 || wb_load != '0) |-> busy || array_on);
+  a_tree_weight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_tag.used[WT_SLICES-1:0] != '0 || wb_load[WT_SLICES-1:0] != '0) |-> read_tag.wt_active);
+  a_tree_bias :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_tag.used[SLICES-1:WT_SLICES] != '0 || wb_load[SLICES-1:WT_SLICES] != '0) |->
+    read_tag.bias_active);
   a_refresh_needs_array :
   assert property (@(posedge clk) disable iff (!rst_n) refresh_we |-> array_on);
 `endif

@@ -3,7 +3,8 @@
 // are ranked init, array write-back, maintenance. The swap state keeps the
 // array and the maintenance pipeline on different banks, so the last two
 // never meet on one slice (checked below). The word gates of every slice hang
-// below one write gate of the bank, which is open only in cycles that write it.
+// below one write gate of the bank, which is open only in cycles that write it,
+// and the read registers below one read gate in the same way.
 module sae_weight_bank
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -42,12 +43,23 @@ module sae_weight_bank
   logic [SLICES-1:0] maint_wr_hit;
   logic [SLICES-1:0] maint_wr_pick;
   logic [SLICES-1:0] slice_wr_en;
+  logic [SLICES-1:0] slice_rd_en;
   logic              write_clk;
+  logic              read_en;
+  logic              read_clk;
 
   sae_clock_gate u_gate_write (
       .clk (clk),
       .en  (write_en),
       .gclk(write_clk)
+  );
+
+  assign read_en = (array_rd_en != '0) || maint_rd_en;
+
+  sae_clock_gate u_gate_read (
+      .clk (clk),
+      .en  (read_en),
+      .gclk(read_clk)
   );
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
@@ -81,6 +93,8 @@ module sae_weight_bank
     assign rd_en   = array_rd_en[s] || maint_rd_hit[s];
     assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
 
+    assign slice_rd_en[s] = rd_en;
+
     // Write port. Address and data stay at zero outside the slice's write
     // cycles, so the word flops do not see the traffic of other slices. The
     // maintenance source is picked before its kill is known, so its address
@@ -113,7 +127,7 @@ module sae_weight_bank
         .WIDTH      (CODE_W),
         .WRITE_CLOCK(1'b1)
     ) u_regfile (
-        .clk    (clk),
+        .clk    (read_clk),
         .wr_clk (write_clk),
         .wr_en  (wr_en),
         .wr_addr(wr_addr),
@@ -134,6 +148,8 @@ module sae_weight_bank
     init_en |-> array_rd_en == '0 && array_wb_en == '0 && !maint_rd_en && !maint_wr_en);
   a_tree_word :
   assert property (@(posedge clk) disable iff (!rst_n) slice_wr_en != '0 |-> write_en);
+  a_tree_read :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_rd_en != '0 |-> read_en);
 `endif
 
 endmodule

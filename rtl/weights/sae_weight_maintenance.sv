@@ -79,6 +79,42 @@ module sae_weight_maintenance
     half_t          data;
   } staging_t;
 
+  // Everything of a request but its address. It changes far less often than
+  // the address, which moves with every scrub, so each stage keeps it in a
+  // register of its own.
+  typedef struct packed {
+    sae_op_e    op;
+    logic [1:0] entry;
+    logic       half;
+    half_t      data;
+    logic [3:0] strb;
+  } payload_t;
+
+  typedef struct packed {
+    sae_word_addr_t addr;
+    logic           single_err;
+    logic           double_err;
+  } final_addr_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic payload_t payload_of(sae_maint_req_t req);
+    return '{op: req.op, entry: req.entry, half: req.half, data: req.data, strb: req.strb};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic sae_maint_req_t request(sae_word_addr_t addr, payload_t payload);
+    return
+    '{
+        op: payload.op,
+        entry: payload.entry,
+        addr: addr,
+        half: payload.half,
+        data: payload.data,
+        strb: payload.strb
+    }
+    ;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
@@ -163,7 +199,8 @@ module sae_weight_maintenance
   stage_t    correct_stage;
   logic      correct_stage_upset;
   final_t    final_stage;
-  final_t    final_next;
+  logic      final_single;
+  logic      final_double;
   logic      final_stage_upset;
   codeword_t raw_code;
   codeword_t raw_word;
@@ -183,17 +220,65 @@ module sae_weight_maintenance
   logic      history_upset;
   codeword_t history_code;
 
+  // Stage registers. A stage clears only its valid bit after an operation and
+  // loads the payload only when it differs from the one it holds. The payload
+  // compare of the issue is made per requester, so that the late grant only
+  // picks a result.
+  logic           read_stage_valid;
+  sae_word_addr_t read_stage_addr;
+  payload_t       read_stage_payload;
+  logic           issue_payload_new;
+  logic     [2:0] read_stage_upsets;
+
+  assign issue_payload_new = (read_grant && payload_of(
+      read_req
+  ) != read_stage_payload) || (write_grant && payload_of(
+      write_req
+  ) != read_stage_payload) || (scrub_grant && payload_of(
+      scrub_req
+  ) != read_stage_payload);
+
   sae_tmr_reg #(
-      .T    (stage_t),
-      .RESET(stage_t'(0))
-  ) u_read_stage (
+      .T    (logic),
+      .RESET(1'b0)
+  ) u_read_valid (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (issue.valid || read_stage.valid),
-      .d        (issue),
-      .q        (read_stage),
-      .upset    (read_stage_upset)
+      .we       (issue.valid || read_stage_valid),
+      .d        (issue.valid),
+      .q        (read_stage_valid),
+      .upset    (read_stage_upsets[0])
   );
+
+  sae_tmr_reg #(
+      .T    (sae_word_addr_t),
+      .RESET(sae_word_addr_t'(0))
+  ) u_read_addr (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (issue.valid),
+      .d        (issue.req.addr),
+      .q        (read_stage_addr),
+      .upset    (read_stage_upsets[1])
+  );
+
+  sae_tmr_reg #(
+      .T    (payload_t),
+      .RESET(payload_t'(0))
+  ) u_read_payload (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (issue_payload_new),
+      .d        (payload_of(issue.req)),
+      .q        (read_stage_payload),
+      .upset    (read_stage_upsets[2])
+  );
+
+  assign read_stage = '{
+          valid: read_stage_valid,
+          req: request(read_stage_addr, read_stage_payload)
+      };
+  assign read_stage_upset = |read_stage_upsets;
 
   // Writes of the final stage in this cycle and the last one are not yet in
   // the word that this stage read, so take them instead
@@ -217,17 +302,52 @@ module sae_weight_maintenance
       .q    (raw_code)
   );
 
+  logic                 correct_stage_valid;
+  sae_word_addr_t       correct_stage_addr;
+  payload_t             correct_stage_payload;
+  logic           [2:0] correct_stage_upsets;
+
   sae_tmr_reg #(
-      .T    (stage_t),
-      .RESET(stage_t'(0))
-  ) u_correct_stage (
+      .T    (logic),
+      .RESET(1'b0)
+  ) u_correct_valid (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (read_stage.valid || correct_stage.valid),
-      .d        (read_stage),
-      .q        (correct_stage),
-      .upset    (correct_stage_upset)
+      .we       (read_stage_valid || correct_stage_valid),
+      .d        (read_stage_valid),
+      .q        (correct_stage_valid),
+      .upset    (correct_stage_upsets[0])
   );
+
+  sae_tmr_reg #(
+      .T    (sae_word_addr_t),
+      .RESET(sae_word_addr_t'(0))
+  ) u_correct_addr (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (read_stage_valid),
+      .d        (read_stage.req.addr),
+      .q        (correct_stage_addr),
+      .upset    (correct_stage_upsets[1])
+  );
+
+  sae_tmr_reg #(
+      .T    (payload_t),
+      .RESET(payload_t'(0))
+  ) u_correct_payload (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (read_stage_valid && payload_of(read_stage.req) != correct_stage_payload),
+      .d        (payload_of(read_stage.req)),
+      .q        (correct_stage_payload),
+      .upset    (correct_stage_upsets[2])
+  );
+
+  assign correct_stage = '{
+          valid: correct_stage_valid,
+          req: request(correct_stage_addr, correct_stage_payload)
+      };
+  assign correct_stage_upset = |correct_stage_upsets;
 
   // ---------------------------------------------------------------------------
   // Correct stage
@@ -251,15 +371,13 @@ module sae_weight_maintenance
 
   // A freshly written codeword has no error to count
   always_comb begin
-    final_next.valid      = correct_stage.valid;
-    final_next.req        = correct_stage.req;
-    final_next.single_err = correct_stage.valid && err_single;
-    final_next.double_err = correct_stage.valid && err_double;
-    fixed_word            = decoded;
+    final_single = err_single;
+    final_double = err_double;
+    fixed_word   = decoded;
     if (write_fire && (correct_stage.req.addr == final_stage.req.addr)) begin
-      fixed_word            = write_code;
-      final_next.single_err = 1'b0;
-      final_next.double_err = 1'b0;
+      fixed_word   = write_code;
+      final_single = 1'b0;
+      final_double = 1'b0;
     end
   end
 
@@ -274,17 +392,56 @@ module sae_weight_maintenance
       .q    (fixed_code)
   );
 
+  // The error flags are held with the address and count only while the stage
+  // is valid
+  logic              final_stage_valid;
+  final_addr_t       final_stage_addr;
+  payload_t          final_stage_payload;
+  logic        [2:0] final_stage_upsets;
+
   sae_tmr_reg #(
-      .T    (final_t),
-      .RESET(final_t'(0))
-  ) u_final_stage (
+      .T    (logic),
+      .RESET(1'b0)
+  ) u_final_valid (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (correct_stage.valid || final_stage.valid),
-      .d        (final_next),
-      .q        (final_stage),
-      .upset    (final_stage_upset)
+      .we       (correct_stage_valid || final_stage_valid),
+      .d        (correct_stage_valid),
+      .q        (final_stage_valid),
+      .upset    (final_stage_upsets[0])
   );
+
+  sae_tmr_reg #(
+      .T    (final_addr_t),
+      .RESET(final_addr_t'(0))
+  ) u_final_addr (
+      .clk(clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we(correct_stage_valid),
+      .d('{addr: correct_stage.req.addr, single_err: final_single, double_err: final_double}),
+      .q(final_stage_addr),
+      .upset(final_stage_upsets[1])
+  );
+
+  sae_tmr_reg #(
+      .T    (payload_t),
+      .RESET(payload_t'(0))
+  ) u_final_payload (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (correct_stage_valid && payload_of(correct_stage.req) != final_stage_payload),
+      .d        (payload_of(correct_stage.req)),
+      .q        (final_stage_payload),
+      .upset    (final_stage_upsets[2])
+  );
+
+  assign final_stage = '{
+          valid: final_stage_valid,
+          req: request(final_stage_addr.addr, final_stage_payload),
+          single_err: final_stage_valid && final_stage_addr.single_err,
+          double_err: final_stage_valid && final_stage_addr.double_err
+      };
+  assign final_stage_upset = |final_stage_upsets;
 
   // ---------------------------------------------------------------------------
   // Merge, re-encode and write

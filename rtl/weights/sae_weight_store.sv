@@ -163,23 +163,35 @@ module sae_weight_store
   // Scrub pacing
   // ---------------------------------------------------------------------------
 
+  // The low timer bits and the due flag change in almost every cycle. The high
+  // bits change once in 16 cycles at most, so they sit behind a gate of their own.
+  localparam int unsigned TIMER_LOW_W = 4;
+
+  typedef logic [SCRUB_W-TIMER_LOW_W-1:0] timer_high_t;
+
   typedef struct packed {
-    logic [SCRUB_W-1:0] timer;
-    logic               due;
+    logic [TIMER_LOW_W-1:0] timer_low;
+    logic                   due;
   } pacing_t;
 
-  pacing_t            pacing;
-  pacing_t            pacing_next;
-  logic [SCRUB_W-1:0] scrub_period;
-  logic               scrub_expire;
-  logic               pacing_upset;
+  pacing_t                   pacing;
+  pacing_t                   pacing_next;
+  timer_high_t               timer_high;
+  logic        [SCRUB_W-1:0] timer;
+  logic        [SCRUB_W-1:0] timer_next;
+  logic        [SCRUB_W-1:0] scrub_period;
+  logic                      scrub_expire;
+  logic        [        1:0] pacing_upsets;
+  logic                      pacing_upset;
 
+  assign timer        = {timer_high, pacing.timer_low};
   assign scrub_period = (scrub_interval == '0) ? SCRUB_W'(1) : scrub_interval;
-  assign scrub_expire = pacing.timer + 1'b1 >= scrub_period;
+  assign scrub_expire = timer + 1'b1 >= scrub_period;
+  assign timer_next   = scrub_expire ? '0 : timer + 1'b1;
 
-  assign pacing_next.timer = scrub_expire ? '0 : pacing.timer + 1'b1;
-  assign pacing_next.due   = scrub_expire || (pacing.due && !scrub_grant);
-  assign scrub_due         = pacing.due;
+  assign pacing_next.timer_low = timer_next[TIMER_LOW_W-1:0];
+  assign pacing_next.due       = scrub_expire || (pacing.due && !scrub_grant);
+  assign scrub_due             = pacing.due;
 
   // Free clock, so scrubs fall due in bypass
   sae_tmr_reg #(
@@ -192,8 +204,22 @@ module sae_weight_store
       .we       (1'b1),
       .d        (pacing_next),
       .q        (pacing),
-      .upset    (pacing_upset)
+      .upset    (pacing_upsets[0])
   );
+
+  sae_tmr_reg #(
+      .T    (timer_high_t),
+      .RESET(timer_high_t'(0))
+  ) u_pacing_high (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (timer_next[SCRUB_W-1:TIMER_LOW_W] != timer_high),
+      .d        (timer_next[SCRUB_W-1:TIMER_LOW_W]),
+      .q        (timer_high),
+      .upset    (pacing_upsets[1])
+  );
+
+  assign pacing_upset = |pacing_upsets;
 
   // ---------------------------------------------------------------------------
   // Init engine and swap state
@@ -471,9 +497,10 @@ module sae_weight_store
   logic maint_writes;
   logic counter_writes;
 
-  assign array_writes = u_array_port.refresh_we || u_array_port.read_tag_we ||
+  assign array_writes = u_array_port.refresh_we || u_array_port.read_tag_we || u_array_port.forced_we ||
                         u_array_port.result_tag_we || u_array_port.written_tag_we ||
-                        u_array_port.corr_we || u_array_port.ded_we ||
+                        u_array_port.corr_we || u_array_port.ded_we || u_array_port.read_tag.active ||
+                        u_array_port.trail != '0 ||
                         u_array_port.read_tag.used != '0 || u_array_port.wb_load != '0;
   assign maint_writes = u_maintenance.issue.valid || u_maintenance.read_stage.valid ||
                         u_maintenance.correct_stage.valid || u_maintenance.final_stage.valid ||
