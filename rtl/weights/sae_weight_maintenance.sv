@@ -102,17 +102,15 @@ module sae_weight_maintenance
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic sae_maint_req_t request(sae_word_addr_t addr, payload_t payload);
-    return
-    '{
-        op: payload.op,
-        entry: payload.entry,
-        addr: addr,
-        half: payload.half,
-        data: payload.data,
-        strb: payload.strb
-    }
-    ;
+  function automatic sae_maint_req_t request(sae_word_addr_t word_addr, payload_t payload);
+    sae_maint_req_t joined;
+    joined.op    = payload.op;
+    joined.entry = payload.entry;
+    joined.addr  = word_addr;
+    joined.half  = payload.half;
+    joined.data  = payload.data;
+    joined.strb  = payload.strb;
+    return joined;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -227,16 +225,19 @@ module sae_weight_maintenance
   logic           read_stage_valid;
   sae_word_addr_t read_stage_addr;
   payload_t       read_stage_payload;
+  payload_t       read_payload;
+  payload_t       write_payload;
+  payload_t       scrub_payload;
   logic           issue_payload_new;
   logic     [2:0] read_stage_upsets;
 
-  assign issue_payload_new = (read_grant && payload_of(
-      read_req
-  ) != read_stage_payload) || (write_grant && payload_of(
-      write_req
-  ) != read_stage_payload) || (scrub_grant && payload_of(
-      scrub_req
-  ) != read_stage_payload);
+  assign read_payload  = payload_of(read_req);
+  assign write_payload = payload_of(write_req);
+  assign scrub_payload = payload_of(scrub_req);
+
+  assign issue_payload_new = (read_grant && read_payload != read_stage_payload) ||
+                             (write_grant && write_payload != read_stage_payload) ||
+                             (scrub_grant && scrub_payload != read_stage_payload);
 
   sae_tmr_reg #(
       .T    (logic),
@@ -396,8 +397,15 @@ module sae_weight_maintenance
   // is valid
   logic              final_stage_valid;
   final_addr_t       final_stage_addr;
+  final_addr_t       final_addr_next;
   payload_t          final_stage_payload;
   logic        [2:0] final_stage_upsets;
+
+  assign final_addr_next = '{
+          addr: correct_stage.req.addr,
+          single_err: final_single,
+          double_err: final_double
+      };
 
   sae_tmr_reg #(
       .T    (logic),
@@ -415,12 +423,12 @@ module sae_weight_maintenance
       .T    (final_addr_t),
       .RESET(final_addr_t'(0))
   ) u_final_addr (
-      .clk(clk),
+      .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we(correct_stage_valid),
-      .d('{addr: correct_stage.req.addr, single_err: final_single, double_err: final_double}),
-      .q(final_stage_addr),
-      .upset(final_stage_upsets[1])
+      .we       (correct_stage_valid),
+      .d        (final_addr_next),
+      .q        (final_stage_addr),
+      .upset    (final_stage_upsets[1])
   );
 
   sae_tmr_reg #(

@@ -497,11 +497,12 @@ module sae_weight_store
   logic maint_writes;
   logic counter_writes;
 
-  assign array_writes = u_array_port.refresh_we || u_array_port.read_tag_we || u_array_port.forced_we ||
-                        u_array_port.result_tag_we || u_array_port.written_tag_we ||
-                        u_array_port.corr_we || u_array_port.ded_we || u_array_port.read_tag.active ||
-                        u_array_port.trail != '0 ||
-                        u_array_port.read_tag.used != '0 || u_array_port.wb_load != '0;
+  assign array_writes = u_array_port.refresh_we || u_array_port.read_tag_we ||
+                        u_array_port.forced_we || u_array_port.result_tag_we ||
+                        u_array_port.written_tag_we || u_array_port.corr_we ||
+                        u_array_port.ded_we || u_array_port.read_tag.active ||
+                        u_array_port.trail != '0 || u_array_port.read_tag.used != '0 ||
+                        u_array_port.wb_load != '0;
   assign maint_writes = u_maintenance.issue.valid || u_maintenance.read_stage.valid ||
                         u_maintenance.correct_stage.valid || u_maintenance.final_stage.valid ||
                         u_maintenance.staging_we || u_maintenance.history_we;
