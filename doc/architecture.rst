@@ -254,8 +254,9 @@ finish.
      - register file and the three event counters
      - a register access or a counted event
 
-Every gate in the table except the requantization root and the encoder's
-operand and read registers is a ``sae_unit_gate``.
+Every gate in the table except the requantization root, the encoder's
+operand and read registers and the weight store's bank and array-port gates
+is a ``sae_unit_gate``.
 It also opens on a copy mismatch of any triplicated register below it, for one
 more cycle after the mismatch, and while reset is asserted. The mismatch term
 keeps voter refresh and the upset counters working while a unit is idle. The
@@ -300,7 +301,7 @@ gates of a weight bank hang below one read gate of the bank, so in encoder
 mode the shadow bank's read gates see the clock only for scrub reads. A deskew word is written only
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
-Triplicated registers of three bits or more (343 of the 375 in the default
+Triplicated registers of three bits or more (348 of the 384 in the default
 build) sit behind one gate that clocks all three copies and opens on
 ``we || mismatch``. A quiet register draws no
 clock, and a copy that disagrees is rewritten in the next cycle as before.
@@ -343,7 +344,7 @@ trail bits keep the port busy for the two cycles after the last read.
    * - every unit
      - ``sae_tmr_reg`` of three bits or more, except the 29 that are
        written in every cycle
-     - 314
+     - 319
      - a write or a mismatch of the copies
    * - weight store
      - bank words
@@ -361,6 +362,10 @@ trail bits keep the port busy for the two cycles after the last read.
      - register-file read registers
      - 148
      - the file is read
+   * - weight store
+     - bank reads, and the weight and bias groups of the array port
+     - 4
+     - the bank is read, or a slice of the group was read in the cycle before
    * - weight store
      - array port weight and bias words, per slice
      - 40
@@ -448,7 +453,7 @@ trail bits keep the port busy for the two cycles after the last read.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,987
+     - 1,996
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or
