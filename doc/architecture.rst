@@ -230,9 +230,6 @@ finish.
    * - weight store
      - one read gate per bank, below the root
      - an array or maintenance read of that bank
-   * - weight store
-     - weight and bias groups of the array port, below the root
-     - a read of a weight (or bias) slice in the cycle before, or reset
    * - bypass
      - root
      - its clock enable, or a booked result (a flight entry, a deferred or
@@ -255,8 +252,8 @@ finish.
      - a register access or a counted event
 
 Every gate in the table except the requantization root, the encoder's
-operand and read registers and the weight store's bank and array-port gates
-is a ``sae_unit_gate``.
+operand and read registers and the weight store's bank gates is a
+``sae_unit_gate``.
 It also opens on a copy mismatch of any triplicated register below it, for one
 more cycle after the mismatch, and while reset is asserted. The mismatch term
 keeps voter refresh and the upset counters working while a unit is idle. The
@@ -318,10 +315,7 @@ main example. A zero operand keeps its operand register, and the weight and
 bias words in the weight store's array port are loaded only for the slices
 that an operand asked for. Refresh reads and the capture reads of slow
 control still read and correct their words, but they leave these registers
-alone, so the multipliers behind a zero operand do not toggle. The data and
-write-back registers of the weight slices hang below one gate that opens in
-the cycle after any weight slice was read, and those of the bias slices below
-another.
+alone, so the multipliers behind a zero operand do not toggle.
 
 The control registers of the weight store are split by how often their fields
 change, because a triplicated register clocks all of its copies whenever one
@@ -363,9 +357,9 @@ trail bits keep the port busy for the two cycles after the last read.
      - 148
      - the file is read
    * - weight store
-     - bank reads, and the weight and bias groups of the array port
-     - 4
-     - the bank is read, or a slice of the group was read in the cycle before
+     - bank reads
+     - 2
+     - the bank is read
    * - weight store
      - array port weight and bias words, per slice
      - 40
@@ -453,7 +447,7 @@ trail bits keep the port busy for the two cycles after the last read.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,996
+     - 1,994
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

@@ -186,8 +186,6 @@ module sae_weight_array_port
 
   typedef struct packed {
     logic              active;
-    logic              wt_active;
-    logic              bias_active;
     logic [SLICES-1:0] read;
     logic [SLICES-1:0] used;
     logic              wt_bank;
@@ -247,8 +245,6 @@ module sae_weight_array_port
 
   assign read_tag = '{
           active: read_state.wt_active || read_state.bias_active,
-          wt_active: read_state.wt_active,
-          bias_active: read_state.bias_active,
           read: read_state.used | forced,
           used: read_state.used,
           wt_bank: read_state.wt_bank,
@@ -282,25 +278,6 @@ module sae_weight_array_port
   assign slice_valid = read_tag.read;
   assign slice_ded   = err_double;
 
-  // Weight and bias groups. The data and write-back registers of a slice can
-  // only load in the cycle after the slice was read. Both gates also open in
-  // reset, as the unit gates do, so that a hold check of these registers
-  // started just before a reset is judged at an edge inside it.
-  logic weight_clk;
-  logic bias_clk;
-
-  sae_clock_gate u_gate_weight (
-      .clk (clk),
-      .en  (read_tag.wt_active || !rst_n),
-      .gclk(weight_clk)
-  );
-
-  sae_clock_gate u_gate_bias (
-      .clk (clk),
-      .en  (read_tag.bias_active || !rst_n),
-      .gclk(bias_clk)
-  );
-
   // Data to the array, clocked only for the slices that the operands asked
   // for. Forced refresh and capture reads leave these registers alone, so that
   // the multipliers behind a zero operand do not toggle.
@@ -308,7 +285,7 @@ module sae_weight_array_port
     sae_gated_reg #(
         .T(dataword_t)
     ) u_data (
-        .clk  (weight_clk),
+        .clk  (clk),
         .rst_n(rst_n),
         .en   (read_tag.used[s]),
         .d    (slice_data[s]),
@@ -320,7 +297,7 @@ module sae_weight_array_port
     sae_gated_reg #(
         .T(dataword_t)
     ) u_data (
-        .clk  (bias_clk),
+        .clk  (clk),
         .rst_n(rst_n),
         .en   (read_tag.used[WT_SLICES+l]),
         .d    (slice_data[WT_SLICES+l]),
@@ -390,7 +367,7 @@ module sae_weight_array_port
     sae_gated_reg #(
         .T(codeword_t)
     ) u_code (
-        .clk  ((s < WT_SLICES) ? weight_clk : bias_clk),
+        .clk  (clk),
         .rst_n(rst_n),
         .en   (wb_load[s]),
         .d    (corrected[s]),
@@ -585,13 +562,7 @@ module sae_weight_array_port
   assert property (@(posedge clk) disable iff (!rst_n)
     (read_tag_we || forced_we || result_tag_we || written_tag_we || corr_we || ded_we ||
      read_tag.used != '0 || wb_load != '0) |-> busy || array_on);
-  a_tree_weight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (read_tag.used[WT_SLICES-1:0] != '0 || wb_load[WT_SLICES-1:0] != '0) |-> read_tag.wt_active);
-  a_tree_bias :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (read_tag.used[SLICES-1:WT_SLICES] != '0 || wb_load[SLICES-1:WT_SLICES] != '0) |->
-    read_tag.bias_active);
+
   a_refresh_needs_array :
   assert property (@(posedge clk) disable iff (!rst_n) refresh_we |-> array_on);
 `endif
