@@ -254,6 +254,9 @@ finish.
    * - weight store
      - one write gate per bank, below the root
      - init, a write-back or a maintenance write to that bank
+   * - weight store
+     - one read gate per bank, below the root
+     - an array or maintenance read of that bank
    * - bypass
      - root
      - its clock enable, or a booked result (a flight entry, a deferred or
@@ -275,8 +278,9 @@ finish.
      - register file and the three event counters
      - a register access or a counted event
 
-Every gate in the table except the requantization root and the encoder's
-operand and read registers is a ``sae_unit_gate``.
+Every gate in the table except the requantization root, the encoder's
+operand and read registers and the weight store's bank gates is a
+``sae_unit_gate``.
 It also opens on a copy mismatch of any triplicated register below it, for one
 more cycle after the mismatch, and while reset is asserted. The mismatch term
 keeps voter refresh and the upset counters working while a unit is idle. The
@@ -301,8 +305,9 @@ Only what must see every cycle stays on the free clock:
 
 - the link receiver, which must keep lock, counters and window results of a
   disabled lane,
-- the scrub pacing counter of the weight store, whose request opens the
-  store's root,
+- the low four bits and due flag of the weight store's scrub pacing
+  counter, whose request opens the store's root. The upper bits change at
+  most once in 16 cycles and have a gate of their own,
 - the encoder's period counter and crossing registers,
 - the schedule of the timing unit (phase, BX, sequence, orbit, commands,
   pulses, swap and events), which advances in every cycle,
@@ -315,10 +320,12 @@ Only what must see every cycle stays on the free clock:
 The second level is storage. A word of a ``sae_regfile`` is clocked only when
 it is written, and the read register of the file only when it is read
 (``rd_en``). A weight word therefore sees a clock edge only at initialization,
-at the write-back of a corrected word and at a slow-control write. A deskew word is written only
+at the write-back of a corrected word and at a slow-control write. The 40 read
+gates of a weight bank hang below one read gate of the bank, so in encoder
+mode the shadow bank's read gates see the clock only for scrub reads. A deskew word is written only
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
-Triplicated registers of three bits or more (343 of the 375 in the default
+Triplicated registers of three bits or more (348 of the 384 in the default
 build) sit behind one gate that clocks all three copies and opens on
 ``we || mismatch``. A quiet register draws no
 clock, and a copy that disagrees is rewritten in the next cycle as before.
@@ -337,6 +344,17 @@ that an operand asked for. Refresh reads and the capture reads of slow
 control still read and correct their words, but they leave these registers
 alone, so the multipliers behind a zero operand do not toggle.
 
+The control registers of the weight store are split by how often their fields
+change, because a triplicated register clocks all of its copies whenever one
+field changes. A maintenance stage clears only its valid bit after an
+operation. It keeps the word address in a small register and reloads the rest
+of the request (operation, queue entry, half, data and strobes) only when it
+differs, which it never does from one scrub to the next. In the array port the
+mask of forced reads has a register of its own, because refresh and capture
+reads are rare. The result and written tags load their bank and word fields
+only together with an error flag, so without errors they stay still, and two
+trail bits keep the port busy for the two cycles after the last read.
+
 .. list-table:: Gated groups of the default build (64 channels, latent 16)
    :header-rows: 1
 
@@ -347,7 +365,7 @@ alone, so the multipliers behind a zero operand do not toggle.
    * - every unit
      - ``sae_tmr_reg`` of three bits or more, except the 29 that are
        written in every cycle
-     - 314
+     - 319
      - a write or a mismatch of the copies
    * - weight store
      - bank words
@@ -365,6 +383,10 @@ alone, so the multipliers behind a zero operand do not toggle.
      - register-file read registers
      - 148
      - the file is read
+   * - weight store
+     - bank reads
+     - 2
+     - the bank is read
    * - weight store
      - array port weight and bias words, per slice
      - 40
@@ -452,7 +474,7 @@ alone, so the multipliers behind a zero operand do not toggle.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,987
+     - 1,994
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or
