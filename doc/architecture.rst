@@ -310,6 +310,15 @@ that an operand asked for. Refresh reads and the capture reads of slow
 control still read and correct their words, but they leave these registers
 alone, so the multipliers behind a zero operand do not toggle.
 
+The array columns are gated below the column level as well. In layer one
+every column sees the same rows, and at low occupancy a cycle usually has one
+nonzero row at most. The column gate opens for any activity in the column and
+clocks only the activity flags. Below it, each of the four pair sums has a gate
+that opens when one of its two rows is nonzero, and the accumulator has one
+that opens on a load. A cycle in which only row 5 is nonzero clocks the pair
+register of rows 4 and 5 in every column, and the accumulators one cycle
+later, while the other three pair registers stay shut.
+
 .. list-table:: Gated groups of the default build (64 channels, latent 16)
    :header-rows: 1
 
@@ -380,9 +389,18 @@ alone, so the multipliers behind a zero operand do not toggle.
      - 2
      - a flag changes
    * - encoder
-     - columns (adder tree, activity flags, accumulator)
+     - columns (activity flags), the parent of the next two groups
      - 32
      - an operand, a partial sum or an accumulator load is in the column
+   * - encoder
+     - column pair sums, per pair of rows
+     - 128
+     - either row of the pair has a nonzero operand at the multiply stage
+   * - encoder
+     - column accumulators
+     - 32
+     - the accumulator loads (a product in the pair stage, or the first
+       operation of a layer)
    * - encoder
      - hidden buffer, per beat
      - 8
@@ -425,7 +443,7 @@ alone, so the multipliers behind a zero operand do not toggle.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,987
+     - 2,147
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

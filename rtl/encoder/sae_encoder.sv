@@ -204,6 +204,17 @@ module sae_encoder
     assert property (@(posedge clk) disable iff (!rst_n)
       u_array.g_col[j].u_column.data_en |-> u_array.tree_en);
 
+    a_acc_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_array.g_col[j].u_column.acc_load |-> u_array.g_col[j].u_column.data_en);
+
+    for (genvar p = 0; p < ROWS / 2; p++) begin : g_pair_check
+      a_pair_column :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        u_array.g_col[j].u_column.u_tree.g_pair[p].u_pair_gate.en
+        |-> u_array.g_col[j].u_column.data_en);
+    end
+
     a_closed_tree_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       clk_en && !u_array.g_col[j].u_column.data_en

@@ -62,11 +62,18 @@ module sae_encoder_column
   // operation of each layer, and an operation without products keeps it.
   logic signed [ACC_W-1:0] acc_q;
   logic signed [ACC_W-1:0] base;
+  logic                    acc_clk;
 
   assign base     = acc_first ? '0 : acc_q;
   assign acc_load = clk_en && acc_valid && (acc_first || tree_busy);
 
-  always_ff @(posedge data_clk) begin
+  sae_clock_gate u_acc_gate (
+      .clk (data_clk),
+      .en  (acc_load),
+      .gclk(acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
     if (acc_load) begin
       acc_q <= base + ACC_W'(pair[0]) + ACC_W'(pair[1]) + ACC_W'(pair[2]) + ACC_W'(pair[3]);
     end

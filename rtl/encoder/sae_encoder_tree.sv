@@ -23,11 +23,12 @@ module sae_encoder_tree
   end
 
   // Pair sums
-  logic signed [PAIR_W-1:0] pair_q        [PAIRS];
-  logic        [ PAIRS-1:0] pair_active_q;
+  logic [PAIRS-1:0] pair_active_q;
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    logic pair_active;
+    logic                     pair_active;
+    logic                     pair_clk;
+    logic signed [PAIR_W-1:0] sum_q;
 
     assign pair_active = active[2*p] || active[2*p+1];
 
@@ -36,13 +37,21 @@ module sae_encoder_tree
       else if (clk_en) pair_active_q[p] <= pair_active;
     end
 
-    always_ff @(posedge data_clk) begin
+    // At low occupancy a single row is usually active, so each pair sum has
+    // its own gate below the column gate
+    sae_clock_gate u_pair_gate (
+        .clk (data_clk),
+        .en  (clk_en && pair_active),
+        .gclk(pair_clk)
+    );
+
+    always_ff @(posedge pair_clk) begin
       if (clk_en && pair_active) begin
-        pair_q[p] <= PAIR_W'(gated[2*p]) + PAIR_W'(gated[2*p+1]);
+        sum_q <= PAIR_W'(gated[2*p]) + PAIR_W'(gated[2*p+1]);
       end
     end
 
-    assign pair[p] = pair_active_q[p] ? pair_q[p] : '0;
+    assign pair[p] = pair_active_q[p] ? sum_q : '0;
   end
 
   assign busy = |pair_active_q;
