@@ -310,14 +310,14 @@ that an operand asked for. Refresh reads and the capture reads of slow
 control still read and correct their words, but they leave these registers
 alone, so the multipliers behind a zero operand do not toggle.
 
-The array columns are gated below the column level as well. In layer one
-every column sees the same rows, and at low occupancy a cycle usually has one
-nonzero row at most. The column gate opens for any activity in the column and
-clocks only the activity flags. Below it, each of the four pair sums has a gate
-that opens when one of its two rows is nonzero, and the accumulator has one
-that opens on a load. A cycle in which only row 5 is nonzero clocks the pair
-register of rows 4 and 5 in every column, and the accumulators one cycle
-later, while the other three pair registers stay shut.
+The array columns are gated by rows as well. In layer one every column sees
+the same rows, and at low occupancy a cycle usually has one nonzero row at
+most. Below the tree gate, each group of eight columns has one gate for each
+pair of rows, which clocks the sums of that pair in the eight columns, and one
+gate for its accumulators. A cycle in which only row 5 is nonzero clocks the
+pair registers of rows 4 and 5 in every column, and the accumulators one cycle
+later, while the other three pair registers stay shut. The pair activity flags
+run on the tree clock.
 
 .. list-table:: Gated groups of the default build (64 channels, latent 16)
    :header-rows: 1
@@ -389,18 +389,14 @@ later, while the other three pair registers stay shut.
      - 2
      - a flag changes
    * - encoder
-     - columns (activity flags), the parent of the next two groups
-     - 32
-     - an operand, a partial sum or an accumulator load is in the column
-   * - encoder
-     - column pair sums, per pair of rows
-     - 128
+     - column pair sums, per column group and pair of rows
+     - 16
      - either row of the pair has a nonzero operand at the multiply stage
    * - encoder
-     - column accumulators
-     - 32
-     - the accumulator loads (a product in the pair stage, or the first
-       operation of a layer)
+     - column accumulators, per column group
+     - 4
+     - a column of the group loads its accumulator (a product in the pair
+       stage, or the first operation of a layer)
    * - encoder
      - hidden buffer, per beat
      - 8
@@ -443,7 +439,7 @@ later, while the other three pair registers stay shut.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 2,147
+     - 1,975
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

@@ -7,6 +7,8 @@ module sae_encoder_column
     parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
 ) (
     input  logic                                clk,
+    input  logic [       ROWS/2-1:0]            pair_clk,
+    input  logic                                acc_clk,
     input  logic                                rst_n,
     input  logic                                clk_en,
     input  logic [         ROWS-1:0][ACT_W-1:0] operand,
@@ -31,23 +33,12 @@ module sae_encoder_column
   logic signed [PAIR_W-1:0] pair      [PAIRS];
   logic                     tree_busy;
   logic                     acc_load;
-  logic                     data_en;
-  logic                     data_clk;
-
-  // The column is clocked only while an operand or a pair sum is in it, or
-  // while a layer starts
-  assign data_en = clk_en && (|active || tree_busy || acc_load);
 
   assign held = tree_busy;
 
-  sae_clock_gate u_gate (
-      .clk (clk),
-      .en  (data_en),
-      .gclk(data_clk)
-  );
-
   sae_encoder_tree u_tree (
-      .data_clk(data_clk),
+      .clk     (clk),
+      .pair_clk(pair_clk),
       .rst_n   (rst_n),
       .clk_en  (clk_en),
       .product (product),
@@ -62,16 +53,9 @@ module sae_encoder_column
   // operation of each layer, and an operation without products keeps it.
   logic signed [ACC_W-1:0] acc_q;
   logic signed [ACC_W-1:0] base;
-  logic                    acc_clk;
 
   assign base     = acc_first ? '0 : acc_q;
   assign acc_load = clk_en && acc_valid && (acc_first || tree_busy);
-
-  sae_clock_gate u_acc_gate (
-      .clk (data_clk),
-      .en  (acc_load),
-      .gclk(acc_clk)
-  );
 
   always_ff @(posedge acc_clk) begin
     if (acc_load) begin

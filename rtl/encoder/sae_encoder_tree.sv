@@ -4,7 +4,8 @@ module sae_encoder_tree
   import sae_pkg::*;
   import sae_encoder_pkg::*;
 (
-    input  logic                                 data_clk,
+    input  logic                                 clk,
+    input  logic        [ROWS/2-1:0]             pair_clk,
     input  logic                                 rst_n,
     input  logic                                 clk_en,
     input  logic        [  ROWS-1:0][PROD_W-1:0] product,
@@ -27,25 +28,16 @@ module sae_encoder_tree
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
     logic                     pair_active;
-    logic                     pair_clk;
     logic signed [PAIR_W-1:0] sum_q;
 
     assign pair_active = active[2*p] || active[2*p+1];
 
-    always_ff @(posedge data_clk or negedge rst_n) begin
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) pair_active_q[p] <= 1'b0;
       else if (clk_en) pair_active_q[p] <= pair_active;
     end
 
-    // At low occupancy a single row is usually active, so each pair sum has
-    // its own gate below the column gate
-    sae_clock_gate u_pair_gate (
-        .clk (data_clk),
-        .en  (clk_en && pair_active),
-        .gclk(pair_clk)
-    );
-
-    always_ff @(posedge pair_clk) begin
+    always_ff @(posedge pair_clk[p]) begin
       if (clk_en && pair_active) begin
         sum_q <= PAIR_W'(gated[2*p]) + PAIR_W'(gated[2*p+1]);
       end
