@@ -312,12 +312,11 @@ alone, so the multipliers behind a zero operand do not toggle.
 
 The array columns are gated by rows as well. In layer one every column sees
 the same rows, and at low occupancy a cycle usually has one nonzero row at
-most. Below the tree gate, each group of eight columns has one gate for each
-pair of rows, which clocks the sums of that pair in the eight columns, and one
-gate for its accumulators. A cycle in which only row 5 is nonzero clocks the
-pair registers of rows 4 and 5 in every column, and the accumulators one cycle
-later, while the other three pair registers stay shut. The pair activity flags
-run on the tree clock.
+most. In each column, each of the four pair sums has a gate that opens when
+one of its two rows is nonzero, and the accumulator has one that opens on a
+load. A cycle in which only row 5 is nonzero clocks the pair register of rows
+4 and 5 in every column, and the accumulators one cycle later, while the other
+three pair registers stay shut. The pair activity flags run on the tree clock.
 
 .. list-table:: Gated groups of the default build (64 channels, latent 16)
    :header-rows: 1
@@ -389,14 +388,14 @@ run on the tree clock.
      - 2
      - a flag changes
    * - encoder
-     - column pair sums, per column group and pair of rows
-     - 16
+     - column pair sums, per pair of rows
+     - 128
      - either row of the pair has a nonzero operand at the multiply stage
    * - encoder
-     - column accumulators, per column group
-     - 4
-     - a column of the group loads its accumulator (a product in the pair
-       stage, or the first operation of a layer)
+     - column accumulators
+     - 32
+     - the accumulator loads (a product in the pair stage, or the first
+       operation of a layer)
    * - encoder
      - hidden buffer, per beat
      - 8
@@ -439,7 +438,7 @@ run on the tree clock.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,975
+     - 2,115
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

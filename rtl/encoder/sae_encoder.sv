@@ -199,24 +199,15 @@ module sae_encoder
   a_tree_array :
   assert property (@(posedge clk) disable iff (!rst_n) u_array.tree_en |-> unit_en);
 
-  a_pair_tree :
-  assert property (@(posedge clk) disable iff (!rst_n) u_array.pair_en != '0 |-> u_array.tree_en);
-
-  a_acc_tree :
-  assert property (@(posedge clk) disable iff (!rst_n) u_array.acc_en != '0 |-> u_array.tree_en);
-
   for (genvar j = 0; j < COLS; j++) begin : g_column_check
-    localparam int unsigned GROUP = j / 8;
-
-    a_acc_group :
+    a_acc_tree :
     assert property (@(posedge clk) disable iff (!rst_n)
-      u_array.g_col[j].u_column.acc_load |-> u_array.acc_en[GROUP]);
+      u_array.g_col[j].u_column.acc_load |-> u_array.tree_en);
 
     for (genvar p = 0; p < ROWS / 2; p++) begin : g_pair_check
-      a_pair_group :
+      a_pair_tree :
       assert property (@(posedge clk) disable iff (!rst_n)
-        clk_en && u_array.g_col[j].u_column.u_tree.g_pair[p].pair_active
-        |-> u_array.pair_en[GROUP][p]);
+        u_array.g_col[j].u_column.u_tree.g_pair[p].u_pair_gate.en |-> u_array.tree_en);
     end
 
     a_closed_tree_idle :

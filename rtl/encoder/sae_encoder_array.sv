@@ -1,8 +1,8 @@
 // The 8 x 32 MAC array. Operands meet their weight words here two cycles after
 // the read, and each column multiplies, adds its rows in pairs and then adds
-// the four pair sums into its accumulator. Products of a zero operand, and of
-// layer-two columns past the latent count, enter the trees as zero. Below the
-// tree gate, each column group clocks a pair sum only for its own two rows.
+// the four pair sums into its accumulator. Products of a zero operand, and of layer-two columns past
+// the latent count, enter the trees as zero. The trees and accumulators sit
+// behind one gate that stays open while any tree stage holds a nonzero product.
 module sae_encoder_array
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -164,45 +164,6 @@ module sae_encoder_array
       .gclk(tree_clk)
   );
 
-  // Pair and accumulator clocks of each column group
-  // The columns of a group see the same rows, so one gate per pair of rows
-  // and one for the accumulators serve all eight. A group whose columns all
-  // sit out layer two keeps its pair gates shut there.
-  logic [GROUPS-1:0][ROWS/2-1:0] pair_en;
-  logic [GROUPS-1:0][ROWS/2-1:0] pair_clk;
-  logic [GROUPS-1:0]             acc_en;
-  logic [GROUPS-1:0]             acc_clk;
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group_clk
-    localparam logic USED2 = group_used(g, CFG.n_latent);
-
-    logic [ROWS-1:0] group_active;
-
-    if (USED2) begin : g_used
-      assign group_active = nonzero_q[g];
-    end else begin : g_unused
-      assign group_active = mul_tag.layer2 ? '0 : nonzero_q[g];
-    end
-
-    for (genvar p = 0; p < ROWS / 2; p++) begin : g_pair
-      assign pair_en[g][p] = clk_en && (group_active[2*p] || group_active[2*p+1]);
-
-      sae_clock_gate u_pair_gate (
-          .clk (tree_clk),
-          .en  (pair_en[g][p]),
-          .gclk(pair_clk[g][p])
-      );
-    end
-
-    assign acc_en[g] = clk_en && pair_tag.valid && (pair_tag.first || |column_held[8*g+:8]);
-
-    sae_clock_gate u_acc_gate (
-        .clk (tree_clk),
-        .en  (acc_en[g]),
-        .gclk(acc_clk[g])
-    );
-  end
-
   // Columns
   for (genvar j = 0; j < COLS; j++) begin : g_col
     localparam int unsigned GROUP = j / 8;
@@ -227,8 +188,6 @@ module sae_encoder_array
         .CFG(CFG)
     ) u_column (
         .clk      (tree_clk),
-        .pair_clk (pair_clk[GROUP]),
-        .acc_clk  (acc_clk[GROUP]),
         .rst_n    (rst_n),
         .clk_en   (clk_en),
         .operand  (operand_q[GROUP]),

@@ -7,8 +7,6 @@ module sae_encoder_column
     parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
 ) (
     input  logic                                clk,
-    input  logic [       ROWS/2-1:0]            pair_clk,
-    input  logic                                acc_clk,
     input  logic                                rst_n,
     input  logic                                clk_en,
     input  logic [         ROWS-1:0][ACT_W-1:0] operand,
@@ -37,14 +35,13 @@ module sae_encoder_column
   assign held = tree_busy;
 
   sae_encoder_tree u_tree (
-      .clk     (clk),
-      .pair_clk(pair_clk),
-      .rst_n   (rst_n),
-      .clk_en  (clk_en),
-      .product (product),
-      .active  (active),
-      .pair    (pair),
-      .busy    (tree_busy)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clk_en (clk_en),
+      .product(product),
+      .active (active),
+      .pair   (pair),
+      .busy   (tree_busy)
   );
 
   // Accumulator
@@ -53,9 +50,16 @@ module sae_encoder_column
   // operation of each layer, and an operation without products keeps it.
   logic signed [ACC_W-1:0] acc_q;
   logic signed [ACC_W-1:0] base;
+  logic                    acc_clk;
 
   assign base     = acc_first ? '0 : acc_q;
   assign acc_load = clk_en && acc_valid && (acc_first || tree_busy);
+
+  sae_clock_gate u_acc_gate (
+      .clk (clk),
+      .en  (acc_load),
+      .gclk(acc_clk)
+  );
 
   always_ff @(posedge acc_clk) begin
     if (acc_load) begin

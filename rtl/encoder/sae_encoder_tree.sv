@@ -5,12 +5,11 @@ module sae_encoder_tree
   import sae_encoder_pkg::*;
 (
     input  logic                                 clk,
-    input  logic        [ROWS/2-1:0]             pair_clk,
     input  logic                                 rst_n,
     input  logic                                 clk_en,
     input  logic        [  ROWS-1:0][PROD_W-1:0] product,
     input  logic        [  ROWS-1:0]             active,
-    output logic signed [PAIR_W-1:0]             pair    [ROWS/2],
+    output logic signed [PAIR_W-1:0]             pair   [ROWS/2],
     output logic                                 busy
 );
 
@@ -28,6 +27,7 @@ module sae_encoder_tree
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
     logic                     pair_active;
+    logic                     pair_clk;
     logic signed [PAIR_W-1:0] sum_q;
 
     assign pair_active = active[2*p] || active[2*p+1];
@@ -37,7 +37,15 @@ module sae_encoder_tree
       else if (clk_en) pair_active_q[p] <= pair_active;
     end
 
-    always_ff @(posedge pair_clk[p]) begin
+    // At low occupancy a cycle usually has one nonzero row, so each pair sum
+    // has its own gate
+    sae_clock_gate u_pair_gate (
+        .clk (clk),
+        .en  (clk_en && pair_active),
+        .gclk(pair_clk)
+    );
+
+    always_ff @(posedge pair_clk) begin
       if (clk_en && pair_active) begin
         sum_q <= PAIR_W'(gated[2*p]) + PAIR_W'(gated[2*p+1]);
       end
