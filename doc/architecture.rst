@@ -355,6 +355,14 @@ reads are rare. The result and written tags load their bank and word fields
 only together with an error flag, so without errors they stay still, and two
 trail bits keep the port busy for the two cycles after the last read.
 
+The array columns are gated by rows as well. In layer one every column sees
+the same rows, and at low occupancy a cycle usually has one nonzero row at
+most. In each column, each of the four pair sums has a gate that opens when
+one of its two rows is nonzero, and the accumulator has one that opens on a
+load. A cycle in which only row 5 is nonzero clocks the pair register of rows
+4 and 5 in every column, and the accumulators one cycle later, while the other
+three pair registers stay shut. The pair activity flags run on the tree clock.
+
 .. list-table:: Gated groups of the default build (64 channels, latent 16)
    :header-rows: 1
 
@@ -429,9 +437,14 @@ trail bits keep the port busy for the two cycles after the last read.
      - 2
      - a flag changes
    * - encoder
-     - columns (adder tree, activity flags, accumulator)
+     - column pair sums, per pair of rows
+     - 128
+     - either row of the pair has a nonzero operand at the multiply stage
+   * - encoder
+     - column accumulators
      - 32
-     - an operand, a partial sum or an accumulator load is in the column
+     - the accumulator loads (a product in the pair stage, or the first
+       operation of a layer)
    * - encoder
      - hidden buffer, per beat
      - 8
@@ -474,7 +487,7 @@ trail bits keep the port busy for the two cycles after the last read.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,994
+     - 2,122
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

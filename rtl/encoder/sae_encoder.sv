@@ -200,13 +200,19 @@ module sae_encoder
   assert property (@(posedge clk) disable iff (!rst_n) u_array.tree_en |-> unit_en);
 
   for (genvar j = 0; j < COLS; j++) begin : g_column_check
-    a_tree_column :
+    a_acc_tree :
     assert property (@(posedge clk) disable iff (!rst_n)
-      u_array.g_col[j].u_column.data_en |-> u_array.tree_en);
+      u_array.g_col[j].u_column.acc_load |-> u_array.tree_en);
+
+    for (genvar p = 0; p < ROWS / 2; p++) begin : g_pair_check
+      a_pair_tree :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        u_array.g_col[j].u_column.u_tree.g_pair[p].u_pair_gate.en |-> u_array.tree_en);
+    end
 
     a_closed_tree_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-      clk_en && !u_array.g_col[j].u_column.data_en
+      clk_en && !u_array.tree_en
       |-> !u_array.g_col[j].u_column.tree_busy && u_array.g_col[j].active == '0);
 
     // A nonzero product is added into the accumulator in the next enabled
