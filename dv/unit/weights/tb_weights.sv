@@ -31,6 +31,10 @@ module tb_weights #(
   localparam int NWORDS        = WEIGHT_SLICES * WEIGHT_WORDS + BIAS_SLICES * BIAS_WORDS;
   localparam int SCRUB_RESET   = 2;
 
+  // Swap release and the old crossings each read class can still start after swap_go
+  localparam int DRAIN_CYCLES = 59;
+  localparam int OLD_WINDOW[4] = '{1, 3, 2, 4};
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -63,6 +67,7 @@ module tb_weights #(
   logic                                       swap_cutoff = 1'b0;
   logic                                       swap_go = 1'b0;
   seq_t                                       swap_seq = '0;
+  logic                                       full_cycle = 1'b1;  // no schedule moves here
   logic                                       init_done;
   logic                                       active_bank;
   logic                                       upset;
@@ -100,6 +105,7 @@ module tb_weights #(
       .swap_go     (swap_go),
       .swap_seq    (swap_seq),
       .swap_armed  (1'b0),
+      .full_cycle  (full_cycle),
       .init_done   (init_done),
       .status_bank (active_bank),
       .upset       (upset)
@@ -273,16 +279,18 @@ module tb_weights #(
 
   // Crossing c reads layer one in cycles F..F+7 of its period (F = start + 10c),
   // layer two of c-2 in F+8 and F+9, layer-one bias of c-1 in F+2..F+5 and
-  // layer-two bias of c-3 in F+6 and F+7.
+  // layer-two bias of c-3 in F+6 and F+7. The schedule period that carries seq c
+  // ends at phase 9 in cycle F-9, and the periods follow without gaps.
   int   sched_start;
   int   en_density = 50;
   bit   repeat_bias = 1;
   int   swap_go_cyc = 0;
   logic class_bank                                                     [4];
-  int   swap_state;  // 0 idle, 1 after cutoff, 2 switching, 3 draining
+  int   swap_state;  // 0 idle, 1 after cutoff, 2 switching until the release
   int   swap_crossing = -1;
+  int   last_old_crossing;
   seq_t model_swap_seq;
-  int   l2b_switch_cyc = -1000;
+  int   drain_count;
   int   crossing_count;  // layer-one first reads since reset
   int   refresh_crossing = -1;
   int   array_reads                                                    [2] [SLICES][WEIGHT_WORDS];
@@ -308,14 +316,28 @@ module tb_weights #(
   // Classes: 0 layer-one weights, 1 layer-two weights, 2 layer-one bias, 3 layer-two bias
   logic swap_new_bank;
 
+  function automatic int schedule_seq(int cycle);
+    return (cycle - sched_start + 18) / 10;
+  endfunction
+
+  // A class moves at its first read of a crossing outside its window of old ones
   task automatic switch_class(int cls, bit first, seq_t seq);
-    if (swap_state == 2 && cyc > swap_go_cyc && class_bank[cls] != swap_new_bank &&
-        (!array_en_next || (first && seq == model_swap_seq))) begin
+    seq_t distance;
+    distance = seq - model_swap_seq;
+    if (swap_state == 2 && cyc > swap_go_cyc && class_bank[cls] != swap_new_bank && first &&
+        int'(distance) < 8 - OLD_WINDOW[cls]) begin
       class_bank[cls] = swap_new_bank;
-      if (cls == 3) begin
-        l2b_switch_cyc = cyc;
-        swap_state     = 3;
-      end
+    end
+  endtask
+
+  // During a swap the class bank of a read is the bank of its crossing
+  task automatic check_crossing_bank(int cls, int crossing);
+    logic expected;
+    if (swap_state == 0 || crossing < 0) return;
+    expected = (crossing > last_old_crossing) ? swap_new_bank : !swap_new_bank;
+    if (class_bank[cls] != expected) begin
+      fail($sformatf("model reads crossing %0d of class %0d from bank %0d", crossing, cls,
+                     class_bank[cls]));
     end
   endtask
 
@@ -387,9 +409,8 @@ module tb_weights #(
     // Class banks, with the switch of this cycle
     switch_class(wt.layer2 ? 1 : 0, wt.first, wt.seq);
     switch_class(bias.layer2 ? 3 : 2, bias.first, bias.seq);
-    if (swap_state == 2 && !array_en_next) begin
-      for (int k = 0; k < 4; k++) switch_class(k, 1'b0, '0);
-    end
+    check_crossing_bank(wt.layer2 ? 1 : 0, wt_crossing);
+    check_crossing_bank(bias.layer2 ? 3 : 2, bias_crossing);
 
     // Refresh: every 64th crossing reads all its mapped words
     wt_force   = '0;
@@ -458,16 +479,29 @@ module tb_weights #(
     int cutoff_cyc;
     swap_cutoff <= 1'b0;
     swap_go     <= 1'b0;
+    swap_seq    <= seq_t'(schedule_seq(cyc));
+
+    // Release after D, the 59th full-period cycle after the cutoff
+    if (swap_state != 0) begin
+      if (drain_count == DRAIN_CYCLES) begin
+        for (int k = 0; k < 4; k++) class_bank[k] = swap_new_bank;
+        swap_state = 0;
+      end else if (full_cycle) begin
+        drain_count++;
+      end
+    end
+
     if (swap_crossing < 0) return;
     cutoff_cyc = sched_start + 10 * swap_crossing - 9;
     if (cyc == cutoff_cyc) begin
       swap_cutoff <= 1'b1;
-      swap_state    = 1;
-      swap_new_bank = !class_bank[0];
+      swap_state        = 1;
+      swap_new_bank     = !class_bank[0];
+      last_old_crossing = swap_crossing;
+      drain_count       = 0;
     end
     if (cyc == cutoff_cyc + 10) begin
-      swap_go  <= 1'b1;
-      swap_seq <= seq_t'(swap_crossing + 1);
+      swap_go <= 1'b1;
       model_swap_seq = seq_t'(swap_crossing + 1);
       swap_state     = 2;
       swap_go_cyc    = cyc;
@@ -815,9 +849,6 @@ module tb_weights #(
       drive_swap();
       apply_inject();
       drive_array();
-      // The store keeps the old bank draining for four cycles after the
-      // layer-two bias class moved
-      if (swap_state == 3 && cyc >= l2b_switch_cyc + 5) swap_state = 0;
       if (cyc > MAX_CYC) begin
         $display("RESULT: FAIL");
         $fatal(1, "cycle watchdog");
@@ -1036,6 +1067,7 @@ module tb_weights #(
   logic [31:0] value;
   int          b_act;
   int          b_sh;
+  int          cutoff;
 
   initial begin
     if (!$value$plusargs("en=%d", en_density)) en_density = 50;
@@ -1126,12 +1158,14 @@ module tb_weights #(
     sc_write(16'h2004, 32'h2, 4'h3);
     wait_idle();
 
-    // Swap with a shadow write the cycle before the cutoff and one at the cutoff
+    // Swap with a shadow write the cycle before the cutoff and one at the cutoff,
+    // and old-bank writes at the release and the cycle after it
     b_sh = !class_bank[0];
     swap_crossing = (cyc - sched_start) / 10 + 6;
-    wait (cyc == sched_start + 10 * swap_crossing - 9 - 2);
+    cutoff = sched_start + 10 * swap_crossing - 9;
+    wait (cyc == cutoff - 2);
     sc_write(bank_addr(b_sh, 12, 3, 1), 32'hFEED_BEEF, 4'hF);
-    wait (cyc == sched_start + 10 * swap_crossing - 9 - 1);
+    wait (cyc == cutoff - 1);
     sc_write(bank_addr(b_sh, 13, 3, 1), 32'hDEAD_BEEF, 4'hF);
     sc_read(bank_addr(!b_sh, 2, 1, 0));
     sc_read(bank_addr(!b_sh, 2, 9, 1));
@@ -1141,6 +1175,9 @@ module tb_weights #(
     sc_read(bank_addr(b_sh, 4, 8, 0));
     wait_cycles(10);
     sc_read(bank_addr(!b_sh, 3, 1, 1));
+    wait (cyc == cutoff + DRAIN_CYCLES - 1);
+    sc_write(bank_addr(!b_sh, 14, 3, 0), 32'h0123_4567, 4'hF);
+    sc_write(bank_addr(!b_sh, 15, 3, 0), 32'h89AB_CDEF, 4'hF);
     wait_idle();
     wait_cycles(100);
     if (active_bank !== b_sh[0]) fail("active bank after swap");
@@ -1165,7 +1202,7 @@ module tb_weights #(
     array_en_req = 0;
     wait_idle();
 
-    // Bypass: the scrubber covers both banks, and a swap happens at once
+    // Bypass: the scrubber covers both banks, and a swap moves every class at the release
     sc_random = 1;
     b_act = class_bank[0];
     swap_crossing = (cyc - sched_start) / 10 + 10;
