@@ -218,8 +218,7 @@ finish.
      - its clock enable, or the pipeline gate below it
    * - requantization
      - pipeline, below the root
-     - any tag or lane live flag, an incoming beat, or a change of the weight
-       flags
+     - any tag, an incoming beat, or a change of the weight flags
    * - weight store
      - root
      - the encoder enable, init, a swap, array-port or maintenance work in
@@ -392,9 +391,13 @@ alone, so the multipliers behind a zero operand do not toggle.
      - 2
      - the layer's final sums arrive
    * - requantization
-     - lanes
-     - 8
-     - a live value is in the lane
+     - stages (two accumulator delays, live flags and output), all lanes
+     - 6
+     - a beat with at least one used lane enters the stage
+   * - requantization
+     - multiplier operands, partial products and product, per lane
+     - 24
+     - the lane's value in the stage is live
    * - trigger
      - square, sum, hold and result stages
      - 4
@@ -425,7 +428,7 @@ alone, so the multipliers behind a zero operand do not toggle.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 1,987
+     - 2,009
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or
@@ -434,6 +437,17 @@ clock for it, and its layer one loads no array operand and asks for no weight
 word. The deskew slots still record the zero flags, the quantizer stages still
 step through the crossing, and its layer two still runs on the hidden values
 that the biases give.
+
+Requantization shows why the gates follow the stages rather than the lanes.
+The encoder sends six acc beats back to back in every period, and the biases
+make nearly every sum nonzero, so a gate per lane that covered the whole
+pipeline would be open in every cycle. Instead each of the six stages has
+one gate for all lanes, opened as a beat enters it, so each stage sees six
+edges per period. A value is live when it is nonzero after ReLU and its
+multiplier is nonzero. Only live values go through the three multiply stages,
+and these stages have a second gate per lane below the stage gate. The live
+flags are loaded as a beat enters a stage and are read only while the stage
+holds a beat, so they are never cleared and keep no gate open.
 
 A few groups stay on the free clock. The link receiver's input registers and
 running CRC take a lane word in every cycle whatever the occupancy. The

@@ -61,15 +61,14 @@ module sae_requant
 
   // Unit and pipeline clocks
   // The encoder clock enable stays high for the whole of encoder mode, so the
-  // root alone would clock every lane gate in every cycle. We add a second gate
-  // under it that opens only while a beat, a live value or a weight flag is
-  // in the pipeline.
-  logic             unit_en;
-  logic             unit_clk;
-  logic             pipe_en;
-  logic             pipe_clk;
-  logic [LANES-1:0] lane_live;
-  logic             ded_change;
+  // root alone would clock every stage gate in every cycle. We add a second
+  // gate under it that opens only while a beat or a weight flag is in the
+  // pipeline.
+  logic unit_en;
+  logic unit_clk;
+  logic pipe_en;
+  logic pipe_clk;
+  logic ded_change;
 
   // Every triplicated register of the unit is a tag under the pipeline gate,
   // so that gate carries the mismatch hold. Its hold flop runs on the unit
@@ -85,7 +84,7 @@ module sae_requant
   sae_unit_gate u_pipe_gate (
       .clk   (unit_clk),
       .rst_n (rst_n),
-      .active(|tag_valid || |lane_live || ded_change),
+      .active(|tag_valid || ded_change),
       .upset (|tag_upset),
       .en    (pipe_en),
       .gclk  (pipe_clk)
@@ -155,6 +154,47 @@ module sae_requant
       .q    (ded_q)
   );
 
+  // Stage clocks
+  // Each stage has one gate for all lanes that opens as a beat enters it, so
+  // a stage sees one edge per beat instead of the whole pipeline's span.
+  // The multiply stages add a gate per lane below that, because a value that
+  // ReLU or a zero multiplier clears skips them.
+  logic [STAGES:1] stage_en;
+  logic [STAGES:1] stage_clk;
+
+  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+    assign stage_en[s] = clk_en && |used[s-1];
+
+    sae_clock_gate u_gate (
+        .clk (pipe_clk),
+        .en  (stage_en[s]),
+        .gclk(stage_clk[s])
+    );
+  end
+
+  // Live flags
+  // A flag is only meaningful while its stage holds a beat, so it is loaded as
+  // the beat enters and left alone afterwards.
+  logic [LANES-1:0] live;
+  logic [LANES-1:0] live3_q;
+  logic [LANES-1:0] live4_q;
+  logic [LANES-1:0] live5_q;
+
+  always_ff @(posedge stage_clk[3] or negedge rst_n) begin
+    if (!rst_n) live3_q <= '0;
+    else if (stage_en[3]) live3_q <= live;
+  end
+
+  always_ff @(posedge stage_clk[4] or negedge rst_n) begin
+    if (!rst_n) live4_q <= '0;
+    else if (stage_en[4]) live4_q <= live3_q;
+  end
+
+  always_ff @(posedge stage_clk[5] or negedge rst_n) begin
+    if (!rst_n) live5_q <= '0;
+    else if (stage_en[5]) live5_q <= live4_q;
+  end
+
   // Lanes
   logic [LANES-1:0][ACT_W-1:0] lane_value;
 
@@ -167,30 +207,16 @@ module sae_requant
 
     assign unused_reserved = ^word.reserved;
 
-    // The lane is clocked only while a live value is in it
-    logic       live;
-    logic [5:3] live_q;
-    logic       lane_en;
-    logic       lane_clk;
-
-    assign lane_en = clk_en && (used[0][l] || used[1][l] || live || live_q[3] || live_q[4]
-                             || live_q[5] || used[5][l]);
-
-    assign lane_live[l] = |live_q;
-
-    sae_clock_gate u_gate (
-        .clk (pipe_clk),
-        .en  (lane_en),
-        .gclk(lane_clk)
-    );
-
     // Wait for the bias word
     logic [ACC_W-1:0] acc1_q;
     logic [ACC_W-1:0] acc2_q;
 
-    always_ff @(posedge lane_clk) begin
-      if (clk_en && used[0][l]) acc1_q <= acc_beat.acc[l];
-      if (clk_en && used[1][l]) acc2_q <= acc1_q;
+    always_ff @(posedge stage_clk[1]) begin
+      if (stage_en[1] && used[0][l]) acc1_q <= acc_beat.acc[l];
+    end
+
+    always_ff @(posedge stage_clk[2]) begin
+      if (stage_en[2] && used[1][l]) acc2_q <= acc1_q;
     end
 
     // Bias, saturation and ReLU
@@ -202,19 +228,25 @@ module sae_requant
     assign clipped   = (biased > T_MAX) ? BIAS_W'(T_MAX)
                      : (biased < T_MIN) ? BIAS_W'(T_MIN) : BIAS_W'(biased);
     assign rectified = (word.relu && clipped < 0) ? '0 : clipped;
-    assign live = used[2][l] && rectified != '0 && word.mult != '0;
+    assign live[l] = used[2][l] && rectified != '0 && word.mult != '0;
 
+    // Multiplier operands
+    logic                      operand_en;
+    logic                      operand_clk;
     logic signed [ BIAS_W-1:0] t_q;
     logic        [ MULT_W-1:0] mult_q;
     logic        [SHIFT_W-1:0] shift3_q;
 
-    always_ff @(posedge lane_clk or negedge rst_n) begin
-      if (!rst_n) live_q[3] <= 1'b0;
-      else if (clk_en) live_q[3] <= live;
-    end
+    assign operand_en = clk_en && live[l];
 
-    always_ff @(posedge lane_clk) begin
-      if (clk_en && live) begin
+    sae_clock_gate u_operand_gate (
+        .clk (stage_clk[3]),
+        .en  (operand_en),
+        .gclk(operand_clk)
+    );
+
+    always_ff @(posedge operand_clk) begin
+      if (operand_en) begin
         t_q      <= rectified;
         mult_q   <= word.mult;
         shift3_q <= word.shift;
@@ -222,29 +254,43 @@ module sae_requant
     end
 
     // Multiply, two partial products then their sum
-    logic signed [   PART_W-1:0] part_low_q;
-    logic signed [   PART_W-1:0] part_high_q;
-    logic        [  SHIFT_W-1:0] shift4_q;
-    logic signed [PRODUCT_W-1:0] product_q;
-    logic        [  SHIFT_W-1:0] shift5_q;
+    logic                      part_en;
+    logic                      part_clk;
+    logic signed [ PART_W-1:0] part_low_q;
+    logic signed [ PART_W-1:0] part_high_q;
+    logic        [SHIFT_W-1:0] shift4_q;
 
-    always_ff @(posedge lane_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        live_q[4] <= 1'b0;
-        live_q[5] <= 1'b0;
-      end else if (clk_en) begin
-        live_q[4] <= live_q[3];
-        live_q[5] <= live_q[4];
-      end
-    end
+    assign part_en = stage_en[4] && live3_q[l];
 
-    always_ff @(posedge lane_clk) begin
-      if (clk_en && live_q[3]) begin
+    sae_clock_gate u_part_gate (
+        .clk (stage_clk[4]),
+        .en  (part_en),
+        .gclk(part_clk)
+    );
+
+    always_ff @(posedge part_clk) begin
+      if (part_en) begin
         part_low_q  <= PART_W'(t_q) * $signed({1'b0, mult_q[HALF_W-1:0]});
         part_high_q <= PART_W'(t_q) * $signed({1'b0, mult_q[MULT_W-1:HALF_W]});
         shift4_q    <= shift3_q;
       end
-      if (clk_en && live_q[4]) begin
+    end
+
+    logic                        product_en;
+    logic                        product_clk;
+    logic signed [PRODUCT_W-1:0] product_q;
+    logic        [  SHIFT_W-1:0] shift5_q;
+
+    assign product_en = stage_en[5] && live4_q[l];
+
+    sae_clock_gate u_product_gate (
+        .clk (stage_clk[5]),
+        .en  (product_en),
+        .gclk(product_clk)
+    );
+
+    always_ff @(posedge product_clk) begin
+      if (product_en) begin
         product_q <= PRODUCT_W'(part_low_q) + (PRODUCT_W'(part_high_q) <<< HALF_W);
         shift5_q  <= shift4_q;
       end
@@ -275,8 +321,8 @@ module sae_requant
 
     logic [ACT_W-1:0] out_q;
 
-    always_ff @(posedge lane_clk) begin
-      if (clk_en && used[5][l]) out_q <= live_q[5] ? rounded : '0;
+    always_ff @(posedge stage_clk[6]) begin
+      if (stage_en[6] && used[5][l]) out_q <= live5_q[l] ? rounded : '0;
     end
 
     assign lane_value[l] = out_q;
@@ -309,14 +355,20 @@ module sae_requant
   a_tree_ded :
   assert property (@(posedge clk) disable iff (!rst_n) u_ded.en |-> pipe_en);
 
-  // A closed lane gate must find nothing to clear in the live flags
-  for (genvar l = 0; l < LANES; l++) begin : g_live_check
-    a_closed_lane_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      clk_en && !g_lane[l].lane_en |-> g_lane[l].live_q == '0 && !g_lane[l].live);
+  for (genvar s = 1; s <= STAGES; s++) begin : g_stage_check
+    a_tree_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_en[s] |-> pipe_en);
+  end
 
-    a_tree_lane :
-    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].lane_en |-> pipe_en);
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    a_tree_operand :
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].operand_en |-> stage_en[3]);
+
+    a_tree_part :
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].part_en |-> stage_en[4]);
+
+    a_tree_product :
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].product_en |-> stage_en[5]);
   end
 `endif
 
