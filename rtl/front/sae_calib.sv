@@ -55,12 +55,20 @@ module sae_calib
 
   // Beat fields that travel with the energy
   typedef struct packed {
-    logic             energy_valid;
-    logic             zero;
-    logic [2:0]       word;
+    logic       energy_valid;
+    logic       zero;
+    logic [2:0] word;
+    logic       commit;
+  } beat_step_t;
+
+  typedef struct packed {
     logic [SEQ_W-1:0] slot;
-    logic             commit;
     bx_t              bx;
+  } beat_frame_t;
+
+  typedef struct packed {
+    beat_step_t  step;
+    beat_frame_t frame;
   } beat_ctrl_t;
 
   // Clock tree
@@ -251,8 +259,8 @@ module sae_calib
   // Lane pipelines
   // ---------------------------------------------------------------------------
 
-  logic [N_LANES-1:0] stage1_upset;
-  logic [N_LANES-1:0] stage2_upset;
+  logic [N_LANES-1:0][1:0] stage1_upset;
+  logic [N_LANES-1:0][1:0] stage2_upset;
   logic [N_LANES-1:0] lane_busy;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
@@ -274,52 +282,78 @@ module sae_calib
 
     // A commit beat keeps the zero flag of the last word, so the energy bus
     // towards the deskew register files holds still through it
-    assign in_ctrl.energy_valid = beat_in[lane].energy_valid && clk_en;
-    assign in_ctrl.zero = in_ctrl.energy_valid ?
-        difference[ENERGY_W] || (difference[ENERGY_W-1:0] == '0) : stage1_ctrl.zero;
-    assign in_ctrl.word = beat_in[lane].word;
-    assign in_ctrl.slot = beat_in[lane].slot;
-    assign in_ctrl.commit = beat_in[lane].commit && clk_en;
-    assign in_ctrl.bx = beat_in[lane].bx;
+    assign in_ctrl.step.energy_valid = beat_in[lane].energy_valid && clk_en;
+    assign in_ctrl.step.zero = in_ctrl.step.energy_valid ?
+        difference[ENERGY_W] || (difference[ENERGY_W-1:0] == '0) : stage1_ctrl.step.zero;
+    assign in_ctrl.step.word = beat_in[lane].word;
+    assign in_ctrl.step.commit = beat_in[lane].commit && clk_en;
+    assign in_ctrl.frame.slot = beat_in[lane].slot;
+    assign in_ctrl.frame.bx = beat_in[lane].bx;
 
     // Control copies load only while a beat is moving. Between beats the
     // fields hold, to keep the slot and word decode of the deskew still.
     always_comb begin
       stage1_ctrl_d = in_ctrl;
-      if (!in_ctrl.energy_valid && !in_ctrl.commit) begin
-        stage1_ctrl_d              = stage1_ctrl;
-        stage1_ctrl_d.energy_valid = 1'b0;
-        stage1_ctrl_d.commit       = 1'b0;
+      if (!in_ctrl.step.energy_valid && !in_ctrl.step.commit) begin
+        stage1_ctrl_d                   = stage1_ctrl;
+        stage1_ctrl_d.step.energy_valid = 1'b0;
+        stage1_ctrl_d.step.commit       = 1'b0;
       end
     end
-    assign stage1_we     = in_ctrl.energy_valid || in_ctrl.commit ||
-                           stage1_ctrl.energy_valid || stage1_ctrl.commit;
-    assign stage2_we     = stage1_ctrl.energy_valid || stage1_ctrl.commit ||
-                           stage2_ctrl.energy_valid || stage2_ctrl.commit;
+    assign stage1_we     = in_ctrl.step.energy_valid || in_ctrl.step.commit ||
+                           stage1_ctrl.step.energy_valid || stage1_ctrl.step.commit;
+    assign stage2_we     = stage1_ctrl.step.energy_valid || stage1_ctrl.step.commit ||
+                           stage2_ctrl.step.energy_valid || stage2_ctrl.step.commit;
     assign lane_busy[lane] = stage2_we;
 
     sae_tmr_reg #(
-        .T    (beat_ctrl_t),
+        .T    (beat_step_t),
         .RESET('0)
-    ) u_stage1_ctrl (
+    ) u_stage1_step (
         .clk      (unit_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (stage1_we),
-        .d        (stage1_ctrl_d),
-        .q        (stage1_ctrl),
-        .upset    (stage1_upset[lane])
+        .d        (stage1_ctrl_d.step),
+        .q        (stage1_ctrl.step),
+        .upset    (stage1_upset[lane][0])
+    );
+
+    // The slot and BX stay the same through a frame, so their copies load only
+    // when the value changes and skip the edge of every word
+    sae_tmr_reg #(
+        .T    (beat_frame_t),
+        .RESET('0)
+    ) u_stage1_frame (
+        .clk      (unit_clk),
+        .rst_tmr_n(rst_tmr_n),
+        .we       (stage1_ctrl_d.frame != stage1_ctrl.frame),
+        .d        (stage1_ctrl_d.frame),
+        .q        (stage1_ctrl.frame),
+        .upset    (stage1_upset[lane][1])
     );
 
     sae_tmr_reg #(
-        .T    (beat_ctrl_t),
+        .T    (beat_step_t),
         .RESET('0)
-    ) u_stage2_ctrl (
+    ) u_stage2_step (
         .clk      (unit_clk),
         .rst_tmr_n(rst_tmr_n),
         .we       (stage2_we),
-        .d        (stage1_ctrl),
-        .q        (stage2_ctrl),
-        .upset    (stage2_upset[lane])
+        .d        (stage1_ctrl.step),
+        .q        (stage2_ctrl.step),
+        .upset    (stage2_upset[lane][0])
+    );
+
+    sae_tmr_reg #(
+        .T    (beat_frame_t),
+        .RESET('0)
+    ) u_stage2_frame (
+        .clk      (unit_clk),
+        .rst_tmr_n(rst_tmr_n),
+        .we       (stage1_ctrl.frame != stage2_ctrl.frame),
+        .d        (stage1_ctrl.frame),
+        .q        (stage2_ctrl.frame),
+        .upset    (stage2_upset[lane][1])
     );
 
     // Pedestal subtraction
@@ -331,7 +365,7 @@ module sae_calib
     // datapath registers unclocked
     sae_clock_gate u_stage1_gate (
         .clk (unit_clk),
-        .en  (in_ctrl.energy_valid && !in_ctrl.zero),
+        .en  (in_ctrl.step.energy_valid && !in_ctrl.step.zero),
         .gclk(stage1_clk)
     );
 
@@ -345,7 +379,7 @@ module sae_calib
 
     sae_clock_gate u_stage2_gate (
         .clk (unit_clk),
-        .en  (stage1_ctrl.energy_valid && !stage1_ctrl.zero),
+        .en  (stage1_ctrl.step.energy_valid && !stage1_ctrl.step.zero),
         .gclk(stage2_clk)
     );
 
@@ -357,12 +391,12 @@ module sae_calib
                        product[ENERGY_W+FRAC_W-1:FRAC_W];
     end
 
-    assign beat_out[lane].energy_valid = stage2_ctrl.energy_valid;
-    assign beat_out[lane].word         = stage2_ctrl.word;
-    assign beat_out[lane].energy       = stage2_ctrl.zero ? '0 : stage2_energy;
-    assign beat_out[lane].slot         = stage2_ctrl.slot;
-    assign beat_out[lane].commit       = stage2_ctrl.commit;
-    assign beat_out[lane].bx           = stage2_ctrl.bx;
+    assign beat_out[lane].energy_valid = stage2_ctrl.step.energy_valid;
+    assign beat_out[lane].word         = stage2_ctrl.step.word;
+    assign beat_out[lane].energy       = stage2_ctrl.step.zero ? '0 : stage2_energy;
+    assign beat_out[lane].slot         = stage2_ctrl.frame.slot;
+    assign beat_out[lane].commit       = stage2_ctrl.step.commit;
+    assign beat_out[lane].bx           = stage2_ctrl.frame.bx;
   end
 
   assign upset = csr_upset || qoff_upset || (|ped_upset) || (|gain_upset) ||
