@@ -290,7 +290,7 @@ it is written, and the read register of the file only when it is read
 at the write-back of a corrected word and at a slow-control write. A deskew word is written only
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
-Triplicated registers of three bits or more (343 of the 375 in the default
+Triplicated registers of three bits or more (359 of the 391 in the default
 build) sit behind one gate that clocks all three copies and opens on
 ``we || mismatch``. A quiet register draws no
 clock, and a copy that disagrees is rewritten in the next cycle as before.
@@ -298,7 +298,11 @@ Registers of one or two bits keep a load-enable mux on the free clock. A gate
 brings three latches and an AND gate that are clocked in every cycle, which
 does not pay for the three or six flops it would stop. Note that 29 of the
 gated registers have ``we`` tied high (the link lanes' position, stage and
-lock state, among others), so their gates never shut.
+lock state, among others), so their gates never shut. Where part of a
+register stays the same for a whole frame, it is split off and written only
+when it changes. The slot and BX of each calibration stage are an example:
+they load once per frame, while the word index and flags load with every
+word.
 
 The third level is activity in the datapath. Each pipeline group has its own
 gate that opens when its stage holds a valid value, in most places only a
@@ -319,7 +323,7 @@ alone, so the multipliers behind a zero operand do not toggle.
    * - every unit
      - ``sae_tmr_reg`` of three bits or more, except the 29 that are
        written in every cycle
-     - 314
+     - 330
      - a write or a mismatch of the copies
    * - weight store
      - bank words
@@ -415,9 +419,10 @@ alone, so the multipliers behind a zero operand do not toggle.
      - 1
      - a result is sent
    * - formatter
-     - frame buffer
-     - 1
-     - a frame is fired, a short frame is loaded, or a frame is being sent
+     - frame buffer, per row of four words
+     - 10
+     - a frame is fired or a short frame is loaded, or a frame is being sent
+       and the row still holds words that will be sent
    * - formatter
      - late encoder result
      - 1
@@ -428,7 +433,7 @@ alone, so the multipliers behind a zero operand do not toggle.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 2,009
+     - 2,034
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or

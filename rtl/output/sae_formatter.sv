@@ -357,32 +357,65 @@ module sae_formatter
   );
 
   // Frame buffer
-  logic frame_load;
-  logic frame_clk;
+  // A row holds the words of one cycle of a four-lane frame. After the shift
+  // of a cycle, the words from the end of the frame on are never sent, so a
+  // row that lies wholly past that point keeps its clock off until the next
+  // load.
+  localparam int unsigned FRAME_ROWS = FRAME_WORDS / OUT_LANES;
+
+  logic                         frame_load;
+  logic [            5:0]       words_left;
+  logic [ FRAME_ROWS-1:0]       row_load;
+  logic [ FRAME_ROWS-1:0]       row_clk;
+  logic [FRAME_WORDS-1:0][15:0] frame_next;
 
   assign frame_load = fire || short_load || frame_q.active;
+  assign words_left = 6'(frame_q.lanes) * 6'(4'(LAST_CYCLE) - frame_q.cycle);
 
-  sae_clock_gate u_gate_frame (
-      .clk (clk),
-      .en  (frame_load),
-      .gclk(frame_clk)
-  );
-
-  always_ff @(posedge frame_clk) begin
+  always_comb begin
+    frame_next = frame_buf;
     if (fire) begin
-      frame_buf   <= frame_words;
+      frame_next = frame_words;
+    end else if (short_load) begin
+      frame_next = short_words;
+    end else if (frame_q.active) begin
+      case (frame_q.lanes)
+        3'd3:    frame_next = frame_buf >> (3 * 16);
+        3'd4:    frame_next = frame_buf >> (4 * 16);
+        default: frame_next = frame_buf >> (2 * 16);
+      endcase
+    end
+  end
+
+  for (genvar r = 0; r < FRAME_ROWS; r++) begin : g_row
+    logic [OUT_LANES-1:0][15:0] row_q;
+
+    if (r == 0) begin : g_first
+      assign row_load[r] = frame_load;
+    end else begin : g_rest
+      assign row_load[r] = fire || short_load || (frame_q.active && 6'(OUT_LANES * r) < words_left);
+    end
+
+    sae_clock_gate u_gate (
+        .clk (clk),
+        .en  (row_load[r]),
+        .gclk(row_clk[r])
+    );
+
+    always_ff @(posedge row_clk[r]) begin
+      row_q <= frame_next[OUT_LANES*r+:OUT_LANES];
+    end
+
+    assign frame_buf[OUT_LANES*r+:OUT_LANES] = row_q;
+  end
+
+  always_ff @(posedge row_clk[0]) begin
+    if (fire) begin
       trig_bits_q <= enc.trig;
       trig_bx_q   <= info.bx;
     end else if (short_load) begin
-      frame_buf   <= short_words;
       trig_bits_q <= '0;
       trig_bx_q   <= frame_q.next_bx;
-    end else if (frame_q.active) begin
-      case (frame_q.lanes)
-        3'd3:    frame_buf <= frame_buf >> (3 * 16);
-        3'd4:    frame_buf <= frame_buf >> (4 * 16);
-        default: frame_buf <= frame_buf >> (2 * 16);
-      endcase
     end
 
     if (frame_q.active) crc_q <= crc_next;
