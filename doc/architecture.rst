@@ -245,8 +245,7 @@ finish.
      - its clock enable, or the pipeline gate below it
    * - requantization
      - pipeline, below the root
-     - any tag or lane live flag, an incoming beat, or a change of the weight
-       flags
+     - any tag, an incoming beat, or a change of the weight flags
    * - weight store
      - root
      - the encoder enable, init, a swap, array-port or maintenance work in
@@ -325,7 +324,7 @@ gates of a weight bank hang below one read gate of the bank, so in encoder
 mode the shadow bank's read gates see the clock only for scrub reads. A deskew word is written only
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
-Triplicated registers of three bits or more (348 of the 384 in the default
+Triplicated registers of three bits or more (364 of the 400 in the default
 build) sit behind one gate that clocks all three copies and opens on
 ``we || mismatch``. A quiet register draws no
 clock, and a copy that disagrees is rewritten in the next cycle as before.
@@ -333,7 +332,11 @@ Registers of one or two bits keep a load-enable mux on the free clock. A gate
 brings three latches and an AND gate that are clocked in every cycle, which
 does not pay for the three or six flops it would stop. Note that 29 of the
 gated registers have ``we`` tied high (the link lanes' position, stage and
-lock state, among others), so their gates never shut.
+lock state, among others), so their gates never shut. Where part of a
+register stays the same for a whole frame, it is split off and written only
+when it changes. The slot and BX of each calibration stage are an example:
+they load once per frame, while the word index and flags load with every
+word.
 
 The third level is activity in the datapath. Each pipeline group has its own
 gate that opens when its stage holds a valid value, in most places only a
@@ -373,7 +376,7 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
    * - every unit
      - ``sae_tmr_reg`` of three bits or more, except the 29 that are
        written in every cycle
-     - 319
+     - 335
      - a write or a mismatch of the copies
    * - weight store
      - bank words
@@ -454,9 +457,13 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
      - 2
      - the layer's final sums arrive
    * - requantization
-     - lanes
-     - 8
-     - a live value is in the lane
+     - stages (two accumulator delays, live flags and output), all lanes
+     - 6
+     - a beat with at least one used lane enters the stage
+   * - requantization
+     - multiplier operands, partial products and product, per lane
+     - 24
+     - the lane's value in the stage is live
    * - trigger
      - square, sum, hold and result stages
      - 4
@@ -474,9 +481,10 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
      - 1
      - a result is sent
    * - formatter
-     - frame buffer
-     - 1
-     - a frame is fired, a short frame is loaded, or a frame is being sent
+     - frame buffer, per row of four words
+     - 10
+     - a frame is fired or a short frame is loaded, or a frame is being sent
+       and the row still holds words that will be sent
    * - formatter
      - late encoder result
      - 1
@@ -487,7 +495,7 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 2,122
+     - 2,169
      -
 
 As an example, take a crossing in encoder mode in which every energy is at or
@@ -496,6 +504,17 @@ clock for it, and its layer one loads no array operand and asks for no weight
 word. The deskew slots still record the zero flags, the quantizer stages still
 step through the crossing, and its layer two still runs on the hidden values
 that the biases give.
+
+Requantization shows why the gates follow the stages rather than the lanes.
+The encoder sends six acc beats back to back in every period, and the biases
+make nearly every sum nonzero, so a gate per lane that covered the whole
+pipeline would be open in every cycle. Instead each of the six stages has
+one gate for all lanes, opened as a beat enters it, so each stage sees six
+edges per period. A value is live when it is nonzero after ReLU and its
+multiplier is nonzero. Only live values go through the three multiply stages,
+and these stages have a second gate per lane below the stage gate. The live
+flags are loaded as a beat enters a stage and are read only while the stage
+holds a beat, so they are never cleared and keep no gate open.
 
 A few groups stay on the free clock. The link receiver's input registers and
 running CRC take a lane word in every cycle whatever the occupancy. The
