@@ -184,11 +184,15 @@ from a top-level run that failed on the design's own assertions.
      - High
      - The old bank is released at the 59th cycle after the cutoff that
        belongs to a full period, so added cycles and short periods both hold
-       it, with one rule for every mode and encoder clock state. Each read class takes only the crossings before the swap that
-       can still start reading it after swap_go as old (one to four).
-     - ``top.swap_move`` and ``top.swap_move_32_8``: moves with one to nine
-       added cycles after the first period on the new bank. ``top.swap_window``
-       and ``top.swap_window_32_8``: added cycles, short periods and mode and
-       clock-enable writes inside the drain window, with shadow-bank writes at
-       the release. Assertions in ``sae_weight_swap`` check the release count
-       and the bank of every first read against its crossing.
+       it, with one rule for every mode and encoder clock state. Each read
+       class takes only the crossings before the swap that can still start
+       reading it after swap_go as old (one to four).
+     - ``top.swap_move``: moves with one to nine added cycles after the first
+       period on the new bank. ``top.swap_window``: nine added cycles after
+       each period in the window, earlier moves with short periods and two
+       resyncs in a row. ``top.swap_window_mode`` and
+       ``top.swap_window_clock``: MODE and ``CLK_EN`` writes that start or
+       stop the encoder clock in C+1 to C+16. Each also in 32/8, with
+       old-bank writes passed in D and D+1. Assertions in ``sae_weight_swap``
+       check the release count and the bank of every first read against its
+       crossing.
