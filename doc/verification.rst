@@ -1466,6 +1466,158 @@ Icarus compiles with a copy of its configuration that leaves out the
 ``always`` blocks pairwise and does not finish on this netlist. Neither
 target runs in ``make ci``.
 
+Work and activity
+~~~~~~~~~~~~~~~~~
+
+Power is only worth measuring on a netlist when the RTL shows that the
+units follow their work, so ``make activity`` runs the three windows of
+``make power`` on the RTL in Verilator (``scripts/activity.py``, one 64/16
+build with assertions on, about five minutes). Bound counters in
+``dv/activity/`` read the ports between units and the read enables for the
+work counts, count the cycles in which every ``sae_clock_gate`` instance
+passes an edge, and Verilator's toggle coverage, switched on for flops only,
+counts the flop bit toggles of every instance. The run fails when a counter
+is missing, a line cannot be parsed or the window is not exactly one.
+
+The tables below are from ``make activity`` on db05a1e. The work of the
+array at 5% occupancy is about a fifth of its work at full occupancy,
+because layer two takes the hidden values, which the biases keep as dense as
+at full occupancy. Bias words and requantization beats do not fall at all.
+
+.. list-table:: Work in the 200-crossing windows (db05a1e)
+   :header-rows: 1
+
+   * - Count
+     - Full
+     - 5%
+     - Zero suppression
+     - 5% over full
+   * - Layer-one nonzero operands
+     - 12,800
+     - 640
+     - 0
+     - 0.050
+   * - Layer-two nonzero half-rows
+     - 4,490
+     - 4,939
+     - 0
+     - 1.100
+   * - Weight words requested by the array
+     - 60,180
+     - 12,438
+     - 0
+     - 0.207
+   * - Weight words read, with refresh
+     - 60,242
+     - 13,206
+     - 0
+     - 0.219
+   * - Bias words read
+     - 9,600
+     - 9,600
+     - 0
+     - 1.000
+   * - Maintenance (scrub) reads
+     - 1,000
+     - 1,000
+     - 1,000
+     - 1.000
+   * - Requantized beats
+     - 1,200
+     - 1,200
+     - 0
+     - 1.000
+
+.. list-table:: Second-level gates of the encoder, the weight store and requantization, fraction of cycles open (db05a1e)
+   :header-rows: 1
+
+   * - Gate
+     - Full
+     - 5%
+     - 5% over full
+   * - Column pair sums (128)
+     - 0.975
+     - 0.265
+     - 0.272
+   * - Column accumulators (32)
+     - 1.000
+     - 0.548
+     - 0.548
+   * - Array tree
+     - 1.000
+     - 0.766
+     - 0.766
+   * - Operand groups (4) and sequencer operands
+     - 1.000
+     - 0.482
+     - 0.482
+   * - Array and sequencer tags
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Hidden buffer read
+     - 0.200
+     - 0.200
+     - 1.000
+   * - Output accumulators and serializers
+     - 0.3 to 0.9
+     - 0.3 to 0.9
+     - 1.000
+   * - Requantization stages (6)
+     - 0.600
+     - 0.600
+     - 1.000
+   * - Requantization multiply stages (3 per lane)
+     - 0.428
+     - 0.449
+     - 1.047
+   * - Active bank read registers (40)
+     - 0.873
+     - 0.285
+     - 0.327
+   * - Active bank read gate
+     - 1.000
+     - 0.756
+     - 0.756
+   * - Array port weight data (32)
+     - 0.940
+     - 0.194
+     - 0.207
+   * - Array port bias data (8)
+     - 0.600
+     - 0.600
+     - 1.000
+   * - Array port read tag
+     - 1.000
+     - 0.900
+     - 0.900
+   * - Maintenance stages and scrub pointer
+     - 0.500
+     - 0.500
+     - 1.000
+   * - Weight store root
+     - 1.000
+     - 1.000
+     - 1.000
+
+Flop bit toggles at 5% are 0.458 of full occupancy in the encoder (the
+columns 0.373, the operand registers 0.245), 0.308 in the weight store (the
+active bank 0.297, the array port 0.314) and 1.035 in requantization. What
+still does not follow the work at 5%:
+
+* Every nonzero layer-one row feeds all 32 columns, so the tree gate and the
+  accumulators open whenever any row of a cycle is nonzero, although a pair
+  sum now opens only for its own two rows.
+* The sequencer and array tags load in every issue cycle, and all eight
+  layer-one beats are issued even when their operands are all zero.
+* Layer two, the hidden buffer, the output registers and requantization work
+  per crossing. The biases keep the hidden values dense, so their work is
+  the same in both windows, and their toggles at 5% are 1.0 to 1.5 times
+  those at full occupancy.
+* The 48 bias words are read in every crossing, and the scrubber reads a
+  shadow-bank word every second cycle at the reset value of ``SCRUB``, which
+  keeps the weight store root and the maintenance stages open.
+
 Results
 ~~~~~~~
 
