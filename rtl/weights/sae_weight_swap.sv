@@ -256,6 +256,27 @@ module sae_weight_swap
   assert property (@(posedge clk) disable iff (!rst_n)
     !idle |-> release_now == (full_cycle && drain_count == DRAIN_CYCLES - 1));
 
+  // Schedule moves that start between the cutoff and the release. A second
+  // one cannot come, since a resync takes effect only at a full period and
+  // its request follows more than 50 cycles later, so no run can cover it
+  // and we check that none appears.
+  int unsigned drain_moves;
+  logic        full_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_moves  <= 0;
+      full_cycle_q <= 1'b1;
+    end else begin
+      full_cycle_q <= full_cycle;
+      if (swap_cutoff) drain_moves <= 0;
+      else if (!idle && full_cycle_q && !full_cycle) drain_moves <= drain_moves + 1;
+    end
+  end
+
+  a_one_move_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_moves <= 1);
+
   // Crossings of the schedule since the cutoff, unwrapped from swap_seq. This
   // takes swap_seq as the schedule's sequence number in every cycle, as the
   // timing unit drives it, and the store clock runs in every cycle of a swap.
