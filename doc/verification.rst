@@ -233,9 +233,9 @@ and plusargs, and ``dv/tb/c_files.txt`` lists the C files of the build.
 environment makes the model print lock changes, fast commands, alignments,
 schedule moves and the calibrated energies of every crossing.
 
-``make test`` on 20a0b23 passed 76 of the 78 top-level runs and all 18 unit
-testbench runs. ``top.swap_move`` and ``top.swap_move_32_8`` failed and are
-listed in ``dv/known_issues.txt``. ``make test-full`` last ran
+``make test`` on db05a1e passed all 84 top-level runs and all 18 unit
+testbench runs (7,294 CPU seconds at four jobs, 5,631 of them in builds).
+``make test-full`` last ran
 ``top.full_bitexact`` on b7dccd1, which compared 20,380 frames without a
 difference, with a latency of 76 cycles on all 20,102 full frames.
 
@@ -934,7 +934,7 @@ takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
 shorter campaign ends before its swap and fails its own check that a swap
 happened under traffic.
 
-Every upset run of ``make test`` passed in ``make test`` on 20a0b23. The table
+Every upset run of ``make test`` passed in ``make test`` on db05a1e. The table
 gives the figures of the latest run of each for which they were recorded, on
 seed 1 in the 64/16 build. The RTL has changed since most of these commits,
 so the figures show what one run measured, not what the same run gives today.
@@ -1162,10 +1162,9 @@ write, need an upset in a stored word. The top-level runs cannot make one
 through the ports, and only the weight store testbench makes one (it forces
 flipped codewords into the bank registers).
 
-``make coverage`` on the runs of a417ff9 counted 99.8% of lines (815 of 817)
-and 97.7% of branches (804 of 823) with two exclusions, and hit all 39 cover
-points. The two failing ``top.swap_move`` runs wrote no coverage file and are
-listed in ``dv/known_issues.txt``.
+``make coverage`` on the runs of db05a1e counted 99.8% of lines (834 of 836)
+and 97.1% of branches (807 of 831) with two exclusions, and hit all 39 cover
+points.
 
 Known limits
 ------------

@@ -99,37 +99,31 @@ outside CI.
 
 ## Measured results
 
-Each figure is from the most recent run of its target. The RTL at the head of
-this branch (6e48736) changes the maintenance write decision of the weight
-store after the last `make test` (20a0b23), and no figure below was measured
-on it.
+Each figure is from the most recent run of its target, on the commit named
+beside it. The RTL of db05a1e differs from this state only in assertions.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 76 of 78 pass, `top.swap_move` and `top.swap_move_32_8` fail (see Known issues) | all pass | `make test` | 20a0b23 |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 20a0b23 |
+| Top-level runs | 84 of 84 pass | all pass | `make test` | db05a1e |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | db05a1e |
 | Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | b7dccd1 |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 20a0b23 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | db05a1e |
 | Latency | 76 cycles on every full frame over 100,519 crossings | at most 80, constant | `make test-full` (`top.upset_full`) | b7dccd1 |
-| Schedule moves | earlier and later by 1, 9, 10, 25 and 39 cycles in every mode, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`) | 20a0b23 |
+| Schedule moves | earlier and later by 1, 9, 10, 25 and 39 cycles in every mode, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`) | db05a1e |
+| Bank swaps with moves and clock changes in the drain window | 164 swap rounds in `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | db05a1e |
 | Upset campaign, long | 200 flips over 100,519 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | b7dccd1 |
-| Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | 20a0b23 |
-| Line coverage of `rtl/` | 99.8% (815 of 817) | 90% | `make coverage` | a417ff9 |
-| Branch coverage of `rtl/` | 97.7% (804 of 823) | 90% | `make coverage` | a417ff9 |
-| Cover points | 39 of 39 hit | every point | `make coverage` | a417ff9 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | a417ff9 |
+| Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | db05a1e |
+| Line coverage of `rtl/` | 99.8% (834 of 836) | 90% | `make coverage` | db05a1e |
+| Branch coverage of `rtl/` | 97.1% (807 of 831) | 90% | `make coverage` | db05a1e |
+| Cover points | 39 of 39 hit | every point | `make coverage` | db05a1e |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | db05a1e |
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | a417ff9 |
-| Mutants | 31 of 33 caught, 2 waived as equivalent | 30 caught, at most 2 waived | `make mutants` | a417ff9 |
+| Mutants | 31 of 33 caught, 2 waived as equivalent; the two rows drawn in this state (M36, M37) caught | 30 caught, at most 2 waived | `make mutants` | a417ff9, db05a1e |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | aac5ae9 |
-| Cells and area, 64/16 | 695,779 cells, 106,214 um2 | none | `make synth` | a417ff9 |
-| Worst setup slack at WC | -166.5 ps (weight register file read address) | no negative slack | `make synth` | a417ff9 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | a417ff9 |
-| Redundant copies kept | every copy of 389 triplicated registers, 2,066 gates and both banks | every copy | `make synth` | a417ff9 |
-| Unit port budgets | 263 bits on 20 buses over budget | none over | `make synth` | a417ff9 |
+SYNTH_ROWS
 | Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC | every unit | `make pnr` | per unit, see the layout document |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
-| Power at 5% occupancy | 49.5% of full occupancy (26.28 mW against 53.12 mW) | at most 45% | `make power` | 9e267c1 |
-| Power in zero suppression | 21.9% of encoder mode (11.62 mW) | at most 30% | `make power` | 9e267c1 |
+POWER_ROWS
 | `make ci` duration | 49.1 minutes, five jobs on 8 cores of a shared machine | 30 min on 8 cores, 80 min on 2 | `make ci` | a417ff9 |
 
 ## Release state
@@ -141,16 +135,14 @@ two `top.swap_move` runs and the CI time.
 
 ## Known issues
 
-- `top.swap_move` and `top.swap_move_32_8` fail, because with nine added cycles right after the first period on the new bank the old bank is read within six cycles of its fixed release and `a_no_late_old_read` stops the run.
-- The power ratio at 5% occupancy is 49.5% against at most 45% (`make power`, 9e267c1), because requantization, the link receiver, calibration, deskew and the formatter (about 8.7 mW) work at the link rate whatever the occupancy.
-- The RTL of this state has not been synthesized, because 20a0b23 (which reverted the read-address steering that failed setup at WC by 166.5 ps on a417ff9) came after the last `make synth`.
-- The port budget table comes from the 9e267c1 netlist and 263 bits exceed it on a417ff9, so the table must be derived again and the affected layouts rerun.
+POWER_ISSUE
+SYNTH_ISSUE
+BUDGET_ISSUE
 - `formatter`, `requant`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the runs of the first two did not finish and the resized dies of the other two have not been laid out.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
 - Every unit layout except `encoder_out` and `secded_dec` ran with 500 ps on every port and on RTL that has changed since, so none of them has been checked against its own budgets.
 - The block is about 696,000 cells (a417ff9), three times the planned 200,000 to 250,000, because the weight store and the encoder array take 436,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
-- The specification does not say which release cycle applies when the encoder clock starts or stops between a cutoff and its release, so the model takes the state of the cutoff cycle and no run covers it.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
 - `top.upset_stream_full` has never been run, so port data flips, which seldom reach a frame, are weakly covered.
@@ -162,3 +154,7 @@ two `top.swap_move` runs and the CI time.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
+- The model keeps the low-threshold prescaler count when `PRESCALE` is lowered below it, while the design restarts it at the next crossing as the specification says, so `top.swap_window_clock` holds `THR_LO` above every score in the affected rounds.
+- The testbench's lane senders keep the crossings they have built across a restart, so only the runs that clear them (`top.swap_window*`, `top.swap_move`) may restart the lanes at another first BX.
+- In `top.swap_window_clock`, crossings read out while `CLK_EN` bit 2 was clear are compared in their header and CRC only, because the specification leaves their payload undefined, and later crossings are compared in full, a narrow reading of its rule for the first crossings after the clock returns.
+- `a_no_old_read_after_release` counts its six cycles on the gated store clock, so if that clock stops right after a release a much later read would be checked against a stale crossing, which no run has shown.
