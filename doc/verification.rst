@@ -1079,7 +1079,7 @@ separate step. Biases cover the full 24-bit range and multipliers the full
 16-bit range, and most sets scale typical sums into the 8-bit range so that
 about half of the latent values are neither zero nor saturated.
 
-``make onnx`` installs the packages and runs the check. On aac5ae9 it
+``make onnx`` installs the packages and runs the check. On dc5a49b it
 compared 10,000 inputs without a difference.
 
 Coverage

@@ -119,7 +119,7 @@ beside it. The RTL of db05a1e differs from this state only in assertions.
 | Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | db05a1e |
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | a417ff9 |
 | Mutants | 31 of 33 caught, 2 waived as equivalent; the two rows drawn in this state (M36, M37) caught | 30 caught, at most 2 waived | `make mutants` | a417ff9, db05a1e |
-| Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | aac5ae9 |
+| Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
 SYNTH_ROWS
 | Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC | every unit | `make pnr` | per unit, see the layout document |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
