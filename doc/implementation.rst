@@ -271,14 +271,13 @@ counted, because the uniform values let the two layouts claim 1,500 ps of the
 same period and only the far-side check holds each of them to its share. Like
 the rest of ``make synth``, the times assume an ideal clock and no wires.
 
-The table in the repository was derived from the netlist of 9e267c1 and has
-225 entries on 13,635 bits of module ports. On that netlist it passes by
-construction, with the smallest margins of 51.0 ps on the far side and
-58.9 ps on the near side (``sae_encoder_seq`` ``wt_rd``, B = 1,620 ps),
-while 500 ps on every port leaves 21,068 bits on 128 buses over budget. Most
-of those paths end at the enable latch of a clock gate (the weight store's
-root gate collects requests from five units) or run through the address and
-read-data ports of the weight banks' register files.
+The table in the repository was derived from the netlist of db05a1e and has
+256 entries on 13,519 bits of module ports. On that netlist it passes by
+construction, and every listed port keeps at least 332 ps on each side
+(``sae_requant`` ``bias_rd``, B = 1,730 ps). With 500 ps on every port, ten
+buses fail on the same netlist, among them the sequencer's
+``hidden_next_*_nonzero`` inputs (up to 156 ps over) and the link between the
+timing unit's ``sched`` and the link receiver.
 
 The check can be run on an existing netlist without a new synthesis. From the
 repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
@@ -298,63 +297,37 @@ is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 Results
 ~~~~~~~
 
-The last ``make synth`` ran on a417ff9. Every netlist check passed, and setup
-timing at WC and the port budget check failed. The RTL of 20a0b23 and later
-has not been synthesized.
+The last ``make synth`` ran on db05a1e in 60 minutes on 8 cores shared with
+test runs. Every netlist check passed and setup and hold met at both corners
+with an ideal clock and no wires. The port budget check failed on the table
+of an older netlist and passes with the table derived from this one (above).
 
-.. list-table:: ``make synth`` on a417ff9
+.. list-table:: ``make synth`` on db05a1e
    :header-rows: 1
 
    * - Result
      - Figure
    * - Cells
-     - 695,779
+     - 706,751
    * - Area
-     - 106,214 um2
+     - 107,421 um2
    * - Flops, latches
-     - 124,695 flops, 6,198 latches (all in clock gates)
+     - 124,698 flops, 6,744 latches (all in clock gates)
    * - Worst setup slack at WC
-     - -166.5 ps to flops, 0 ps to latches (met by borrowing), +751.9 ps at
-       the gating checks, +1,673.6 ps to outputs
+     - +705.5 ps to flops, 0 ps to latches (met by borrowing), +789.6 ps at
+       the gating checks, +1,671.9 ps to outputs
    * - Worst hold slack
      - +32.3 ps at BC, +35.3 ps at WC
    * - Worst setup slack at BC
-     - +379.4 ps
+     - +374.7 ps
    * - Redundant copies found
-     - all 21,825 register copies (389 ``sae_tmr_reg``, 7,275 bits), 3 x 2
+     - all 21,828 register copies (414 ``sae_tmr_reg``, 7,276 bits), 3 x 2
        synchronizer flops, 52,992 weight-store flops, 3 latches in each of
-       2,066 ``sae_clock_gate`` instances
+       2,248 ``sae_clock_gate`` instances
    * - Unit port bits over budget
-     - 263 on 20 buses
+     - 0 with the table derived from this netlist
 
-The negative slack is on the read address of every weight register file.
-This RTL steered the address of a bank by the maintenance read enable, which
-follows the maintenance grant and through it the encoder's clock enable from
-the clock controller, and synthesis built the per-bank multiplexer as one AO21
-that drives 160 loads (858 ps without buffers). The path arrives at
-2,115.8 ps at the address register. 20a0b23 steers each file's address by the
-array's read enable again. Outside the register files the worst flop path
-keeps +893.3 ps (from the alignment request of the link receiver into the
-orbit counter of the timing unit), found by an OpenSTA query on the same
-netlist that left every ``sae_regfile`` pin out, and the register files'
-write ports keep at least +198 ps.
-
-Of the 263 bits over budget, 89 on 14 buses lie on that address path or feed
-it (the register files' ``rd_addr``, the maintenance unit's bank read outputs
-and its request handshake with the slow-control child, and the clock
-controller's ``clk_en``). Four are ports that the table does not list, so
-they keep 500 ps (the quantizer's ``act_next``, 16 ps over, the sequencer's
-``hidden_next_*_nonzero``, up to 156 ps over, and the hidden buffer's
-``rd_en``, 21 ps over). Two are just over their 500 ps: 154 bits of the
-SECDED decoders' ``code`` input (2.7 ps) and the sequencer's ``upset`` output
-(0.8 ps). The table was kept as derived from 9e267c1, so that the layouts made
-with it stay valid.
-
-The breakdown per unit below is from the synthesis of 9e267c1, the last one
-whose per-unit figures were recorded. On a417ff9 the weight store came to
-about 264,000 cells and the encoder to about 172,000.
-
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, 9e267c1)
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, db05a1e)
    :header-rows: 1
 
    * - Unit
@@ -363,63 +336,63 @@ about 264,000 cells and the encoder to about 172,000.
      - Flops
      - Latches
    * - top level and reset synchronizers
-     - 15
+     - 17
      - 3
      - 6
      - 0
    * - ``u_axil_decoder``
-     - 5,166
-     - 903
+     - 5,297
+     - 912
      - 1,290
      - 42
    * - ``u_bypass``
-     - 57,912
-     - 8,021
+     - 57,907
+     - 8,029
      - 8,827
      - 93
    * - ``u_calib``
-     - 39,225
-     - 5,900
+     - 39,617
+     - 5,961
      - 6,864
-     - 492
+     - 540
    * - ``u_clock_ctrl``
      - 6,712
      - 1,156
      - 1,558
      - 63
    * - ``u_deskew``
-     - 48,428
-     - 8,346
+     - 48,323
+     - 8,333
      - 12,936
      - 1,998
    * - ``u_encoder``
-     - 177,617
-     - 21,155
-     - 6,131
-     - 180
+     - 179,835
+     - 21,458
+     - 5,908
+     - 585
    * - ``u_formatter``
-     - 26,925
-     - 5,179
+     - 26,968
+     - 5,202
      - 9,049
-     - 132
+     - 159
    * - ``u_link_rx``
      - 26,119
      - 4,350
      - 5,665
      - 135
    * - ``u_quant``
-     - 4,359
-     - 658
+     - 4,376
+     - 662
      - 759
      - 114
    * - ``u_requant``
-     - 33,368
-     - 4,009
+     - 33,826
+     - 4,071
      - 1,913
-     - 51
+     - 117
    * - ``u_timing``
-     - 3,711
-     - 575
+     - 3,813
+     - 583
      - 694
      - 30
    * - ``u_trigger``
@@ -428,15 +401,15 @@ about 264,000 cells and the encoder to about 172,000.
      - 1,123
      - 54
    * - ``u_weight_store``
-     - 267,905
-     - 45,804
-     - 68,091
-     - 2,793
+     - 266,439
+     - 45,628
+     - 68,106
+     - 2,814
    * - total
-     - 704,964
-     - 107,132
-     - 124,906
-     - 6,177
+     - 706,751
+     - 107,421
+     - 124,698
+     - 6,744
 
 Limitations
 ~~~~~~~~~~~

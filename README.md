@@ -120,7 +120,11 @@ beside it. The RTL of db05a1e differs from this state only in assertions.
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | a417ff9 |
 | Mutants | 31 of 33 caught, 2 waived as equivalent; the two rows drawn in this state (M36, M37) caught | 30 caught, at most 2 waived | `make mutants` | a417ff9, db05a1e |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
-SYNTH_ROWS
+| Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | db05a1e |
+| Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | db05a1e |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | db05a1e |
+| Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | db05a1e |
+| Unit port budgets | 0 ports over budget with the table derived from this netlist (256 entries on 13,519 bits), every listed port keeps at least 332 ps on each side | none over | `make synth` | db05a1e |
 | Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC | every unit | `make pnr` | per unit, see the layout document |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
 POWER_ROWS
@@ -136,11 +140,10 @@ two `top.swap_move` runs and the CI time.
 ## Known issues
 
 POWER_ISSUE
-SYNTH_ISSUE
-BUDGET_ISSUE
+- The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter`, `requant`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the runs of the first two did not finish and the resized dies of the other two have not been laid out.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
-- Every unit layout except `encoder_out` and `secded_dec` ran with 500 ps on every port and on RTL that has changed since, so none of them has been checked against its own budgets.
+- Every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so none has been checked against the budgets derived from db05a1e.
 - The block is about 696,000 cells (a417ff9), three times the planned 200,000 to 250,000, because the weight store and the encoder array take 436,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
