@@ -100,7 +100,8 @@ outside CI.
 ## Measured results
 
 Each figure is from the most recent run of its target, on the commit named
-beside it. The RTL of db05a1e differs from this state only in assertions.
+beside it. The RTL of db05a1e differs from that of dc5a49b and later only in
+an assertion.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -116,9 +117,9 @@ beside it. The RTL of db05a1e differs from this state only in assertions.
 | Line coverage of `rtl/` | 99.8% (834 of 836) | 90% | `make coverage` | db05a1e |
 | Branch coverage of `rtl/` | 97.1% (807 of 831) | 90% | `make coverage` | db05a1e |
 | Cover points | 39 of 39 hit | every point | `make coverage` | db05a1e |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | db05a1e |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | a417ff9 |
-| Mutants | 31 of 33 caught, 2 waived as equivalent; the two rows drawn in this state (M36, M37) caught | 30 caught, at most 2 waived | `make mutants` | a417ff9, db05a1e |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | dc5a49b |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | dc5a49b |
+| Mutants | 31 of 33 caught, 2 waived as equivalent | 30 caught, at most 2 waived | `make mutants` | dc5a49b |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
 | Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | db05a1e |
 | Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | db05a1e |
@@ -128,7 +129,7 @@ beside it. The RTL of db05a1e differs from this state only in assertions.
 | Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC | every unit | `make pnr` | per unit, see the layout document |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
 POWER_ROWS
-| `make ci` duration | 49.1 minutes, five jobs on 8 cores of a shared machine | 30 min on 8 cores, 80 min on 2 | `make ci` | a417ff9 |
+| `make ci` duration | 28.2 minutes in `.ci/run` on 8 cores (lint 50 s, elab 42 s, test 989 s, formal 87 s, mutants 517 s), beside a synthesis; two cores not measured | 30 min on 8 cores, 80 min on 2 | `make ci` | dc5a49b |
 
 ## Release state
 
