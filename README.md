@@ -133,10 +133,11 @@ POWER_ROWS
 
 ## Release state
 
-This state is not named release 1.0. A release needs every check run on its
-own RTL with no known failure, and this state still misses the power ratio at
-5% occupancy, setup at WC in its last synthesis, several unit layouts, the
-two `top.swap_move` runs and the CI time.
+This state is not named release 1.0. Its RTL has every feature of the
+requirements and no known data corruption or hang, and it passes `make ci`,
+`make synth` and `make onnx`. A release still needs the power ratio at 5%
+occupancy met, the unit layouts, `make gate` and `make test-full` run on this
+RTL with its port budgets, and a `make ci` measured on two cores.
 
 ## Known issues
 
