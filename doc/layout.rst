@@ -215,10 +215,10 @@ in picoseconds, area in square micrometres and peak memory in GB. Cells are
 the synthesized count, and utilization is the cell area over the core area
 after placement and timing repair. The commit is that of the RTL and the
 settings in the run, and the last column says whether the module or one of
-the modules inside it has changed in ``rtl/`` since that commit. Every run
-but ``encoder_out`` and the ``secded_dec`` run on 293a0e4 above had 500 ps on
-every port. Figures that the run
-did not record are left empty.
+the modules inside it has changed in ``rtl/`` since that commit. The runs on
+b25b4a7 use the port budgets derived from the netlist of db05a1e, whose RTL
+they share, and ``encoder_out`` used those of 9e267c1. Every other run had
+500 ps on every port. Figures that the run did not record are left empty.
 
 .. list-table:: Latest ``make pnr`` run of each unit
    :header-rows: 1
@@ -255,30 +255,30 @@ did not record are left empty.
      - 523
      - 76
      - 53.3 %
-     - +737.4
-     - +1149.2
-     - +138.9
-     - +93.5
+     - +153.6
+     - +562.0
+     - +139.4
+     - +93.7
      - 0
      - 0
-     - 1.0
+     - 1.2
      - pass
-     - ``9a7a262``
+     - ``b25b4a7``
      - no
    * - ``encoder_seq``
-     - 1,032
-     - 205
-     - 58.3 %
-     - +264.1
-     - +517.7
-     - +54.9
-     - +37.3
+     - 1,464
+     - 290
+     - 58.5 %
+     - 0.0 (1)
+     - 0.0
+     - +34.3
+     - +37.4
      - 0
      - 0
-     - 1.3
+     - 2.0
      - pass
-     - ``7d7dc27``
-     - yes
+     - ``b25b4a7``
+     - no
    * - ``link_lane``
      - 1,739
      - 305
@@ -406,19 +406,19 @@ did not record are left empty.
      - ``7d7dc27``
      - no
    * - ``encoder_column``
-     - 5,877
-     - 675
+     - 5,815
+     - 661
      - 45.9 %
-     - +454.4
-     - +608.4
-     - +51.9
-     - +48.9
+     - +117.1
+     - +170.0
+     - +53.9
+     - +48.1
      - 0
      - 0
-     - 2.2
+     - 2.8
      - pass
-     - ``d36b6b9``
-     - yes
+     - ``b25b4a7``
+     - no
    * - ``clock_ctrl``
      - 6,937
      - 1,282
@@ -504,8 +504,10 @@ did not record are left empty.
      - ``632dbf9``
      - yes
 
-(1) The worst setup slack of ``timing`` is at the enable latches of the
-``u_events`` clock gate, which borrow time from the gating check. The input
+(1) The worst setup slack of ``timing`` and ``encoder_seq`` is at the enable
+latches of a clock gate, which borrow time from the gating check. In
+``encoder_seq`` the gating check after the latch of ``u_flags`` keeps
++84.1 ps. In ``timing`` it is at the ``u_events`` clock gate. The input
 ``align_req`` reaches the enable through about 28 cells. The corner report
 gives only the worst slack, so the margin at the gating check was not read.
 
