@@ -126,7 +126,7 @@ an assertion.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | db05a1e |
 | Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | db05a1e |
 | Unit port budgets | 0 ports over budget with the table derived from this netlist (256 entries on 13,519 bits), every listed port keeps at least 332 ps on each side | none over | `make synth` | db05a1e |
-| Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC | every unit | `make pnr` | per unit, see the layout document |
+| Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC; of these `encoder_column`, `encoder_seq` and `secded_dec` on this RTL with its port budgets | every unit | `make pnr` | b25b4a7 for those three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
 POWER_ROWS
 | `make ci` duration | 28.2 minutes in `.ci/run` on 8 cores (lint 50 s, elab 42 s, test 989 s, formal 87 s, mutants 517 s), beside a synthesis; two cores not measured | 30 min on 8 cores, 80 min on 2 | `make ci` | dc5a49b |
