@@ -145,7 +145,7 @@ POWER_ISSUE
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter`, `requant`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the runs of the first two did not finish and the resized dies of the other two have not been laid out.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
-- Every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so none has been checked against the budgets derived from db05a1e.
+- Apart from `encoder_column`, `encoder_seq` and `secded_dec`, every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so they have not been checked against the budgets derived from db05a1e.
 - The block is about 696,000 cells (a417ff9), three times the planned 200,000 to 250,000, because the weight store and the encoder array take 436,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
