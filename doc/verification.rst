@@ -1620,16 +1620,15 @@ still does not follow the work at 5%:
 Results
 ~~~~~~~
 
-``make gate`` and ``make power`` last ran on the netlist of ``make synth`` on
-9e267c1. Both replays of ``make gate`` passed: 1,000 cycles from X with every
-output known after reset, then ``top.bitexact`` over 100 crossings (4,883
-cycles) bit-exact from the seeded start, and the same recording on the RTL
-from X (``make gate-rtl``). In ``make power`` every window matched the model
-in every compared cycle and every pin was annotated. The zero-suppression
-ratio meets its target and the 5% ratio misses it. The RTL of a417ff9 and
-later (the weight store's registered root enable and the encoder's
-registered weight reads and column operands) has not been replayed or
-measured.
+``make power`` last ran on the netlist of ``make synth`` on db05a1e, whose
+RTL differs from this state only in an assertion. Every window matched the
+model in every compared cycle of its replay and every pin was annotated. Both
+ratios meet their targets. Before this RTL, the gate tree of 9e267c1 gave
+49.5% at 5% occupancy (26.28 mW against 53.12 mW) and 21.9% in zero
+suppression. ``make gate`` last ran on the netlist of 9e267c1 and passed both
+replays (1,000 cycles from X with every output known after reset, then
+``top.bitexact`` over 100 crossings bit-exact from the seeded start) and
+``make gate-rtl``. It has not run on the netlist of db05a1e.
 
 .. list-table::
    :header-rows: 1
@@ -1638,87 +1637,25 @@ measured.
      - Result
      - Target
    * - ``make power``, encoder at full occupancy (64.0 of 64 channels)
-     - 53.12 mW
+     - 51.16 mW
      -
    * - ``make power``, encoder at 5% occupancy (3.2 of 64 channels)
-     - 26.28 mW
+     - 22.76 mW
      -
    * - ``make power``, zero suppression at full occupancy
-     - 11.62 mW
+     - 10.76 mW
      -
    * - ``make power``, 5% over full occupancy
-     - 49.5%, missed
+     - 44.5%, met
      - At most 45%
    * - ``make power``, zero suppression over encoder
-     - 21.9%, met
+     - 21.0%, met
      - At most 30%
 
-Clock pins of flops draw 13.17 mW at full occupancy, 8.56 mW at 5% and
-4.74 mW in zero suppression. Latch clock pins stay near 0.7 mW in all three
-windows, and the clock-network cells (gate ANDs and clock buffers) fall from
-1.90 mW to 1.43 mW and 0.79 mW.
-
-.. list-table:: Power per unit on 9e267c1 (mW, clock pins in parentheses)
-   :header-rows: 1
-
-   * - Unit
-     - Encoder, full
-     - Encoder, 5%
-     - Zero suppression
-   * - ``u_encoder``
-     - 24.39 (4.01)
-     - 10.90 (2.88)
-     - 0.20 (0.02)
-   * - ``u_weight_store``
-     - 16.80 (5.60)
-     - 5.99 (2.52)
-     - 1.66 (0.76)
-   * - ``u_requant``
-     - 3.12 (1.38)
-     - 3.14 (1.39)
-     - 0.01 (0.00)
-   * - ``u_deskew``
-     - 2.48 (1.30)
-     - 1.23 (0.74)
-     - 2.48 (1.30)
-   * - ``u_calib``
-     - 2.48 (0.96)
-     - 1.38 (0.73)
-     - 2.48 (0.96)
-   * - ``u_link_rx``
-     - 2.00 (1.43)
-     - 1.93 (1.40)
-     - 2.00 (1.43)
-   * - ``u_formatter``
-     - 1.04 (0.75)
-     - 1.04 (0.75)
-     - 1.28 (0.86)
-   * - ``u_bypass``
-     - 0.01 (0.00)
-     - 0.01 (0.00)
-     - 1.04 (0.57)
-   * - Other units
-     - 0.81 (0.43)
-     - 0.67 (0.34)
-     - 0.47 (0.33)
-
-In zero suppression the weight store's root shuts except for scrub reads and
-slow control. At 5% occupancy the array and the weight store follow the
-occupancy (45% and 36% of their full-occupancy power). To meet
-45%, the 5% window would have to fall by another 2.38 mW, to 23.90 mW.
-About 8.7 mW of it does not follow the occupancy:
-
-* Requantization draws the same power at 5% as at full occupancy. It works
-  on the 32 hidden and 16 latent sums of every crossing, and the biases make
-  these nonzero whatever the input, so every lane sees a valid beat with new
-  data in every crossing. Its clock pins (1.39 mW) are those of lanes that
-  do work.
-* The link receiver (1.93 mW), formatter (1.04 mW), calibration (1.38 mW)
-  and deskew (1.23 mW) follow the link and the frame rate, not the
-  occupancy. Their clock pins are about 3.6 mW of it.
-
-A further cut would have to come from these units, whose work is set by
-the link and by the encoder's sums rather than by the occupancy.
+The figures take the clock as ideal, so clock buffers and wires are left
+out, and they will rise after clock-tree synthesis. The 5% window met its
+target by 0.5 points, so a clock tree that adds the same power to both
+windows can take it over 45%.
 
 Netlist from X
 ~~~~~~~~~~~~~~

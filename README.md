@@ -128,20 +128,21 @@ an assertion.
 | Unit port budgets | 0 ports over budget with the table derived from this netlist (256 entries on 13,519 bits), every listed port keeps at least 332 ps on each side | none over | `make synth` | db05a1e |
 | Unit layouts | 19 units and parts routed, 0 DRC, no negative slack at WC or BC; of these `encoder_column`, `encoder_seq` and `secded_dec` on this RTL with its port budgets | every unit | `make pnr` | b25b4a7 for those three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
-POWER_ROWS
+| Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
+| Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
 | `make ci` duration | 28.2 minutes in `.ci/run` on 8 cores (lint 50 s, elab 42 s, test 989 s, formal 87 s, mutants 517 s), beside a synthesis; two cores not measured | 30 min on 8 cores, 80 min on 2 | `make ci` | dc5a49b |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and it passes `make ci`,
-`make synth` and `make onnx`. A release still needs the power ratio at 5%
-occupancy met, the unit layouts, `make gate` and `make test-full` run on this
-RTL with its port budgets, and a `make ci` measured on two cores.
+`make synth`, `make power` and `make onnx`. A release still needs the unit
+layouts run on this RTL with its port budgets, `make gate` and `make test-full`
+on this RTL, and a `make ci` measured on two cores.
 
 ## Known issues
 
-POWER_ISSUE
+- The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.5 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter`, `requant`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the runs of the first two did not finish and the resized dies of the other two have not been laid out.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
