@@ -1657,6 +1657,129 @@ out, and they will rise after clock-tree synthesis. The 5% window met its
 target by 0.5 points, so a clock tree that adds the same power to both
 windows can take it over 45%.
 
+Clock pins of flops draw 11.40 mW at full occupancy, 6.25 mW at 5% and
+3.98 mW in zero suppression, latch clock pins 0.86, 0.82 and 0.66 mW, and
+the clock-network cells (gate ANDs) 1.69, 1.03 and 0.64 mW. Against 9e267c1
+the encoder at 5% fell from 10.90 mW to 8.99 mW (0.37 of its full power,
+against a work ratio of about 0.21), the weight store from 5.99 mW to
+5.32 mW (0.33, against 0.22 for the words read) and requantization from
+3.14 mW to 2.73 mW, which still works the same in both windows. The table
+folds generated instances into one row with their count.
+
+.. list-table:: Power per unit and kept instance on db05a1e (mW, clock pins in parentheses)
+   :header-rows: 1
+
+   * - Unit or instance
+     - Encoder, full
+     - Encoder, 5%
+     - Zero suppression
+     - 5% over full
+   * - ``u_encoder``
+     - 24.24 (3.81)
+     - 8.99 (1.85)
+     - 0.18 (0.02)
+     - 0.37
+   * - ``u_encoder/u_array.g_col[*].u_column`` (32)
+     - 22.24 (2.93)
+     - 7.38 (1.13)
+     - 0.03 (0.00)
+     - 0.33
+   * - ``u_encoder/u_out``
+     - 0.85 (0.25)
+     - 0.76 (0.27)
+     - 0.00 (0.00)
+     - 0.89
+   * - ``u_encoder/u_seq``
+     - 0.28 (0.22)
+     - 0.25 (0.18)
+     - 0.00 (0.00)
+     - 0.86
+   * - ``u_encoder/u_hidden``
+     - 0.26 (0.06)
+     - 0.27 (0.06)
+     - 0.12 (0.00)
+     - 1.03
+   * - ``u_weight_store``
+     - 15.94 (4.96)
+     - 5.32 (1.93)
+     - 1.37 (0.40)
+     - 0.33
+   * - ``u_weight_store/g_bank[*].u_bank.g_slice[*].u_regfile`` (80)
+     - 9.05 (2.64)
+     - 2.54 (0.90)
+     - 0.20 (0.08)
+     - 0.28
+   * - ``u_weight_store/u_array_port.g_decode[*].u_dec`` (40)
+     - 1.95 (0.00)
+     - 0.58 (0.00)
+     - 0.00 (0.00)
+     - 0.30
+   * - ``u_weight_store/u_csr``
+     - 0.91 (0.01)
+     - 0.30 (0.01)
+     - 0.02 (0.01)
+     - 0.33
+   * - ``u_weight_store/u_maintenance``
+     - 0.32 (0.11)
+     - 0.26 (0.11)
+     - 0.82 (0.12)
+     - 0.81
+   * - ``u_requant``
+     - 2.70 (0.91)
+     - 2.73 (0.94)
+     - 0.01 (0.00)
+     - 1.01
+   * - ``u_deskew``
+     - 2.47 (1.30)
+     - 1.22 (0.74)
+     - 2.47 (1.30)
+     - 0.50
+   * - ``u_calib``
+     - 2.16 (0.60)
+     - 1.05 (0.38)
+     - 2.16 (0.60)
+     - 0.49
+   * - ``u_link_rx``
+     - 2.01 (1.43)
+     - 1.93 (1.40)
+     - 2.01 (1.43)
+     - 0.96
+   * - ``u_formatter``
+     - 0.83 (0.52)
+     - 0.83 (0.52)
+     - 1.06 (0.64)
+     - 1.00
+   * - ``u_quant``
+     - 0.36 (0.22)
+     - 0.19 (0.13)
+     - 0.36 (0.24)
+     - 0.54
+   * - ``u_trigger``
+     - 0.35 (0.12)
+     - 0.37 (0.12)
+     - 0.01 (0.00)
+     - 1.07
+   * - ``u_timing``
+     - 0.08 (0.06)
+     - 0.08 (0.06)
+     - 0.08 (0.06)
+     - 1.00
+   * - ``u_axil_decoder``
+     - 0.02 (0.02)
+     - 0.02 (0.02)
+     - 0.02 (0.02)
+     - 1.00
+   * - ``u_bypass``
+     - 0.01 (0.00)
+     - 0.01 (0.00)
+     - 1.04 (0.57)
+     - 1.00
+   * - ``u_clock_ctrl``
+     - 0.01 (0.01)
+     - 0.01 (0.01)
+     - 0.01 (0.01)
+     - 1.00
+
 Netlist from X
 ~~~~~~~~~~~~~~
 
