@@ -364,19 +364,19 @@ they share, and ``encoder_out`` used those of 9e267c1. Every other run had
      - ``8dbc0b0``
      - yes
    * - ``timing``
-     - 3,983
-     - 637
-     - 49.8 %
-     - 0.0 (1)
-     - +55.7 (1)
-     - +47.0
-     - +39.1
+     - 4,160
+     - 690
+     - 50.2 %
+     - -56.0 (2)
+     - -3.8
+     - +41.1
+     - +42.3
      - 0
      - 0
-     - 1.9
-     - pass
-     - ``4a22d43``
-     - yes
+     - 2.7
+     - fail
+     - ``b25b4a7``
+     - no
    * - ``axil_decoder``
      - 5,377
      - 1,083
@@ -510,6 +510,13 @@ latches of a clock gate, which borrow time from the gating check. In
 +84.1 ps. In ``timing`` it is at the ``u_events`` clock gate. The input
 ``align_req`` reaches the enable through about 28 cells. The corner report
 gives only the worst slack, so the margin at the gating check was not read.
+
+(2) The failing path of ``timing`` runs straight through the unit, from the
+register child's ``wr_rsp_ready`` input to its ``wr_req_ready`` output
+(1,695 ps against 1,639 ps required at WC). Its layout gets the period less
+the budgets of both ports, which were derived for paths that end or start
+inside the unit, so the derived table must give such feed-through pairs a
+shared budget. This is the first attempt with the new budgets.
 
 ``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
 settings files but no completed layout. In the synthesis of 9e267c1 the
