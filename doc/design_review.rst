@@ -38,7 +38,7 @@ from a top-level run that failed on the design's own assertions.
      - High
      - Captures are taken only from the requested bank and move to the
        maintenance pipeline when that bank stops being read.
-     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog. ``top.weights_read_swap_wrap`` and ``top.weights_read_bypass``: bursts of active-bank reads up to the swap cutoff and across a change to a bypass mode, against the model, with the AXI watchdog. ``top.weights_read_swap`` runs the same reads with a schedule move before each swap and fails on an unrelated frame issue (listed).
+     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog. ``top.weights_read_swap_wrap`` and ``top.weights_read_bypass``: bursts of active-bank reads up to the swap cutoff and across a change to a bypass mode, against the model, with the AXI watchdog. ``top.weights_read_swap`` runs the same reads with a schedule move before each swap. All three pass in ``make test`` on db05a1e.
    * - DR-4
      - A slow active-bank read followed by a fast shadow-bank read comes back
        in the wrong order, and the decoder swaps their data.
@@ -78,16 +78,23 @@ from a top-level run that failed on the design's own assertions.
      - High
      - Weight words are sliced per operand, and large register groups are
        gated by activity.
-     - ``make power``: 65.8% at 5% occupancy against 45% on the last
-       measured netlist (b7dccd1), so the target is missed and the clock gates
-       were rebuilt as a tree (PG-1 to PG-5).
+     - ``make power`` on the netlist of db05a1e: 44.5% of full occupancy
+       at 5% occupancy (22.76 mW against 51.16 mW), which meets the target of
+       at most 45%. The clock is ideal, and clock-tree power that is the same
+       in both windows can use up the margin of 0.5 points.
    * - DR-10
      - Merging eight sorted channels into a running top 12 in one cycle needs
        about 5 ns.
      - High
      - A pipelined sort per group of eight and a pipelined merge tree, with no
        feedback loop.
-     - ``unit.output_*``: top-12 against a model, with ties and equal energies. Synthesis timing of the bypass unit is not run yet.
+     - ``unit.output_*``: top-12 against a model, with ties and equal
+       energies. ``make synth`` on db05a1e times the whole block, the bypass
+       unit included, with a worst setup slack of +705.5 ps to flops at WC on
+       an ideal clock and without wires. The layouts of ``sort8`` (7d7dc27,
+       +1083.4 ps at WC) and ``top_merge`` (83199f4, +963.0 ps) ran on older
+       RTL with 500 ps on every port. The RTL of both has changed since, and
+       neither has been laid out on this RTL.
    * - R2-1
      - One upset in the single reset synchronizer clears all three copies of
        every triplicated register and erases both banks.
@@ -176,7 +183,7 @@ from a top-level run that failed on the design's own assertions.
      - Hold wide write buses and read addresses still outside their cycles,
        cut the weight store's floor in every mode, and measure occupancy as
        the array sees it.
-     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. Not yet run on a netlist of the tree RTL.
+     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. On the netlist of db05a1e the 5% window has 3.2 of 64 channels nonzero and draws 44.5% of full occupancy, with the encoder at 0.37 and the weight store at 0.33 of their full power (ideal clock).
    * - SW-1
      - Nine added cycles follow a swap cutoff. The last reads of the old
        crossings move to about C+54, and the fixed release at C+59 falls
