@@ -567,8 +567,8 @@ unprotected state cannot go without upsets unnoticed. The register inside a
 ``sae_gated_reg`` counts as state of the module around it.
 
 The upset build of ``make test`` runs the script before it compiles. The
-counts below are those it printed on the 64/16 build, for the response class
-on 83199f4 and for the other classes on ced70a5.
+counts below are those it printed for the 64/16 build in ``make test`` on
+db05a1e.
 
 .. list-table:: Targets of the 64/16 build
    :header-rows: 1
@@ -581,26 +581,28 @@ on 83199f4 and for the other classes on ced70a5.
      - 736 words of 72 bits
    * - config
      - One copy of a triplicated configuration register
-     - 426 copies of 142 registers
+     - 423 copies of 141 registers
    * - control
      - One copy of any other ``sae_tmr_reg``: timing, alignment, lane lock,
        decoder holding registers and queues, tags, swap, refresh and scrub
        state, maintenance pipeline, init engine, counters
-     - 699 copies of 233 registers
+     - 819 copies of 273 registers
    * - reset
      - ``stage1`` or ``stage2`` of one of the three ``sae_reset_sync``
      - 6 flops
    * - gate
-     - One of the three enable latches of any ``sae_clock_gate``
-     - 5,961 latches of 1,987 gates
+     - One of the three enable latches of any ``sae_clock_gate``, or the
+       hold flop of a ``sae_unit_gate`` in a unit without a class of its own
+     - 6,747 targets: 6,744 latches of 2,248 gates and 3 hold flops
    * - datapath
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
-     - 1,379 variables, where each ``sae_gated_reg`` counts as one
+     - 1,404 variables, where each ``sae_gated_reg`` counts as one
    * - calib
-     - A pedestal, gain or product stage of one calibration lane
-     - 24 variables
+     - A pedestal, gain or product stage of one calibration lane, or the hold
+       flop of one of the unit's two gates
+     - 26 variables
    * - link
      - The input word, valid flag, CRC accumulator, stage B word or beat
        energy of one link lane
@@ -617,16 +619,17 @@ on 83199f4 and for the other classes on ced70a5.
    * - hold
      - The response payload of a register slave (``rd_hold``, ``wr_hold``,
        and the read data of the weight store's queue)
-     - 11 registers
+     - None in this build, because these registers are triplicated and
+       listed as control
    * - response
      - Any flop or register copy inside a ``sae_csr_slave``, the weight
        store's ``sae_weight_csr`` or the decoder's two ``sae_axil_queue``
        instances that is already listed as hold or control. These targets are
        listed a second time under this class, so the campaign's draw is not
        changed.
-     - 107 targets: the 11 hold registers and 96 copies of 32 registers
-       (the slaves' pending flags, the weight store's queue entries and
-       queue state, and the decoder's slots, queue state and output registers)
+     - 126 copies of 42 registers (the slaves' hold registers and pending
+       flags, the weight store's queue entries and rings, and the decoder's
+       slots, queue state and output registers)
 
 The response class is chosen by the module that holds a flop, not by its
 name. A copy of a triplicated hold register added later inside one of these
@@ -934,10 +937,9 @@ takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
 shorter campaign ends before its swap and fails its own check that a swap
 happened under traffic.
 
-Every upset run of ``make test`` passed in ``make test`` on db05a1e. The table
-gives the figures of the latest run of each for which they were recorded, on
-seed 1 in the 64/16 build. The RTL has changed since most of these commits,
-so the figures show what one run measured, not what the same run gives today.
+Every upset run of ``make test`` passed in ``make test`` on db05a1e, and the
+table gives their figures from that run, on seed 1 in the 64/16 build.
+``top.upset_full`` last ran in ``make test-full`` on b7dccd1.
 
 .. list-table:: Upset runs
    :header-rows: 1
@@ -956,58 +958,58 @@ so the figures show what one run measured, not what the same run gives today.
    * - ``top.upset_datapath``
      - 70 drawn, 22 skipped under a shut root, and bypass 6, encoder 4,
        requantization 4, trigger 4 among those that landed
-     - Passes
-     - db70fa0
+     - 6 frames excused, no other difference among 4,048 frames
+     - db05a1e
    * - ``top.upset_stream``
      - 30 (calibration 10, link 10, port 10)
-     - 9 frames excused (calibration 2, link 7, port 0), no other
-       difference among 1,085 frames, 7 link flips counted as one CRC error
+     - 12 frames excused (calibration 3, link 9, port 0), no other
+       difference among 1,089 frames, 9 link flips counted as one CRC error
        of their own lane, no other link counter moved
-     - ced70a5
+     - db05a1e
    * - ``top.upset_writeback``
      - 12 rounds
      - 24 corrections counted as expected, ``DED`` unchanged, active bank
        equal to the model
-     - 5158968
+     - db05a1e
    * - ``top.upset_maint``
-     - 94 in 3 maintenance codewords
-     - Every answer and both banks equal to the model, 15 corrections,
+     - 92 in 3 maintenance codewords
+     - Every answer and both banks equal to the model, 18 corrections,
        ``DED`` unchanged
-     - 5158968
+     - db05a1e
    * - ``top.upset_hold``
-     - 126, one into each of the 126 targets while responses waited
+     - 126, one into each of the 126 targets, 54 into a loaded response and
+       72 while the responses waited elsewhere
      - 0 responses changed, every read-back equal to the model
-     - c225f0f
+     - db05a1e
    * - ``top.upset_bypass_tree``
      - 20 into the top-12 tree
-     - 3 frames excused, no other difference among 977 frames
-     - 5158968
+     - 4 frames excused, no other difference among 981 frames
+     - db05a1e
    * - ``top.upset_idle_config``
      - 24, two into each of 12 registers
      - Every flipped copy repaired within two cycles and through the idle
        stretch, each flip counted once in its own unit only, every frame and
        read-back after the units woke equal to the model
-     - 83199f4
+     - db05a1e
    * - ``top.upset_idle_units``
      - 60 (calibration 12, global 12, trigger 10, link 6, weight store 4,
        and 2 each in the decoder, bypass, deskew, encoder, formatter,
        quantizer, requantization and timing units)
      - Each repaired within two cycles and counted once in its own unit,
-       20 read-backs during the flips and 17 afterwards equal to the model,
-       245 frames without a difference
-     - 3214705
+       22 read-backs equal to the model, 250 frames without a difference
+     - db05a1e
    * - ``top.upset_scrub_bypass``
-     - 32, 16 per bank, over 599 bypass crossings with ``SCRUB`` at 2
+     - 32, 16 per bank, over 600 bypass crossings with ``SCRUB`` at 2
      - ``CORR0`` and ``CORR1`` rose by exactly 16 each within the limits
        above, ``DED`` stayed at 0, every flipped word read back as the model
        has it
-     - 83199f4
+     - db05a1e
    * - ``top.upset_mode_return``
      - 4 rounds of 368 words of bank 1
-     - In every round the scrubber read 6 to 9 flipped words and the array
-       wrote back 353 to 364, with 8 words read by both in all. ``CORR1``
+     - In every round the scrubber read 7 to 9 flipped words and the array
+       wrote back 352 to 361, with 8 words read by both in all. ``CORR1``
        rose by exactly 368 per round, ``DED`` stayed at 0, no frame differed
-     - 83199f4
+     - db05a1e
 
 The register sweeps and the low-occupancy runs passed as well:
 
@@ -1021,19 +1023,19 @@ The register sweeps and the low-occupancy runs passed as well:
      - 12 clock-enable settings over the three modes, 3,232 writes and 3,528
        reads, every response and read equal to the model, 1,814 frames
        without a difference
-     - 3214705
+     - db05a1e
    * - ``top.registers_modes_32_8``
      - The same 12 settings, 2,284 writes and 2,592 reads, 1,374 frames
        without a difference
-     - 3214705
+     - db05a1e
    * - ``top.sparse``
-     - 3,267 nonzero activations among 76,800 (4.3%), 83 empty crossings,
+     - 3,267 nonzero activations among 76,800 (4.3%), 86 empty crossings,
        at most 22 all-zero operand cycles in a row
-     - 83199f4
+     - db05a1e
    * - ``top.sparse_32_8``
-     - 1,705 nonzero activations among 38,400 (4.4%), at most 23 all-zero
+     - 1,705 nonzero activations among 38,400 (4.4%), at most 22 all-zero
        operand cycles in a row
-     - 83199f4
+     - db05a1e
 
 Network check
 -------------
@@ -1181,10 +1183,14 @@ design:
 * The earlier moves are run only as far as 39 cycles. Moves of 40 to 49
   cycles, which give up to six short periods, are modelled but not
   exercised.
-* The specification does not say which release cycle applies when the
-  encoder clock starts or stops between a cutoff and its release. The model
-  takes the state of the cutoff cycle, and no run starts or stops the clock
-  in that window.
+* The specification leaves the payload of a crossing undefined when the
+  encoder clock started or stopped while it was held. ``swap_window_clock``
+  compares the crossings read out while ``CLK_EN`` bit 2 was clear in their
+  header and CRC only and every later crossing in full, which is a narrow
+  reading of the rule for the first crossings after the clock returns.
+  ``swap_window_mode`` and ``swap_window_clock`` start and stop the encoder
+  clock in every cycle from C+1 to C+16, and the release stays at D as the
+  specification gives it, whatever the clock does.
 * The specification does not say in which cycle a lane event shows in its
   counter relative to the AR handshake of a read. The model is asked at the
   first RVALID cycle, so a counter read while errored frames keep arriving
