@@ -240,6 +240,31 @@ times that fit both ends, and lists the other end too. The receiver in the
 example gets B = 540 ps. Nets with glue logic between the two units are not
 matched this way, and only the far-side check holds them.
 
+A path that runs from an input of a unit straight through to one of its
+outputs, as in the SECDED decoders, the register files' read ports or the
+ready handshakes of the register children, is held in the unit's layout to
+the period less both budgets. The rule above gives each end half of the same
+path's slack, so only the synthesized delay inside the unit would be left,
+with nothing for its wires. ``syn/unit_budget.tcl`` therefore walks forward
+from every input of every unit, through the logic inside it up to register
+and latch data, clock and reset pins, and writes a ``through`` line for every
+output on the way with the longest delay T, taking the slower edge of every
+arc. Where the two budgets of such a pair leave less than T and a third of the
+path's slack S, the script gives the input F + S / 3 and the output F + S / 3
+(each rounded down to 10 ps), and neither end may move past these later when
+nets between units are matched. Where two such units follow each other on
+one net and both limits cannot hold, the net's two ends meet in the middle of
+them. At the end the script lists as short every pair whose budgets leave
+less than T inside, every matched net whose driver is still late, and every
+budget outside the times that fit its own port. The ready handshake of the timing unit's
+register child is an example: ``wr_rsp_ready`` arrives at 679.4 ps, the unit
+adds 41.3 ps before ``wr_req_ready``, and the decoder needs 500.8 ps after
+that, so S is 1,278.5 ps. The input's limit is 1,100 ps and the output's
+920 ps. The decoder's ``child_wr_rsp_ready`` that drives the input runs
+straight through the decoder too, so the net's two ends meet in the middle
+at 1,140 ps, and the pair gets 1,140 ps and 920 ps in place of 1,320 ps and
+1,140 ps, which leaves 440 ps inside.
+
 Note that a port over budget is not a failing path in the block. The path may
 still have slack in ``make synth``, but no layout covers it, because the unit
 on one side was signed off with less logic outside than the block puts there.
@@ -265,17 +290,22 @@ A few ports are treated apart:
 The report fails on a missing or truncated ``units.rpt``, a line it cannot
 parse, a module list that differs from ``syn/pnr``, an instance of the
 elaboration that is not in the netlist, every port over budget on either
-side, and every net from one unit straight to another where the driver may be
-ready later than the receiver assumes. A net with 500 ps at both ends is only
+side, every net from one unit straight to another where the driver may be
+ready later than the receiver assumes, and every path straight through a
+unit whose delay inside does not fit in the period less its two budgets. A net with 500 ps at both ends is only
 counted, because the uniform values let the two layouts claim 1,500 ps of the
 same period and only the far-side check holds each of them to its share. Like
 the rest of ``make synth``, the times assume an ideal clock and no wires.
 
 The table in the repository was derived from the netlist of db05a1e and has
-256 entries on 13,519 bits of module ports. On that netlist it passes by
-construction, and every listed port keeps at least 332 ps on each side
-(``sae_requant`` ``bias_rd``, B = 1,730 ps). With 500 ps on every port, ten
-buses fail on the same netlist, among them the sequencer's
+259 entries on 13,522 bits of module ports. On that netlist it passes by
+construction. Every listed port keeps at least 208.6 ps on each side (the
+link from ``sae_encoder_out`` ``acc_beat`` at B = 2,120 ps into
+``sae_requant`` at B = 380 ps), and the 418,646 pairs of port bits with a
+path straight through a unit in 65 instances keep at least 83.3 ps inside
+beyond their delay (``sae_weight_csr`` from ``read_maint_ok`` to
+``maint_read_valid``). With 500 ps on every port, ten
+buses fail the port check on the same netlist, among them the sequencer's
 ``hidden_next_*_nonzero`` inputs (up to 156 ps over) and the link between the
 timing unit's ``sched`` and the link receiver.
 

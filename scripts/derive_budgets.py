@@ -17,6 +17,7 @@ PORT_RE = re.compile(r"^port (\S+) (\S+) (input|output) (cell|port|clock|open|dr
                      r"(-|-?\d+\.\d) (-|-?\d+\.\d)(?: \d+(?:\.\d+)?)?$")
 INSTANCE_RE = re.compile(r"^instance (\S+) (\S+)$")
 LINK_RE = re.compile(r"^link (\S+) (\S+)$")
+THROUGH_RE = re.compile(r"^through (\S+) (\S+) (\S+) (\d+\.\d)$")
 BIT_RE = re.compile(r"^(.*)\[(\d+)\]$")
 
 
@@ -25,7 +26,8 @@ def time_or_none(text):
 
 
 def read_report(path):
-    """Far and near sides per (module, direction, bus) and bit, the bit of each pin, and the links."""
+    """Far and near sides per (module, direction, bus) and bit, the bit of each pin, the links,
+    and the longest delay from an input bit straight through to an output bit of each module."""
     lines = path.read_text().splitlines()
     if not lines or lines[0] != "=== units.rpt" or lines[-1] != "=== end":
         sys.exit(f"derive_budgets: {path} is not a complete units.rpt")
@@ -34,10 +36,11 @@ def read_report(path):
     sides = defaultdict(lambda: defaultdict(list))
     pins = {}
     links = []
+    through = {}
     for number, line in enumerate(lines[1:-1], 2):
         kind = line.split(" ", 1)[0]
         pattern = {"budget": HEADER_RE, "instance": INSTANCE_RE, "port": PORT_RE,
-                   "link": LINK_RE}.get(kind)
+                   "link": LINK_RE, "through": THROUGH_RE}.get(kind)
         if kind in ("module", "path"):
             continue
         match = pattern.match(line) if pattern else None
@@ -49,6 +52,13 @@ def read_report(path):
             modules[match.group(1)] = match.group(2)
         elif kind == "link":
             links.append(match.groups())
+        elif kind == "through":
+            instance, source, target, delay = match.groups()
+            if instance not in modules:
+                sys.exit(f"derive_budgets: {path}:{number}: path through unlisted instance "
+                         f"{instance}")
+            key = (modules[instance], bit_key(source), bit_key(target))
+            through[key] = max(through.get(key, 0.0), float(delay))
         else:
             instance, name, direction, source, before, after = match.groups()
             if instance not in modules:
@@ -69,7 +79,12 @@ def read_report(path):
     if not links:
         sys.exit(f"derive_budgets: {path} has no link lines, so the two ends of a net "
                  "cannot be matched")
-    return header, sides, pins, links
+    return header, sides, pins, links, through
+
+
+def bit_key(name):
+    bit = BIT_RE.match(name)
+    return (bit.group(1), int(bit.group(2))) if bit else (name, None)
 
 
 def round_step(value):
@@ -80,7 +95,7 @@ def worst(pairs):
     return max(far for far, _ in pairs), max(near for _, near in pairs)
 
 
-def derive(sides, links, pins, default, period):
+def derive(sides, links, pins, through, default, period):
     """Budget of every listed port bit, and the bits left short of the minimum slack.
 
     We work with the time at which the signal is due at the port: the period
@@ -95,6 +110,14 @@ def derive(sides, links, pins, default, period):
     bounds = {}
     listed = set()
     short = set()
+    split = set()
+    for (module, (in_bus, _), (out_bus, _)), delay in through.items():
+        ins, outs = sides.get((module, "input", in_bus)), sides.get((module, "output", out_bus))
+        if ins and outs:
+            far_in = worst([pair for pairs in ins.values() for pair in pairs])[0]
+            far_out = worst([pair for pairs in outs.values() for pair in pairs])[0]
+            if period - far_in - delay - far_out < MINIMUM_SLACK:
+                split.update(((module, "input", in_bus), (module, "output", out_bus)))
     for key, bits in sides.items():
         module, direction, bus = key
         limit = default[direction]
@@ -102,7 +125,7 @@ def derive(sides, links, pins, default, period):
         # Rule: one budget for the bus while it leaves 100 ps to share, else one per bit
         far, near = worst([pair for pairs in bits.values() for pair in pairs])
         groups = [sorted(bits, key=lambda index: -1 if index is None else index)]
-        if far > limit and period - far - near < MINIMUM_SLACK:
+        if key in split or (far > limit and period - far - near < MINIMUM_SLACK):
             groups = [[index] for index in groups[0]]
         for group in groups:
             name = (key, group[0])
@@ -126,35 +149,108 @@ def derive(sides, links, pins, default, period):
             due[name] = period - budget if direction == "output" else budget
             listed.add(name)
 
+    # Paths straight through a unit
+    #
+    # The layout holds such a path to the period less the budgets of both of
+    # its ports. Where that leaves the logic inside less than its own delay
+    # and a third of the path's slack, the input and output get their far side
+    # and a third of the slack each, and these become the latest an input and
+    # the earliest an output may be due from then on.
+    pairs = defaultdict(float)
+    for (module, (in_bus, in_index), (out_bus, out_index)), delay in through.items():
+        source = group_of.get(((module, "input", in_bus), in_index))
+        target = group_of.get(((module, "output", out_bus), out_index))
+        if source is not None and target is not None:
+            pairs[(source, target)] = max(pairs[(source, target)], delay)
+    latest = {}
+    earliest = {}
+    limited = set()
+
+    def share_through():
+        moved = False
+        for (source, target), delay in sorted(pairs.items(), key=str):
+            far_in = bounds[source][0]
+            far_out = period - bounds[target][1]
+            inside = due[target] - due[source]
+            slack = period - far_in - delay - far_out
+            if slack < MINIMUM_SLACK:
+                short.update((source, target))
+            if inside >= delay + slack / 3:
+                continue
+            cap = int(math.floor((far_in + slack / 3) / STEP)) * STEP
+            floor = period - int(math.floor((far_out + slack / 3) / STEP)) * STEP
+            if (source, target) not in limited:
+                limited.add((source, target))
+                latest[source] = min(latest.get(source, cap), cap)
+                earliest[target] = max(earliest.get(target, floor), floor)
+            if due[source] > latest[source] or due[target] < earliest[target]:
+                due[source] = min(due[source], latest[source])
+                due[target] = max(due[target], earliest[target])
+                listed.update((source, target))
+                moved = True
+        return moved
+
     # Two ends of one net
     #
     # The driver's far side is the receiver's near side, and the other way
     # round, so both ends see the same paths. Where either end is listed, the
     # driver must be due no later than the receiver expects. We move both to
-    # the middle of the times that fit both ends, which keeps the halving of
-    # the rule for a single net, and only ever make a driver earlier or a
-    # receiver later, so every change also helps the other nets of that group.
-    changed = True
-    while changed:
-        changed = False
-        for driver_pin, receiver_pin in links:
-            if driver_pin not in pins or receiver_pin not in pins:
-                continue
-            driver = group_of[pins[driver_pin]]
-            receiver = group_of[pins[receiver_pin]]
-            if driver not in listed and receiver not in listed:
-                continue
-            if due[driver] <= due[receiver]:
-                continue
-            low = max(bounds[driver][0], bounds[receiver][0])
-            high = min(bounds[driver][1], bounds[receiver][1])
-            if high - low < MINIMUM_SLACK:
+    # the middle of the times that fit both ends, within the limits set for
+    # paths straight through a unit, which keeps the halving of the rule for a
+    # single net, and only ever make a driver earlier or a receiver later, so
+    # every change also helps the other nets of that group.
+    def share_links():
+        moved = False
+        changed = True
+        while changed:
+            changed = False
+            for driver_pin, receiver_pin in links:
+                if driver_pin not in pins or receiver_pin not in pins:
+                    continue
+                driver = group_of[pins[driver_pin]]
+                receiver = group_of[pins[receiver_pin]]
+                if driver not in listed and receiver not in listed:
+                    continue
+                if due[driver] <= due[receiver]:
+                    continue
+                low = max(bounds[driver][0], bounds[receiver][0])
+                high = min(bounds[driver][1], bounds[receiver][1])
+                if high - low < MINIMUM_SLACK:
+                    short.update((driver, receiver))
+                target = round_step((low + high) / 2)
+                if driver in earliest and receiver in latest \
+                        and earliest[driver] > latest[receiver]:
+                    # Two units in a row each want a third of one path: they share it
+                    middle = round_step((earliest[driver] + latest[receiver]) / 2)
+                    earliest[driver] = latest[receiver] = middle
+                if driver in earliest:
+                    target = max(target, earliest[driver])
+                if receiver in latest:
+                    target = min(target, latest[receiver])
+                due[driver] = min(due[driver], target)
+                due[receiver] = max(due[receiver], target)
+                listed.update((driver, receiver))
+                changed = True
+                moved = True
+        return moved
+
+    for _ in range(100):
+        if not (share_through() | share_links()):
+            break
+    else:
+        sys.exit("derive_budgets: the budgets of nets and of paths through units did not settle")
+
+    for (source, target), delay in pairs.items():
+        if due[target] - due[source] < delay:
+            short.update((source, target))
+    for driver_pin, receiver_pin in links:
+        if driver_pin in pins and receiver_pin in pins:
+            driver, receiver = group_of[pins[driver_pin]], group_of[pins[receiver_pin]]
+            if (driver in listed or receiver in listed) and due[driver] > due[receiver]:
                 short.update((driver, receiver))
-            target = round_step((low + high) / 2)
-            due[driver] = min(due[driver], target)
-            due[receiver] = max(due[receiver], target)
-            listed.update((driver, receiver))
-            changed = True
+    for name in listed:
+        if not bounds[name][0] <= due[name] <= bounds[name][1]:
+            short.add(name)
 
     budgets = {}
     for name in listed:
@@ -187,9 +283,9 @@ def main():
     parser.add_argument("--output", type=Path, default=ROOT / "syn" / "budgets.tcl")
     args = parser.parse_args()
 
-    (budget_in, budget_out, period), sides, pins, links = read_report(args.report)
-    budgets, short = derive(sides, links, pins, {"input": budget_in, "output": budget_out},
-                            period)
+    (budget_in, budget_out, period), sides, pins, links, through = read_report(args.report)
+    budgets, short = derive(sides, links, pins, through,
+                            {"input": budget_in, "output": budget_out}, period)
     rows = table_rows(budgets)
 
     lines = [

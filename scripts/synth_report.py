@@ -413,6 +413,7 @@ UNIT_LINE_RES = {
                        + TIME + " " + TIME + r" (\d+(?:\.\d+)?)$"),
     "link": re.compile(r"^link (\S+) (\S+)$"),
     "path": re.compile(r"^path (\S+) (\S+) (\S+)$"),
+    "through": re.compile(r"^through (\S+) (\S+) (\S+) (\d+\.\d)$"),
 }
 
 
@@ -434,7 +435,7 @@ def time_or_none(text):
 
 
 def read_units(directory, modules, elab, top):
-    """Parse units.rpt and return (default budgets, instances, ports, links, paths)."""
+    """Parse units.rpt and return (default budgets, instances, ports, links, paths, throughs)."""
     lines = read_report(directory, "units.rpt")
     if lines is None:
         return None
@@ -444,6 +445,7 @@ def read_units(directory, modules, elab, top):
     ports = []
     links = []
     paths = {}
+    throughs = []
     for number, line in enumerate(lines[1:-1], 2):
         kind = line.split(" ", 1)[0]
         match = UNIT_LINE_RES[kind].match(line) if kind in UNIT_LINE_RES else None
@@ -467,6 +469,9 @@ def read_units(directory, modules, elab, top):
                           "budget": float(limit)})
         elif kind == "link":
             links.append(match.groups())
+        elif kind == "through":
+            instance, source, target, delay = match.groups()
+            throughs.append((instance, source, target, float(delay)))
         else:
             pin, start, end = match.groups()
             paths[pin] = (start, end)
@@ -487,7 +492,7 @@ def read_units(directory, modules, elab, top):
         if missing:
             fail(f"units: {len(missing)} of {len(expected[module])} instances of {module} are "
                  f"not in the netlist (flattened by synthesis?), for example {missing[0]}")
-    return budget, instances, ports, links, paths
+    return budget, instances, ports, links, paths, throughs
 
 
 def port_sides(port):
@@ -521,7 +526,7 @@ def bus_name(name):
 
 
 def report_units(units):
-    (budget_in, budget_out, period), instances, ports, links, paths = units
+    (budget_in, budget_out, period), instances, ports, links, paths, throughs = units
     default = {"input": budget_in, "output": budget_out}
     modules = defaultdict(lambda: {"instances": set(), "ports": 0, "timed": 0, "clock": 0,
                                    "listed": 0, "budgets": set(), "far": None, "near": None,
@@ -633,6 +638,35 @@ def report_units(units):
     print()
     for gap, driver, receiver in sorted(late, reverse=True)[:10]:
         fail(f"unit budget: {driver} may be ready {gap:.0f} ps after {receiver} assumes")
+
+    # Paths straight through a unit
+    #
+    # The layout holds a path from an input to an output of a unit to the
+    # period less the budgets of both ports, and that must leave room for its
+    # delay inside the unit.
+    tight = []
+    for instance, source, target, delay in throughs:
+        ends = [budgets.get(f"{instance}/{name}") for name in (source, target)]
+        if None in ends:
+            fail(f"units.rpt: through {instance} {source} {target} names an unlisted port")
+            continue
+        room = period - ends[0]["budget"] - ends[1]["budget"] - delay
+        tight.append((room, instance, source, target, delay))
+    tight.sort()
+    print(f"Paths straight through a unit, from an input to an output: {len(tight)} pairs of "
+          f"port bits in {len({item[1] for item in tight})} instances. The period less both "
+          f"budgets must hold the delay inside the unit.")
+    print()
+    if tight:
+        print("| Instance | Input | Output | Delay inside (ps) | Room left (ps) |")
+        print("|---|---|---|---:|---:|")
+        for room, instance, source, target, delay in tight[:10]:
+            print(f"| {instance} | {source} | {target} | {delay:.1f} | {room:.1f} |")
+        print()
+    for room, instance, source, target, delay in tight:
+        if room < -0.05:
+            fail(f"unit budget: {instance} {source} to {target} takes {delay:.1f} ps inside, "
+                 f"{-room:.1f} ps more than its budgets leave")
 
     over = [(key, bus) for key, bus in buses.items() if bus["over"]]
     if not over:

@@ -3,49 +3,51 @@
 # Budget outside the unit in ps per module and port, input or output. The bits
 # are a range, or - for a scalar port. Ports not listed keep the SDC's values.
 set port_budgets {
-  {sae_axil_decoder input child_rd_req_ready 0 5 1430}
+  {sae_axil_decoder input child_rd_req_ready 0 5 1760}
   {sae_axil_decoder input child_rd_rsp_valid 0 5 1270}
-  {sae_axil_decoder input child_wr_req_ready 0 5 1370}
+  {sae_axil_decoder input child_wr_req_ready 0 5 1670}
   {sae_axil_decoder input child_wr_rsp_valid 0 5 1200}
-  {sae_axil_decoder output child_rd_req 0 15 1500}
+  {sae_axil_decoder input s_axi_bready - - 500}
+  {sae_axil_decoder input s_axi_rready - - 500}
+  {sae_axil_decoder output child_rd_req 0 15 1600}
   {sae_axil_decoder output child_rd_req_valid 0 5 1520}
-  {sae_axil_decoder output child_rd_rsp_ready 0 5 1350}
-  {sae_axil_decoder output child_wr_req 0 51 1320}
-  {sae_axil_decoder output child_wr_req_valid 0 5 1330}
-  {sae_axil_decoder output child_wr_rsp_ready 0 5 1260}
+  {sae_axil_decoder output child_rd_rsp_ready 0 5 1390}
+  {sae_axil_decoder output child_wr_req 0 51 1560}
+  {sae_axil_decoder output child_wr_req_valid 0 5 1580}
+  {sae_axil_decoder output child_wr_rsp_ready 0 5 1360}
   {sae_axil_decoder output upset - - 1000}
   {sae_clock_ctrl input rd_req 0 15 1000}
   {sae_clock_ctrl input rd_req_valid - - 980}
-  {sae_clock_ctrl input rd_rsp_ready - - 1320}
+  {sae_clock_ctrl input rd_rsp_ready - - 1130}
   {sae_clock_ctrl input sched 0 58 930}
   {sae_clock_ctrl input swap_pending - - 1050}
   {sae_clock_ctrl input unit_upset 0 12 1500}
   {sae_clock_ctrl input wr_req 0 51 1180}
   {sae_clock_ctrl input wr_req_valid - - 1170}
-  {sae_clock_ctrl input wr_rsp_ready - - 1290}
+  {sae_clock_ctrl input wr_rsp_ready - - 1200}
   {sae_clock_ctrl output cfg_lane_en 0 7 1490}
   {sae_clock_ctrl output clk_en 0 4 1700}
-  {sae_clock_ctrl output rd_req_ready - - 1070}
+  {sae_clock_ctrl output rd_req_ready - - 830}
   {sae_clock_ctrl output rd_rsp_valid - - 1230}
-  {sae_clock_ctrl output wr_req_ready - - 1130}
+  {sae_clock_ctrl output wr_req_ready - - 830}
   {sae_clock_ctrl output wr_rsp_valid - - 1300}
-  {sae_csr_slave input rd_req 0 15 1000}
+  {sae_csr_slave input rd_req 0 15 900}
   {sae_csr_slave input rd_req_valid - - 980}
-  {sae_csr_slave input rd_rsp_ready - - 1150}
+  {sae_csr_slave input rd_rsp_ready - - 1160}
   {sae_csr_slave input reg_rd_data 0 31 1990}
   {sae_csr_slave input reg_rd_resp 0 1 1880}
   {sae_csr_slave input reg_wr_resp 0 1 1690}
-  {sae_csr_slave input wr_req 0 51 1180}
-  {sae_csr_slave input wr_req_valid - - 1170}
+  {sae_csr_slave input wr_req 0 51 940}
+  {sae_csr_slave input wr_req_valid - - 920}
   {sae_csr_slave input wr_rsp_ready - - 1240}
-  {sae_csr_slave output rd_req_ready - - 1070}
+  {sae_csr_slave output rd_req_ready - - 820}
   {sae_csr_slave output rd_rsp_valid - - 1420}
-  {sae_csr_slave output reg_rd_addr 0 15 1320}
-  {sae_csr_slave output reg_rd_en - - 1080}
-  {sae_csr_slave output reg_wr_addr 0 15 1280}
-  {sae_csr_slave output reg_wr_en - - 1060}
+  {sae_csr_slave output reg_rd_addr 0 15 1080}
+  {sae_csr_slave output reg_rd_en - - 930}
+  {sae_csr_slave output reg_wr_addr 0 15 1050}
+  {sae_csr_slave output reg_wr_en - - 870}
   {sae_csr_slave output upset - - 1470}
-  {sae_csr_slave output wr_req_ready - - 1130}
+  {sae_csr_slave output wr_req_ready - - 920}
   {sae_csr_slave output wr_rsp_valid - - 1430}
   {sae_encoder_column input active 0 7 1020}
   {sae_encoder_column input clk_en - - 800}
@@ -57,8 +59,8 @@ set port_budgets {
   {sae_encoder_hidden output next_low_nonzero 0 7 970}
   {sae_encoder_out input clk_en - - 800}
   {sae_encoder_out input total 0 767 960}
-  {sae_encoder_out output acc_beat 0 199 1900}
-  {sae_encoder_out output acc_beat 201 201 1900}
+  {sae_encoder_out output acc_beat 0 199 2120}
+  {sae_encoder_out output acc_beat 201 201 2120}
   {sae_encoder_seq input act_beat 0 6 1080}
   {sae_encoder_seq input act_beat 8 14 1080}
   {sae_encoder_seq input act_beat 16 22 1080}
@@ -92,9 +94,9 @@ set port_budgets {
   {sae_link_align input frame_intact 0 7 970}
   {sae_link_align input frame_locked 0 7 930}
   {sae_link_align input lane_en 0 7 1010}
-  {sae_link_align output align_bx 0 11 1860}
-  {sae_link_align output align_phase 0 3 1800}
-  {sae_link_align output align_req - - 1890}
+  {sae_link_align output align_bx 0 11 1930}
+  {sae_link_align output align_phase 0 3 1920}
+  {sae_link_align output align_req - - 1960}
   {sae_link_align output upset - - 1420}
   {sae_link_lane output frame_bx 0 11 1550}
   {sae_link_lane output frame_done - - 1530}
@@ -105,19 +107,19 @@ set port_budgets {
   {sae_link_rx input cfg_lane_en 0 7 1010}
   {sae_link_rx input rd_req 0 15 1000}
   {sae_link_rx input rd_req_valid - - 980}
-  {sae_link_rx input rd_rsp_ready - - 1320}
+  {sae_link_rx input rd_rsp_ready - - 1120}
   {sae_link_rx input sched 0 58 930}
   {sae_link_rx input wr_req 0 51 1180}
   {sae_link_rx input wr_req_valid - - 1170}
-  {sae_link_rx input wr_rsp_ready - - 1240}
-  {sae_link_rx output align_bx 0 11 1860}
-  {sae_link_rx output align_phase 0 3 1800}
-  {sae_link_rx output align_req - - 1890}
+  {sae_link_rx input wr_rsp_ready - - 1180}
+  {sae_link_rx output align_bx 0 11 1930}
+  {sae_link_rx output align_phase 0 3 1920}
+  {sae_link_rx output align_req - - 1960}
   {sae_link_rx output lane_beat 0 287 1670}
-  {sae_link_rx output rd_req_ready - - 1070}
+  {sae_link_rx output rd_req_ready - - 820}
   {sae_link_rx output rd_rsp_valid - - 1230}
   {sae_link_rx output upset - - 1000}
-  {sae_link_rx output wr_req_ready - - 1130}
+  {sae_link_rx output wr_req_ready - - 830}
   {sae_link_rx output wr_rsp_valid - - 1300}
   {sae_quant input energy_beat 0 137 1290}
   {sae_quant output act_beat 0 6 1420}
@@ -148,10 +150,10 @@ set port_budgets {
   {sae_regfile input wr_data 0 303 1870}
   {sae_regfile input wr_en - - 1690}
   {sae_regfile output rd_data 0 303 1880}
-  {sae_requant input acc_beat 0 199 600}
-  {sae_requant input acc_beat 201 201 600}
+  {sae_requant input acc_beat 0 199 380}
+  {sae_requant input acc_beat 201 201 380}
   {sae_requant input clk_en - - 800}
-  {sae_requant output bias_rd 0 15 1730}
+  {sae_requant output bias_rd 0 15 1750}
   {sae_requant output q_beat 0 73 1450}
   {sae_requant output upset - - 1000}
   {sae_secded_dec output data 0 63 1130}
@@ -159,24 +161,24 @@ set port_budgets {
   {sae_secded_dec output err_single - - 1030}
   {sae_sort8 input en - - 800}
   {sae_sort8 output out_index 0 2 1480}
-  {sae_timing input align_bx 0 11 640}
-  {sae_timing input align_phase 0 3 700}
-  {sae_timing input align_req - - 610}
+  {sae_timing input align_bx 0 11 570}
+  {sae_timing input align_phase 0 3 580}
+  {sae_timing input align_req - - 540}
   {sae_timing input rd_req 0 15 1000}
   {sae_timing input rd_req_valid - - 980}
-  {sae_timing input rd_rsp_ready - - 1320}
+  {sae_timing input rd_rsp_ready - - 1110}
   {sae_timing input wr_req 0 51 1180}
   {sae_timing input wr_req_valid - - 1170}
-  {sae_timing input wr_rsp_ready - - 1320}
-  {sae_timing output rd_req_ready - - 1070}
+  {sae_timing input wr_rsp_ready - - 1140}
+  {sae_timing output rd_req_ready - - 820}
   {sae_timing output rd_rsp_valid - - 1230}
   {sae_timing output sched 0 4 1570}
   {sae_timing output sched 37 58 1570}
-  {sae_timing output swap_cutoff - - 1160}
+  {sae_timing output swap_cutoff - - 990}
   {sae_timing output swap_go - - 1340}
   {sae_timing output swap_pending - - 1450}
   {sae_timing output upset - - 1000}
-  {sae_timing output wr_req_ready - - 1140}
+  {sae_timing output wr_req_ready - - 920}
   {sae_timing output wr_rsp_valid - - 1300}
   {sae_top_merge input en - - 800}
   {sae_top_merge input in_index 0 2 1020}
@@ -185,30 +187,31 @@ set port_budgets {
   {sae_trigger input q_beat 0 73 1050}
   {sae_trigger input rd_req 0 15 1000}
   {sae_trigger input rd_req_valid - - 980}
-  {sae_trigger input rd_rsp_ready - - 1370}
+  {sae_trigger input rd_rsp_ready - - 1140}
   {sae_trigger input wr_req 0 51 1180}
   {sae_trigger input wr_req_valid - - 1170}
-  {sae_trigger input wr_rsp_ready - - 1320}
+  {sae_trigger input wr_rsp_ready - - 1140}
   {sae_trigger output enc_result 0 154 1500}
-  {sae_trigger output rd_req_ready - - 1070}
+  {sae_trigger output rd_req_ready - - 740}
   {sae_trigger output rd_rsp_valid - - 1230}
   {sae_trigger output upset - - 1000}
-  {sae_trigger output wr_req_ready - - 1130}
+  {sae_trigger output wr_req_ready - - 870}
   {sae_trigger output wr_rsp_valid - - 1300}
-  {sae_weight_counters input clear_corr 0 1 1480}
-  {sae_weight_counters input clear_ded 0 1 1480}
-  {sae_weight_counters input maint_corr 0 1 1360}
+  {sae_weight_counters input clear_corr 0 1 1730}
+  {sae_weight_counters input clear_ded 0 1 1730}
+  {sae_weight_counters input maint_corr 0 1 1600}
   {sae_weight_counters output corr 0 63 1470}
   {sae_weight_counters output ded 0 63 1470}
   {sae_weight_counters output upset - - 1340}
-  {sae_weight_csr input array_on - - 1120}
-  {sae_weight_csr input bias_bank - - 1150}
-  {sae_weight_csr input bias_layer2 - - 770}
-  {sae_weight_csr input bias_word 0 2 770}
+  {sae_weight_csr input array_on - - 910}
+  {sae_weight_csr input bias_bank - - 980}
+  {sae_weight_csr input bias_layer2 - - 780}
+  {sae_weight_csr input bias_word 0 2 750}
   {sae_weight_csr input corr 0 63 1030}
   {sae_weight_csr input ded 0 63 1030}
-  {sae_weight_csr input maint_read_grant - - 1540}
-  {sae_weight_csr input maint_write_grant - - 1640}
+  {sae_weight_csr input init_done - - 500}
+  {sae_weight_csr input maint_read_grant - - 1720}
+  {sae_weight_csr input maint_write_grant - - 1810}
   {sae_weight_csr input rd_req 0 15 1000}
   {sae_weight_csr input rd_req_valid - - 980}
   {sae_weight_csr input rd_rsp_ready - - 1490}
@@ -216,23 +219,23 @@ set port_budgets {
   {sae_weight_csr input read_done_data 0 31 1280}
   {sae_weight_csr input read_done_entry 0 1 950}
   {sae_weight_csr input read_done_resp 1 1 1130}
-  {sae_weight_csr input read_maint_ok 0 1 950}
+  {sae_weight_csr input read_maint_ok 0 1 820}
   {sae_weight_csr input slice_data 0 2559 1380}
   {sae_weight_csr input slice_ded 0 39 1460}
   {sae_weight_csr input swap_pending - - 1050}
-  {sae_weight_csr input wr_req 0 51 1180}
-  {sae_weight_csr input wr_req_valid - - 1170}
+  {sae_weight_csr input wr_req 0 51 940}
+  {sae_weight_csr input wr_req_valid - - 930}
   {sae_weight_csr input wr_rsp_ready - - 1470}
   {sae_weight_csr input write_ok 0 1 1480}
-  {sae_weight_csr input wt_bank - - 1190}
+  {sae_weight_csr input wt_bank - - 1020}
   {sae_weight_csr input wt_layer2 - - 590}
   {sae_weight_csr input wt_word 0 3 590}
-  {sae_weight_csr output capture_wt 0 31 950}
-  {sae_weight_csr output clear_corr 0 1 1020}
-  {sae_weight_csr output clear_ded 0 1 1020}
+  {sae_weight_csr output capture_wt 0 31 800}
+  {sae_weight_csr output clear_corr 0 1 770}
+  {sae_weight_csr output clear_ded 0 1 770}
   {sae_weight_csr output maint_read_req 36 50 1050}
-  {sae_weight_csr output maint_read_valid - - 1260}
-  {sae_weight_csr output maint_write_req 0 49 1300}
+  {sae_weight_csr output maint_read_valid - - 1270}
+  {sae_weight_csr output maint_write_req 0 49 1510}
   {sae_weight_csr output maint_write_valid - - 1470}
   {sae_weight_csr output rd_req_ready - - 1400}
   {sae_weight_csr output rd_rsp_valid - - 1230}
@@ -241,22 +244,22 @@ set port_budgets {
   {sae_weight_csr output wr_req_ready - - 1130}
   {sae_weight_csr output wr_rsp_valid - - 1300}
   {sae_weight_maintenance input bank_rd_data 0 5759 620}
-  {sae_weight_maintenance input kill_bank 0 1 1190}
+  {sae_weight_maintenance input kill_bank 0 1 1030}
   {sae_weight_maintenance input read_req 36 50 1450}
-  {sae_weight_maintenance input read_valid - - 1240}
-  {sae_weight_maintenance input scrub_addr 0 10 1240}
-  {sae_weight_maintenance input write_req 0 49 1200}
+  {sae_weight_maintenance input read_valid - - 1230}
+  {sae_weight_maintenance input scrub_addr 0 10 1040}
+  {sae_weight_maintenance input write_req 0 49 990}
   {sae_weight_maintenance input write_valid - - 1030}
-  {sae_weight_maintenance output bank_rd_en 0 1 910}
-  {sae_weight_maintenance output bank_rd_slice 0 5 910}
+  {sae_weight_maintenance output bank_rd_en 0 1 770}
+  {sae_weight_maintenance output bank_rd_slice 0 5 780}
   {sae_weight_maintenance output bank_wr_slice 0 5 1430}
-  {sae_weight_maintenance output corr_event 0 1 1140}
+  {sae_weight_maintenance output corr_event 0 1 900}
   {sae_weight_maintenance output read_done - - 1540}
   {sae_weight_maintenance output read_done_data 0 31 1220}
   {sae_weight_maintenance output read_done_entry 0 1 1550}
   {sae_weight_maintenance output read_done_resp 1 1 1370}
-  {sae_weight_maintenance output read_grant - - 960}
+  {sae_weight_maintenance output read_grant - - 780}
   {sae_weight_maintenance output upset - - 1330}
-  {sae_weight_maintenance output write_grant - - 860}
+  {sae_weight_maintenance output write_grant - - 690}
   {sae_zero_sup input en - - 800}
 }

@@ -212,6 +212,56 @@ proc format_time {value} {
   return [format %.1f $value]
 }
 
+# Paths straight through a unit
+#
+# A unit layout holds a path from an input to an output to the period less
+# both port budgets, so the budgets of such a pair must leave room for the
+# logic between them. From every input we walk its loads inside the unit up
+# to register and latch data, clock and reset pins, and keep for every output
+# on the way the longest delay, taking the slower of the rise and fall delay
+# of each arc. Without wires a net adds no delay.
+proc reach_outputs {pin inside} {
+  global through_memo output_drivers stop_pins
+  set name [property $pin full_name]
+  if {[dict exists $through_memo $name]} { return [dict get $through_memo $name] }
+  dict set through_memo $name {}
+  set found [dict create]
+  if {[dict exists $stop_pins $name]} { return $found }
+  if {[$pin is_driver]} {
+    if {[dict exists $output_drivers $name]} {
+      foreach output [dict get $output_drivers $name] { dict set found $output 0.0 }
+    }
+    foreach load [net_pins $pin] {
+      if {[$load is_load] && [string first "$inside/" [property $load full_name]] == 0} {
+        dict for {output delay} [reach_outputs $load $inside] {
+          if {![dict exists $found $output] || $delay > [dict get $found $output]} {
+            dict set found $output $delay
+          }
+        }
+      }
+    }
+  } else {
+    foreach arc [get_timing_edges -from $pin] {
+      set delay [arc_delay $arc]
+      dict for {output after} [reach_outputs [property $arc to_pin] $inside] {
+        set total [expr {$delay + $after}]
+        if {![dict exists $found $output] || $total > [dict get $found $output]} {
+          dict set found $output $total
+        }
+      }
+    }
+  }
+  dict set through_memo $name $found
+  return $found
+}
+
+# The search does not take the arcs from a set or clear pin to the output, so
+# neither does the walk.
+set stop_pins $latch_data
+foreach pin [concat [all_registers -clock_pins] [all_registers -async_pins]] {
+  dict set stop_pins [property $pin full_name] 1
+}
+
 # Unit instances
 proc find_units {parent} {
   global unit_modules
@@ -264,6 +314,8 @@ write_report units.rpt {
     set inside [property $instance full_name]
     puts "instance $inside $module"
 
+    set output_drivers [dict create]
+    set input_ports {}
     set iterator [$instance pin_iterator]
     while {[$iterator has_next]} {
       set port [$iterator next]
@@ -271,6 +323,13 @@ write_report units.rpt {
       set name [property $port name]
       set budget [port_budget $module $direction $name]
       lassign [port_times $port $inside] source before after driver load
+      if {$driver ne {} && $source ne "clock"} {
+        if {$direction eq "output"} {
+          dict lappend output_drivers [property $driver full_name] $name
+        } elseif {$before ne {}} {
+          lappend input_ports $port $name
+        }
+      }
       set before [format_time $before]
       set after [format_time $after]
       puts "port $inside $name $direction $source $before $after $budget"
@@ -303,6 +362,30 @@ write_report units.rpt {
       }
     }
     $iterator finish
+
+    # A net from an input straight to an output has the same driver at both
+    set through_memo [dict create]
+    foreach {port name} $input_ports {
+      set found [dict create]
+      set driver [lindex [sta::net_driver_pins [$port net]] 0]
+      if {[dict exists $output_drivers [property $driver full_name]]} {
+        foreach output [dict get $output_drivers [property $driver full_name]] {
+          dict set found $output 0.0
+        }
+      }
+      foreach load [net_pins $port] {
+        if {[$load is_load] && [string first "$inside/" [property $load full_name]] == 0} {
+          dict for {output delay} [reach_outputs $load $inside] {
+            if {![dict exists $found $output] || $delay > [dict get $found $output]} {
+              dict set found $output $delay
+            }
+          }
+        }
+      }
+      dict for {output delay} $found {
+        puts "through $inside $name $output [format %.1f $delay]"
+      }
+    }
   }
 
   dict for {key value} $worst {
