@@ -1,22 +1,22 @@
 // Register behind its own clock gate, loaded on the cycles that en is high
 module sae_gated_reg #(
-  parameter type T         = logic,
-  parameter bit  HAS_RESET = 1'b1,
-  parameter T    RESET     = T'(0)
+    parameter type T         = logic,
+    parameter bit  HAS_RESET = 1'b1,
+    parameter T    RESET     = T'(0)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic en,
-  input  T     d,
-  output T     q
+    input  logic clk,
+    input  logic rst_n,
+    input  logic en,
+    input  T     d,
+    output T     q
 );
 
   logic gated_clk;
 
   sae_clock_gate u_gate (
-    .clk  (clk),
-    .en   (en),
-    .gclk (gated_clk)
+      .clk (clk),
+      .en  (en),
+      .gclk(gated_clk)
   );
 
   if (HAS_RESET) begin : g_reset

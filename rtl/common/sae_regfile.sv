@@ -5,22 +5,22 @@
 // With WRITE_CLOCK set, the word gates hang below the caller's write gate on
 // wr_clk instead of the read clock.
 module sae_regfile #(
-  parameter int unsigned WORDS       = 16,
-  parameter int unsigned WIDTH       = 72,
-  parameter bit          WRITE_CLOCK = 1'b0,
-  localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS       = 16,
+    parameter  int unsigned WIDTH       = 72,
+    parameter  bit          WRITE_CLOCK = 1'b0,
+    localparam int unsigned ADDR_W      = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
-  input  logic              clk,
-  input  logic              wr_clk = 1'b0,
-  input  logic              wr_en,
-  input  logic [ADDR_W-1:0] wr_addr,
-  input  logic [WIDTH-1:0]  wr_data,
-  input  logic              rd_en,
-  input  logic [ADDR_W-1:0] rd_addr,
-  output logic [WIDTH-1:0]  rd_data
+    input  logic              clk,
+    input  logic              wr_clk = 1'b0,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem [WORDS];
+  logic [WIDTH-1:0] mem             [WORDS];
   logic [WORDS-1:0] word_clk;
   logic             word_parent_clk;
 
@@ -39,9 +39,9 @@ module sae_regfile #(
     assign word_en = wr_en && (wr_addr == ADDR_W'(i));
 
     sae_clock_gate u_gate (
-      .clk  (word_parent_clk),
-      .en   (word_en),
-      .gclk (word_clk[i])
+        .clk (word_parent_clk),
+        .en  (word_en),
+        .gclk(word_clk[i])
     );
 
     logic [WIDTH-1:0] word_q;
@@ -58,9 +58,9 @@ module sae_regfile #(
   logic [ADDR_W-1:0] rd_index;
 
   sae_clock_gate u_gate_rd_data (
-    .clk  (clk),
-    .en   (rd_en),
-    .gclk (rd_clk)
+      .clk (clk),
+      .en  (rd_en),
+      .gclk(rd_clk)
   );
 
   // Read data
@@ -74,9 +74,12 @@ module sae_regfile #(
   assign rd_index = rd_en ? rd_addr : rd_addr_q;
 
 `ifndef SYNTHESIS
-  a_wr_addr: assert property (@(posedge clk) wr_en |-> int'(wr_addr) < WORDS);
-  a_rd_addr: assert property (@(posedge clk) rd_en |-> int'(rd_addr) < WORDS);
-  a_rd_hold: assert property (@(posedge clk) !rd_en |=> $stable(rd_data));
+  a_wr_addr :
+  assert property (@(posedge clk) wr_en |-> int'(wr_addr) < WORDS);
+  a_rd_addr :
+  assert property (@(posedge clk) rd_en |-> int'(rd_addr) < WORDS);
+  a_rd_hold :
+  assert property (@(posedge clk) !rd_en |=> $stable(rd_data));
 `endif
 
 endmodule

@@ -1,12 +1,12 @@
 // Reset synchronizer: asserts at once, releases two clock edges after rst_n rises
 module sae_reset_sync (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
-  (* keep *) logic stage1;
-  (* keep *) logic stage2;
+  (* keep *)logic stage1;
+  (* keep *)logic stage2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

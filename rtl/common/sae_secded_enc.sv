@@ -1,7 +1,7 @@
 // Hsiao (72,64) encoder
 module sae_secded_enc (
-  input  sae_pkg::dataword_t data,
-  output sae_pkg::codeword_t code
+    input  sae_pkg::dataword_t data,
+    output sae_pkg::codeword_t code
 );
 
   import sae_secded_pkg::HSIAO_ROWS;

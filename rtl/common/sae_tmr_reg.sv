@@ -3,16 +3,16 @@
 // behind its own clock gate, so a quiet register draws no clock. Each copy has
 // its own reset so that one upset reset synchronizer cannot clear all three.
 module sae_tmr_reg #(
-  parameter type T     = logic,
-  parameter T    RESET = T'(0),
-  parameter bit  GATED = 1'b1
+    parameter type T     = logic,
+    parameter T    RESET = T'(0),
+    parameter bit  GATED = 1'b1
 ) (
-  input  logic       clk,
-  input  logic [2:0] rst_tmr_n,
-  input  logic       we,
-  input  T           d,
-  output T           q,
-  output logic       upset
+    input  logic       clk,
+    input  logic [2:0] rst_tmr_n,
+    input  logic       we,
+    input  T           d,
+    output T           q,
+    output logic       upset
 );
 
   // The gate's three latches see every clock edge, so registers of one or two
@@ -21,9 +21,9 @@ module sae_tmr_reg #(
   // and synthesis would drop the latches of its constant enable.
   localparam int unsigned GATE_MIN_BITS = 3;
 
-  (* keep *) T copy0;
-  (* keep *) T copy1;
-  (* keep *) T copy2;
+  (* keep *)T     copy0;
+  (* keep *)T     copy1;
+  (* keep *)T     copy2;
 
   T     voted;
   logic mismatch;
@@ -40,9 +40,9 @@ module sae_tmr_reg #(
 
     // Copy clock
     sae_clock_gate u_gate_copies (
-      .clk  (clk),
-      .en   (load),
-      .gclk (copies_clk)
+        .clk (clk),
+        .en  (load),
+        .gclk(copies_clk)
     );
 
     always_ff @(posedge copies_clk or negedge rst_tmr_n[0]) begin

@@ -4,12 +4,12 @@
 // After a mismatch it stays open for one more cycle, so the refresh is always
 // followed by an edge at which the copies are seen to agree.
 module sae_unit_gate (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic active,
-  input  logic upset,
-  output logic en,
-  output logic gclk
+    input  logic clk,
+    input  logic rst_n,
+    input  logic active,
+    input  logic upset,
+    output logic en,
+    output logic gclk
 );
 
   logic upset_q;

@@ -6,42 +6,42 @@
 module sae_clock_ctrl
   import sae_pkg::*;
 #(
-  parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
-  parameter type      rd_req_t = sae_rd_req_t,
-  parameter type      rd_rsp_t = sae_rd_rsp_t,
-  parameter type      wr_req_t = sae_wr_req_t,
-  parameter type      wr_rsp_t = sae_wr_rsp_t
+    parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
+    parameter type      rd_req_t = sae_rd_req_t,
+    parameter type      rd_rsp_t = sae_rd_rsp_t,
+    parameter type      wr_req_t = sae_wr_req_t,
+    parameter type      wr_rsp_t = sae_wr_rsp_t
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic [2:0]           rst_tmr_n,
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
 
-  input  logic                 rd_req_valid,
-  output logic                 rd_req_ready,
-  input  rd_req_t              rd_req,
-  output logic                 rd_rsp_valid,
-  input  logic                 rd_rsp_ready,
-  output rd_rsp_t              rd_rsp,
-  input  logic                 wr_req_valid,
-  output logic                 wr_req_ready,
-  input  wr_req_t              wr_req,
-  output logic                 wr_rsp_valid,
-  input  logic                 wr_rsp_ready,
-  output wr_rsp_t              wr_rsp,
+    input  logic    rd_req_valid,
+    output logic    rd_req_ready,
+    input  rd_req_t rd_req,
+    output logic    rd_rsp_valid,
+    input  logic    rd_rsp_ready,
+    output rd_rsp_t rd_rsp,
+    input  logic    wr_req_valid,
+    output logic    wr_req_ready,
+    input  wr_req_t wr_req,
+    output logic    wr_rsp_valid,
+    input  logic    wr_rsp_ready,
+    output wr_rsp_t wr_rsp,
 
-  input  logic [N_UNITS-1:0]   unit_upset,
-  input  logic                 init_done,
-  input  logic                 aligned,
-  input  logic                 swap_pending,
-  input  logic                 active_bank,
-  input  sae_sched_t           sched,
+    input logic       [N_UNITS-1:0] unit_upset,
+    input logic                     init_done,
+    input logic                     aligned,
+    input logic                     swap_pending,
+    input logic                     active_bank,
+    input sae_sched_t               sched,
 
-  output sae_mode_e            cfg_mode,
-  output logic [2:0]           cfg_out_lanes,
-  output logic [MAX_LANES-1:0] cfg_lane_en,
-  output logic                 swap_req,
-  output sae_clk_en_t          clk_en,
-  output logic                 upset
+    output sae_mode_e                   cfg_mode,
+    output logic        [          2:0] cfg_out_lanes,
+    output logic        [MAX_LANES-1:0] cfg_lane_en,
+    output logic                        swap_req,
+    output sae_clk_en_t                 clk_en,
+    output logic                        upset
 );
 
   localparam int unsigned N_LANES = n_in_lanes(CFG);
@@ -86,55 +86,55 @@ module sae_clock_ctrl
     return merged;
   endfunction
 
-  logic [7:0] tmr_upset;
-  logic       unit_clk;
+  logic      [7:0] tmr_upset;
+  logic            unit_clk;
 
   // ---------------------------------------------------------------------------
   // Slow-control port
   // ---------------------------------------------------------------------------
 
-  logic       reg_rd_en;
-  csr_addr_t  reg_rd_addr;
-  csr_data_t  reg_rd_data;
-  sae_resp_e  reg_rd_resp;
-  logic       reg_wr_en;
-  csr_addr_t  reg_wr_addr;
-  csr_data_t  reg_wr_data;
-  logic [3:0] reg_wr_strb;
-  sae_resp_e  reg_wr_resp;
-  logic       csr_upset;
+  logic            reg_rd_en;
+  csr_addr_t       reg_rd_addr;
+  csr_data_t       reg_rd_data;
+  sae_resp_e       reg_rd_resp;
+  logic            reg_wr_en;
+  csr_addr_t       reg_wr_addr;
+  csr_data_t       reg_wr_data;
+  logic      [3:0] reg_wr_strb;
+  sae_resp_e       reg_wr_resp;
+  logic            csr_upset;
 
   sae_csr_slave #(
-    .rd_req_t (rd_req_t),
-    .rd_rsp_t (rd_rsp_t),
-    .wr_req_t (wr_req_t),
-    .wr_rsp_t (wr_rsp_t)
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .wr_req_t(wr_req_t),
+      .wr_rsp_t(wr_rsp_t)
   ) u_csr (
-    .clk          (unit_clk),
-    .rst_n        (rst_n),
-    .rst_tmr_n    (rst_tmr_n),
-    .rd_req_valid (rd_req_valid),
-    .rd_req_ready (rd_req_ready),
-    .rd_req       (rd_req),
-    .rd_rsp_valid (rd_rsp_valid),
-    .rd_rsp_ready (rd_rsp_ready),
-    .rd_rsp       (rd_rsp),
-    .wr_req_valid (wr_req_valid),
-    .wr_req_ready (wr_req_ready),
-    .wr_req       (wr_req),
-    .wr_rsp_valid (wr_rsp_valid),
-    .wr_rsp_ready (wr_rsp_ready),
-    .wr_rsp       (wr_rsp),
-    .reg_rd_en    (reg_rd_en),
-    .reg_rd_addr  (reg_rd_addr),
-    .reg_rd_data  (reg_rd_data),
-    .reg_rd_resp  (reg_rd_resp),
-    .reg_wr_en    (reg_wr_en),
-    .reg_wr_addr  (reg_wr_addr),
-    .reg_wr_data  (reg_wr_data),
-    .reg_wr_strb  (reg_wr_strb),
-    .reg_wr_resp  (reg_wr_resp),
-    .upset        (csr_upset)
+      .clk         (unit_clk),
+      .rst_n       (rst_n),
+      .rst_tmr_n   (rst_tmr_n),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .wr_req_valid(wr_req_valid),
+      .wr_req_ready(wr_req_ready),
+      .wr_req      (wr_req),
+      .wr_rsp_valid(wr_rsp_valid),
+      .wr_rsp_ready(wr_rsp_ready),
+      .wr_rsp      (wr_rsp),
+      .reg_rd_en   (reg_rd_en),
+      .reg_rd_addr (reg_rd_addr),
+      .reg_rd_data (reg_rd_data),
+      .reg_rd_resp (reg_rd_resp),
+      .reg_wr_en   (reg_wr_en),
+      .reg_wr_addr (reg_wr_addr),
+      .reg_wr_data (reg_wr_data),
+      .reg_wr_strb (reg_wr_strb),
+      .reg_wr_resp (reg_wr_resp),
+      .upset       (csr_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -158,77 +158,77 @@ module sae_clock_ctrl
 
   // sae_tmr_reg does not take an enum type, so we keep the mode as plain bits
   sae_tmr_reg #(
-    .T     (mode_bits_t),
-    .RESET (mode_bits_t'(MODE_ENCODER))
+      .T    (mode_bits_t),
+      .RESET(mode_bits_t'(MODE_ENCODER))
   ) u_mode (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (mode_we),
-    .d         (write_value[1:0]),
-    .q         (mode_bits),
-    .upset     (tmr_upset[0])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (mode_we),
+      .d        (write_value[1:0]),
+      .q        (mode_bits),
+      .upset    (tmr_upset[0])
   );
 
   assign mode = sae_mode_e'(mode_bits);
 
   sae_tmr_reg #(
-    .T     (out_lanes_t),
-    .RESET (OUT_LANES_RESET)
+      .T    (out_lanes_t),
+      .RESET(OUT_LANES_RESET)
   ) u_out_lanes (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (out_lanes_we),
-    .d         (write_value[2:0]),
-    .q         (out_lanes),
-    .upset     (tmr_upset[1])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (out_lanes_we),
+      .d        (write_value[2:0]),
+      .q        (out_lanes),
+      .upset    (tmr_upset[1])
   );
 
   sae_tmr_reg #(
-    .T     (lane_en_t),
-    .RESET (LANE_MASK)
+      .T    (lane_en_t),
+      .RESET(LANE_MASK)
   ) u_lane_en (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (lane_en_we),
-    .d         (write_value[MAX_LANES-1:0] & LANE_MASK),
-    .q         (lane_en),
-    .upset     (tmr_upset[2])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (lane_en_we),
+      .d        (write_value[MAX_LANES-1:0] & LANE_MASK),
+      .q        (lane_en),
+      .upset    (tmr_upset[2])
   );
 
   sae_tmr_reg #(
-    .T     (clk_en_reg_t),
-    .RESET (CLK_EN_RESET)
+      .T    (clk_en_reg_t),
+      .RESET(CLK_EN_RESET)
   ) u_clk_en (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (clk_en_we),
-    .d         (write_value[CLK_EN_W-1:0]),
-    .q         (clk_en_reg),
-    .upset     (tmr_upset[3])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (clk_en_we),
+      .d        (write_value[CLK_EN_W-1:0]),
+      .q        (clk_en_reg),
+      .upset    (tmr_upset[3])
   );
 
   sae_tmr_reg #(
-    .T     (csr_data_t),
-    .RESET ('0)
+      .T    (csr_data_t),
+      .RESET('0)
   ) u_scratch (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (scratch_we),
-    .d         (write_value),
-    .q         (scratch),
-    .upset     (tmr_upset[4])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (scratch_we),
+      .d        (write_value),
+      .q        (scratch),
+      .upset    (tmr_upset[4])
   );
 
   sae_tmr_reg #(
-    .T     (logic),
-    .RESET (1'b0)
+      .T    (logic),
+      .RESET(1'b0)
   ) u_swap_req (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (swap_write || swap_req),
-    .d         (swap_write),
-    .q         (swap_req),
-    .upset     (tmr_upset[5])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (swap_write || swap_req),
+      .d        (swap_write),
+      .q        (swap_req),
+      .upset    (tmr_upset[5])
   );
 
   assign cfg_mode      = mode;
@@ -249,7 +249,7 @@ module sae_clock_ctrl
   logic   bypass_on;
 
   assign encoder_mode = mode == MODE_ENCODER;
-  assign bypass_mode  = mode == MODE_ZERO_SUP || mode == MODE_TOP12;
+  assign bypass_mode = mode == MODE_ZERO_SUP || mode == MODE_TOP12;
 
   // Drain counters, full while their mode is selected
   assign encoder_drain_next = encoder_mode ? drain_t'(DRAIN) :
@@ -258,69 +258,69 @@ module sae_clock_ctrl
                               (bypass_drain != '0) ? bypass_drain - 1'b1 : '0;
 
   sae_tmr_reg #(
-    .T     (drain_t),
-    .RESET (drain_t'(DRAIN))
+      .T    (drain_t),
+      .RESET(drain_t'(DRAIN))
   ) u_encoder_drain (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (encoder_drain_next != encoder_drain),
-    .d         (encoder_drain_next),
-    .q         (encoder_drain),
-    .upset     (tmr_upset[6])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (encoder_drain_next != encoder_drain),
+      .d        (encoder_drain_next),
+      .q        (encoder_drain),
+      .upset    (tmr_upset[6])
   );
 
   sae_tmr_reg #(
-    .T     (drain_t),
-    .RESET ('0)
+      .T    (drain_t),
+      .RESET('0)
   ) u_bypass_drain (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (bypass_drain_next != bypass_drain),
-    .d         (bypass_drain_next),
-    .q         (bypass_drain),
-    .upset     (tmr_upset[7])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (bypass_drain_next != bypass_drain),
+      .d        (bypass_drain_next),
+      .q        (bypass_drain),
+      .upset    (tmr_upset[7])
   );
 
   assign encoder_on = encoder_mode || encoder_drain != '0;
-  assign bypass_on  = bypass_mode || bypass_drain != '0;
+  assign bypass_on = bypass_mode || bypass_drain != '0;
 
-  assign clk_en.calib   = clk_en_reg[CLK_EN_CALIB];
-  assign clk_en.deskew  = clk_en_reg[CLK_EN_DESKEW];
+  assign clk_en.calib = clk_en_reg[CLK_EN_CALIB];
+  assign clk_en.deskew = clk_en_reg[CLK_EN_DESKEW];
   assign clk_en.encoder = clk_en_reg[CLK_EN_ENCODER] && encoder_on;
   assign clk_en.trigger = clk_en_reg[CLK_EN_TRIGGER] && encoder_on;
-  assign clk_en.bypass  = clk_en_reg[CLK_EN_BYPASS] && bypass_on;
+  assign clk_en.bypass = clk_en_reg[CLK_EN_BYPASS] && bypass_on;
 
   // ---------------------------------------------------------------------------
   // Upset counters
   // ---------------------------------------------------------------------------
 
-  logic                rd_upset_hit;
-  logic                wr_upset_hit;
-  logic [3:0]          rd_unit;
-  logic [3:0]          wr_unit;
-  logic [N_UNITS-1:0]  upset_clear;
-  csr_data_t           upset_count [N_UNITS];
-  logic [N_UNITS-1:0]  counter_upset;
+  logic                    rd_upset_hit;
+  logic                    wr_upset_hit;
+  logic      [        3:0] rd_unit;
+  logic      [        3:0] wr_unit;
+  logic      [N_UNITS-1:0] upset_clear;
+  csr_data_t               upset_count   [N_UNITS];
+  logic      [N_UNITS-1:0] counter_upset;
 
   assign rd_upset_hit = reg_rd_addr >= REGION_UPSET && reg_rd_addr < UPSET_END &&
                         reg_rd_addr[1:0] == 2'b00;
   assign wr_upset_hit = reg_wr_addr >= REGION_UPSET && reg_wr_addr < UPSET_END &&
                         reg_wr_addr[1:0] == 2'b00;
-  assign rd_unit      = reg_rd_addr[5:2];
-  assign wr_unit      = reg_wr_addr[5:2];
+  assign rd_unit = reg_rd_addr[5:2];
+  assign wr_unit = reg_wr_addr[5:2];
 
   for (genvar u = 0; u < N_UNITS; u++) begin : g_upset
     assign upset_clear[u] = reg_wr_en && wr_upset_hit && wr_unit == 4'(u);
 
     sae_control_counter #(
-      .STEP_W(1)
+        .STEP_W(1)
     ) u_counter (
-      .clk       (unit_clk),
-      .rst_tmr_n (rst_tmr_n),
-      .clear     (upset_clear[u]),
-      .step      (unit_upset[u]),
-      .value     (upset_count[u]),
-      .upset     (counter_upset[u])
+        .clk      (unit_clk),
+        .rst_tmr_n(rst_tmr_n),
+        .clear    (upset_clear[u]),
+        .step     (unit_upset[u]),
+        .value    (upset_count[u]),
+        .upset    (counter_upset[u])
     );
   end
 
@@ -375,9 +375,8 @@ module sae_clock_ctrl
     reg_wr_resp   = RESP_OKAY;
     if (!wr_upset_hit) begin
       case (reg_wr_addr)
-        REGION_GLOBAL + REG_ID,
-        REGION_GLOBAL + REG_BUILD,
-        REGION_GLOBAL + REG_STATUS: reg_wr_resp = RESP_SLVERR;
+        REGION_GLOBAL + REG_ID, REGION_GLOBAL + REG_BUILD, REGION_GLOBAL + REG_STATUS:
+        reg_wr_resp = RESP_SLVERR;
         REGION_GLOBAL + REG_MODE: begin
           write_current = CSR_DATA_W'(mode);
           mode_we       = reg_wr_en && mode_legal;
@@ -422,12 +421,12 @@ module sae_clock_ctrl
   assign draining  = encoder_drain_next != encoder_drain || bypass_drain_next != bypass_drain;
 
   sae_unit_gate u_unit_gate (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .active (port_busy || draining || swap_req || (|unit_upset)),
-    .upset  (upset),
-    .en     (unit_en),
-    .gclk   (unit_clk)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(port_busy || draining || swap_req || (|unit_upset)),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
   );
 
   // Unused inputs and fields

@@ -7,44 +7,44 @@
 module sae_timing
   import sae_pkg::*;
 #(
-  parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
-  parameter type      rd_req_t = sae_rd_req_t,
-  parameter type      rd_rsp_t = sae_rd_rsp_t,
-  parameter type      wr_req_t = sae_wr_req_t,
-  parameter type      wr_rsp_t = sae_wr_rsp_t
+    parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
+    parameter type      rd_req_t = sae_rd_req_t,
+    parameter type      rd_rsp_t = sae_rd_rsp_t,
+    parameter type      wr_req_t = sae_wr_req_t,
+    parameter type      wr_rsp_t = sae_wr_rsp_t
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic [2:0]         rst_tmr_n,
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
 
-  input  logic               rd_req_valid,
-  output logic               rd_req_ready,
-  input  rd_req_t            rd_req,
-  output logic               rd_rsp_valid,
-  input  logic               rd_rsp_ready,
-  output rd_rsp_t            rd_rsp,
-  input  logic               wr_req_valid,
-  output logic               wr_req_ready,
-  input  wr_req_t            wr_req,
-  output logic               wr_rsp_valid,
-  input  logic               wr_rsp_ready,
-  output wr_rsp_t            wr_rsp,
+    input  logic    rd_req_valid,
+    output logic    rd_req_ready,
+    input  rd_req_t rd_req,
+    output logic    rd_rsp_valid,
+    input  logic    rd_rsp_ready,
+    output rd_rsp_t rd_rsp,
+    input  logic    wr_req_valid,
+    output logic    wr_req_ready,
+    input  wr_req_t wr_req,
+    output logic    wr_rsp_valid,
+    input  logic    wr_rsp_ready,
+    output wr_rsp_t wr_rsp,
 
-  input  logic               fc_valid,
-  input  logic [1:0]         fc_cmd,
-  input  logic               align_req,
-  input  bx_t                align_bx,
-  input  logic [PHASE_W-1:0] align_phase,
-  input  logic               swap_req,
+    input logic               fc_valid,
+    input logic [        1:0] fc_cmd,
+    input logic               align_req,
+    input bx_t                align_bx,
+    input logic [PHASE_W-1:0] align_phase,
+    input logic               swap_req,
 
-  output sae_sched_t         sched,
-  output logic               link_reset,
-  output logic               resync,
-  output logic               swap_pending,
-  output logic               swap_cutoff,
-  output logic               swap_go,
-  output seq_t               swap_seq,
-  output logic               upset
+    output sae_sched_t sched,
+    output logic       link_reset,
+    output logic       resync,
+    output logic       swap_pending,
+    output logic       swap_cutoff,
+    output logic       swap_go,
+    output seq_t       swap_seq,
+    output logic       upset
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PERIOD - 1);
@@ -62,7 +62,7 @@ module sae_timing
     seq_t               seq;
     seq_t               slot;
     logic               short_period;
-    logic               counted;  // reached by counting, not by a move or orbit-zero
+    logic               counted;       // reached by counting, not by a move or orbit-zero
     logic               realign;
   } state_t;
 
@@ -124,73 +124,73 @@ module sae_timing
     return (distance >= 2) ? distance - 1'b1 : '0;
   endfunction
 
-  state_t    state;
-  state_t    state_next;
-  logic      state_we;
-  target_t   target;
-  target_t   target_next;
-  commands_t pending;
-  commands_t pending_next;
-  commands_t command;
-  pulses_t   pulses;
-  pulses_t   pulses_next;
-  swap_t     swap;
-  swap_t     swap_next;
-  events_t   events;
-  events_t   events_next;
-  orbit_t    orbit;
-  orbit_t    orbit_next;
-  logic      orbit_we;
+  state_t                  state;
+  state_t                  state_next;
+  logic                    state_we;
+  target_t                 target;
+  target_t                 target_next;
+  commands_t               pending;
+  commands_t               pending_next;
+  commands_t               command;
+  pulses_t                 pulses;
+  pulses_t                 pulses_next;
+  swap_t                   swap;
+  swap_t                   swap_next;
+  events_t                 events;
+  events_t                 events_next;
+  orbit_t                  orbit;
+  orbit_t                  orbit_next;
+  logic                    orbit_we;
 
-  logic [6:0] tmr_upset;
+  logic      [        6:0] tmr_upset;
 
   // ---------------------------------------------------------------------------
   // Schedule decision
   // ---------------------------------------------------------------------------
 
-  logic               last;
-  logic               short_end;
-  logic               period_end;
-  logic               boundary;
-  logic               request_valid;
-  bx_t                request_bx;
-  logic [PHASE_W-1:0] request_phase;
-  logic               request_at_end;
-  logic               identical;
-  logic               move_due;
-  bx_t                ahead;
-  logic               catch_up;
-  logic               start;
-  logic               moving;
-  bx_t                counted_bx;
-  bx_t                base_bx;
-  bx_t                new_bx;
-  logic               sequence_changed;
-  logic               schedule_command;
+  logic                    last;
+  logic                    short_end;
+  logic                    period_end;
+  logic                    boundary;
+  logic                    request_valid;
+  bx_t                     request_bx;
+  logic      [PHASE_W-1:0] request_phase;
+  logic                    request_at_end;
+  logic                    identical;
+  logic                    move_due;
+  bx_t                     ahead;
+  logic                    catch_up;
+  logic                    start;
+  logic                    moving;
+  bx_t                     counted_bx;
+  bx_t                     base_bx;
+  bx_t                     new_bx;
+  logic                    sequence_changed;
+  logic                    schedule_command;
 
-  assign last       = state.run && state.phase == LAST_PHASE && !state.short_period;
-  assign short_end  = state.run && state.phase == LAST_PHASE && state.short_period;
+  assign last = state.run && state.phase == LAST_PHASE && !state.short_period;
+  assign short_end = state.run && state.phase == LAST_PHASE && state.short_period;
   assign period_end = last || short_end;
-  assign boundary   = period_end || !state.run;
+  assign boundary = period_end || !state.run;
 
   // Fresh request wins over one being tracked
-  assign request_valid  = align_req || target.pending;
-  assign request_bx     = align_req ? align_bx : target.bx;
-  assign request_phase  = align_req ? align_phase : target.phase;
+  assign request_valid = align_req || target.pending;
+  assign request_bx = align_req ? align_bx : target.bx;
+  assign request_phase = align_req ? align_phase : target.phase;
   assign request_at_end = request_phase == LAST_PHASE;
 
   // A request that matches the running schedule is not a move
   assign identical = last && request_at_end && request_bx == state.bx;
-  assign move_due  = request_valid && !identical;
+  assign move_due = request_valid && !identical;
 
   // A short period follows when the requested schedule, one cycle on, stands 0
   // to 4 crossings past the next one and not at its phase 0. Added cycles never
   // lead to a short period, so short frames always follow the frame before.
-  assign ahead    = bx_distance(request_bx, state.bx);
+  assign ahead = bx_distance(request_bx, state.bx);
   assign catch_up = move_due && period_end && ahead != '0 &&
                     ahead <= (request_at_end ? SHORT_REACH : SHORT_REACH + 1'b1);
 
-  assign start  = boundary && (!move_due || request_at_end) && !catch_up;
+  assign start = boundary && (!move_due || request_at_end) && !catch_up;
   assign moving = start && move_due;
 
   // Commands of this cycle join the pending ones
@@ -206,9 +206,9 @@ module sae_timing
     end
   end
 
-  assign counted_bx       = bx_increment(state.bx);
-  assign base_bx          = moving ? bx_increment(request_bx) : counted_bx;
-  assign new_bx           = command.orbit_zero ? '0 : base_bx;
+  assign counted_bx = bx_increment(state.bx);
+  assign base_bx = moving ? bx_increment(request_bx) : counted_bx;
+  assign new_bx = command.orbit_zero ? '0 : base_bx;
   assign sequence_changed = (moving && base_bx != counted_bx) ||
                             (command.orbit_zero && base_bx != '0);
 
@@ -275,12 +275,12 @@ module sae_timing
   assign orbit_we = orbit_next != orbit;
 
   // A link-reset includes the resync, so the deskew buffer is cleared as well
-  assign pulses_next.resync     = start && (command.resync || command.link_reset);
+  assign pulses_next.resync = start && (command.resync || command.link_reset);
   assign pulses_next.link_reset = start && command.link_reset;
 
   assign events_next.orbit_zero_miss = start && command.orbit_zero && base_bx != '0;
-  assign events_next.align           = moving;
-  assign events_next.skip            = moving ? skipped(base_bx, state.bx) : '0;
+  assign events_next.align = moving;
+  assign events_next.skip = moving ? skipped(base_bx, state.bx) : '0;
 
   // ---------------------------------------------------------------------------
   // Bank swap
@@ -293,7 +293,7 @@ module sae_timing
 
   assign swap_cutoff = last && state.bx == LAST_BX && state.counted && swap.armed &&
                        !schedule_command && !move_due;
-  assign swap_go     = last && swap.committed;
+  assign swap_go = last && swap.committed;
 
   assign swap_next.armed     = (swap.armed && !swap_cutoff) || swap_req ||
                                (start && command.bank_swap && !swap_cutoff);
@@ -304,177 +304,177 @@ module sae_timing
   // ---------------------------------------------------------------------------
 
   sae_tmr_reg #(
-    .T     (state_t),
-    .RESET (STATE_RESET)
+      .T    (state_t),
+      .RESET(STATE_RESET)
   ) u_state (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (state_we),
-    .d         (state_next),
-    .q         (state),
-    .upset     (tmr_upset[0])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (state_we),
+      .d        (state_next),
+      .q        (state),
+      .upset    (tmr_upset[0])
   );
 
   sae_tmr_reg #(
-    .T     (target_t),
-    .RESET ('0)
+      .T    (target_t),
+      .RESET('0)
   ) u_target (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (target.pending || align_req),
-    .d         (target_next),
-    .q         (target),
-    .upset     (tmr_upset[1])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (target.pending || align_req),
+      .d        (target_next),
+      .q        (target),
+      .upset    (tmr_upset[1])
   );
 
   sae_tmr_reg #(
-    .T     (commands_t),
-    .RESET ('0)
+      .T    (commands_t),
+      .RESET('0)
   ) u_pending (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (fc_valid || start),
-    .d         (pending_next),
-    .q         (pending),
-    .upset     (tmr_upset[2])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (fc_valid || start),
+      .d        (pending_next),
+      .q        (pending),
+      .upset    (tmr_upset[2])
   );
 
   sae_tmr_reg #(
-    .T     (orbit_t),
-    .RESET ('0)
+      .T    (orbit_t),
+      .RESET('0)
   ) u_orbit (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (orbit_we),
-    .d         (orbit_next),
-    .q         (orbit),
-    .upset     (tmr_upset[3])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (orbit_we),
+      .d        (orbit_next),
+      .q        (orbit),
+      .upset    (tmr_upset[3])
   );
 
   sae_tmr_reg #(
-    .T     (pulses_t),
-    .RESET ('0)
+      .T    (pulses_t),
+      .RESET('0)
   ) u_pulses (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (pulses_next != pulses),
-    .d         (pulses_next),
-    .q         (pulses),
-    .upset     (tmr_upset[4])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (pulses_next != pulses),
+      .d        (pulses_next),
+      .q        (pulses),
+      .upset    (tmr_upset[4])
   );
 
   sae_tmr_reg #(
-    .T     (swap_t),
-    .RESET ('0)
+      .T    (swap_t),
+      .RESET('0)
   ) u_swap (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (swap_next != swap),
-    .d         (swap_next),
-    .q         (swap),
-    .upset     (tmr_upset[5])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (swap_next != swap),
+      .d        (swap_next),
+      .q        (swap),
+      .upset    (tmr_upset[5])
   );
 
   sae_tmr_reg #(
-    .T     (events_t),
-    .RESET ('0)
+      .T    (events_t),
+      .RESET('0)
   ) u_events (
-    .clk       (clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (events_next != events),
-    .d         (events_next),
-    .q         (events),
-    .upset     (tmr_upset[6])
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (events_next != events),
+      .d        (events_next),
+      .q        (events),
+      .upset    (tmr_upset[6])
   );
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign sched.run       = state.run;
-  assign sched.phase     = state.phase;
-  assign sched.last      = last;
-  assign sched.realign   = last && state.realign;
-  assign sched.bx        = state.bx;
-  assign sched.seq       = state.seq;
-  assign sched.orbit     = orbit;
-  assign sched.slot      = state.slot;
-  assign sched.short_end = short_end;
+  assign sched.run          = state.run;
+  assign sched.phase        = state.phase;
+  assign sched.last         = last;
+  assign sched.realign      = last && state.realign;
+  assign sched.bx           = state.bx;
+  assign sched.seq          = state.seq;
+  assign sched.orbit        = orbit;
+  assign sched.slot         = state.slot;
+  assign sched.short_end    = short_end;
   assign sched.short_period = state.run && state.short_period;
 
-  assign resync       = pulses.resync;
-  assign link_reset   = pulses.link_reset;
-  assign swap_pending = swap.armed;
-  assign swap_seq     = state.seq;
+  assign resync             = pulses.resync;
+  assign link_reset         = pulses.link_reset;
+  assign swap_pending       = swap.armed;
+  assign swap_seq           = state.seq;
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
 
-  logic               reg_rd_en;
-  csr_addr_t          reg_rd_addr;
-  csr_data_t          reg_rd_data;
-  sae_resp_e          reg_rd_resp;
-  logic               reg_wr_en;
-  csr_addr_t          reg_wr_addr;
-  csr_data_t          reg_wr_data;
-  logic [3:0]         reg_wr_strb;
-  sae_resp_e          reg_wr_resp;
-  logic               csr_upset;
+  logic            reg_rd_en;
+  csr_addr_t       reg_rd_addr;
+  csr_data_t       reg_rd_data;
+  sae_resp_e       reg_rd_resp;
+  logic            reg_wr_en;
+  csr_addr_t       reg_wr_addr;
+  csr_data_t       reg_wr_data;
+  logic      [3:0] reg_wr_strb;
+  sae_resp_e       reg_wr_resp;
+  logic            csr_upset;
 
-  logic               oz_miss_clear;
-  logic               aligns_clear;
-  logic               skips_clear;
-  csr_data_t          oz_miss_count;
-  csr_data_t          aligns_count;
-  csr_data_t          skips_count;
-  logic [2:0]         counter_upset;
-  logic               file_en;
-  logic               file_clk;
+  logic            oz_miss_clear;
+  logic            aligns_clear;
+  logic            skips_clear;
+  csr_data_t       oz_miss_count;
+  csr_data_t       aligns_count;
+  csr_data_t       skips_count;
+  logic      [2:0] counter_upset;
+  logic            file_en;
+  logic            file_clk;
 
   // The schedule counts every cycle and stays on the free clock. The slave and
   // the event counters only move on an access or an event.
   sae_unit_gate u_file_gate (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .active (rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid ||
+      .clk(clk),
+      .rst_n(rst_n),
+      .active (rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid ||
              events.orbit_zero_miss || events.align || events.skip != '0),
-    .upset  (csr_upset || (|counter_upset)),
-    .en     (file_en),
-    .gclk   (file_clk)
+      .upset(csr_upset || (|counter_upset)),
+      .en(file_en),
+      .gclk(file_clk)
   );
 
   sae_csr_slave #(
-    .rd_req_t (rd_req_t),
-    .rd_rsp_t (rd_rsp_t),
-    .wr_req_t (wr_req_t),
-    .wr_rsp_t (wr_rsp_t)
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .wr_req_t(wr_req_t),
+      .wr_rsp_t(wr_rsp_t)
   ) u_csr (
-    .clk          (file_clk),
-    .rst_n        (rst_n),
-    .rst_tmr_n    (rst_tmr_n),
-    .rd_req_valid (rd_req_valid),
-    .rd_req_ready (rd_req_ready),
-    .rd_req       (rd_req),
-    .rd_rsp_valid (rd_rsp_valid),
-    .rd_rsp_ready (rd_rsp_ready),
-    .rd_rsp       (rd_rsp),
-    .wr_req_valid (wr_req_valid),
-    .wr_req_ready (wr_req_ready),
-    .wr_req       (wr_req),
-    .wr_rsp_valid (wr_rsp_valid),
-    .wr_rsp_ready (wr_rsp_ready),
-    .wr_rsp       (wr_rsp),
-    .reg_rd_en    (reg_rd_en),
-    .reg_rd_addr  (reg_rd_addr),
-    .reg_rd_data  (reg_rd_data),
-    .reg_rd_resp  (reg_rd_resp),
-    .reg_wr_en    (reg_wr_en),
-    .reg_wr_addr  (reg_wr_addr),
-    .reg_wr_data  (reg_wr_data),
-    .reg_wr_strb  (reg_wr_strb),
-    .reg_wr_resp  (reg_wr_resp),
-    .upset        (csr_upset)
+      .clk         (file_clk),
+      .rst_n       (rst_n),
+      .rst_tmr_n   (rst_tmr_n),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .wr_req_valid(wr_req_valid),
+      .wr_req_ready(wr_req_ready),
+      .wr_req      (wr_req),
+      .wr_rsp_valid(wr_rsp_valid),
+      .wr_rsp_ready(wr_rsp_ready),
+      .wr_rsp      (wr_rsp),
+      .reg_rd_en   (reg_rd_en),
+      .reg_rd_addr (reg_rd_addr),
+      .reg_rd_data (reg_rd_data),
+      .reg_rd_resp (reg_rd_resp),
+      .reg_wr_en   (reg_wr_en),
+      .reg_wr_addr (reg_wr_addr),
+      .reg_wr_data (reg_wr_data),
+      .reg_wr_strb (reg_wr_strb),
+      .reg_wr_resp (reg_wr_resp),
+      .upset       (csr_upset)
   );
 
   // Read
@@ -499,47 +499,46 @@ module sae_timing
     skips_clear   = 1'b0;
     reg_wr_resp   = RESP_OKAY;
     case (reg_wr_addr)
-      REGION_TIMING + REG_TM_BX,
-      REGION_TIMING + REG_TM_ORBIT,
-      REGION_TIMING + REG_TM_STATUS:  reg_wr_resp = RESP_SLVERR;
+      REGION_TIMING + REG_TM_BX, REGION_TIMING + REG_TM_ORBIT, REGION_TIMING + REG_TM_STATUS:
+      reg_wr_resp = RESP_SLVERR;
       REGION_TIMING + REG_TM_OZ_MISS: oz_miss_clear = reg_wr_en;
-      REGION_TIMING + REG_TM_ALIGNS:  aligns_clear = reg_wr_en;
-      REGION_TIMING + REG_TM_SKIPS:   skips_clear = reg_wr_en;
-      default:                        reg_wr_resp = RESP_DECERR;
+      REGION_TIMING + REG_TM_ALIGNS: aligns_clear = reg_wr_en;
+      REGION_TIMING + REG_TM_SKIPS: skips_clear = reg_wr_en;
+      default: reg_wr_resp = RESP_DECERR;
     endcase
   end
 
   sae_control_counter #(
-    .STEP_W(1)
+      .STEP_W(1)
   ) u_oz_miss (
-    .clk       (file_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .clear     (oz_miss_clear),
-    .step      (events.orbit_zero_miss),
-    .value     (oz_miss_count),
-    .upset     (counter_upset[0])
+      .clk      (file_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .clear    (oz_miss_clear),
+      .step     (events.orbit_zero_miss),
+      .value    (oz_miss_count),
+      .upset    (counter_upset[0])
   );
 
   sae_control_counter #(
-    .STEP_W(1)
+      .STEP_W(1)
   ) u_aligns (
-    .clk       (file_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .clear     (aligns_clear),
-    .step      (events.align),
-    .value     (aligns_count),
-    .upset     (counter_upset[1])
+      .clk      (file_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .clear    (aligns_clear),
+      .step     (events.align),
+      .value    (aligns_count),
+      .upset    (counter_upset[1])
   );
 
   sae_control_counter #(
-    .STEP_W(BX_W)
+      .STEP_W(BX_W)
   ) u_skips (
-    .clk       (file_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .clear     (skips_clear),
-    .step      (events.skip),
-    .value     (skips_count),
-    .upset     (counter_upset[2])
+      .clk      (file_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .clear    (skips_clear),
+      .step     (events.skip),
+      .value    (skips_count),
+      .upset    (counter_upset[2])
   );
 
   assign upset = |tmr_upset || |counter_upset || csr_upset;

@@ -6,34 +6,34 @@
 module sae_trigger
   import sae_pkg::*;
 #(
-  parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
-  parameter type      rd_req_t = sae_rd_req_t,
-  parameter type      rd_rsp_t = sae_rd_rsp_t,
-  parameter type      wr_req_t = sae_wr_req_t,
-  parameter type      wr_rsp_t = sae_wr_rsp_t
+    parameter sae_cfg_t CFG      = SAE_CFG_DEFAULT,
+    parameter type      rd_req_t = sae_rd_req_t,
+    parameter type      rd_rsp_t = sae_rd_rsp_t,
+    parameter type      wr_req_t = sae_wr_req_t,
+    parameter type      wr_rsp_t = sae_wr_rsp_t
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic [2:0]          rst_tmr_n,
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rst_tmr_n,
 
-  input  logic                rd_req_valid,
-  output logic                rd_req_ready,
-  input  rd_req_t             rd_req,
-  output logic                rd_rsp_valid,
-  input  logic                rd_rsp_ready,
-  output rd_rsp_t             rd_rsp,
-  input  logic                wr_req_valid,
-  output logic                wr_req_ready,
-  input  wr_req_t             wr_req,
-  output logic                wr_rsp_valid,
-  input  logic                wr_rsp_ready,
-  output wr_rsp_t             wr_rsp,
+    input  logic    rd_req_valid,
+    output logic    rd_req_ready,
+    input  rd_req_t rd_req,
+    output logic    rd_rsp_valid,
+    input  logic    rd_rsp_ready,
+    output rd_rsp_t rd_rsp,
+    input  logic    wr_req_valid,
+    output logic    wr_req_ready,
+    input  wr_req_t wr_req,
+    output logic    wr_rsp_valid,
+    input  logic    wr_rsp_ready,
+    output wr_rsp_t wr_rsp,
 
-  input  logic                clk_en,
-  input  sae_q_beat_t         q_beat,
-  output sae_enc_result_t     enc_result,
-  output logic [ENERGY_W-1:0] zs_threshold,
-  output logic                upset
+    input  logic                           clk_en,
+    input  sae_q_beat_t                    q_beat,
+    output sae_enc_result_t                enc_result,
+    output logic            [ENERGY_W-1:0] zs_threshold,
+    output logic                           upset
 );
 
   localparam int unsigned HALF = 8;  // latent values per beat
@@ -108,70 +108,70 @@ module sae_trigger
     return merged;
   endfunction
 
-  logic [9:0] tmr_upset;
-  logic       unit_clk;
-  logic       cfg_clk;
+  logic      [9:0] tmr_upset;
+  logic            unit_clk;
+  logic            cfg_clk;
 
   // ---------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------
 
-  score_t    thr_hi;
-  score_t    thr_lo;
-  prescale_t prescale;
-  zs_t       zs_thr;
-  logic      thr_hi_we;
-  logic      thr_lo_we;
-  logic      prescale_we;
-  logic      zs_thr_we;
-  csr_data_t write_value;
+  score_t          thr_hi;
+  score_t          thr_lo;
+  prescale_t       prescale;
+  zs_t             zs_thr;
+  logic            thr_hi_we;
+  logic            thr_lo_we;
+  logic            prescale_we;
+  logic            zs_thr_we;
+  csr_data_t       write_value;
 
   sae_tmr_reg #(
-    .T     (score_t),
-    .RESET (THR_RESET)
+      .T    (score_t),
+      .RESET(THR_RESET)
   ) u_thr_hi (
-    .clk       (cfg_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (thr_hi_we),
-    .d         (SCORE_W'(write_value)),
-    .q         (thr_hi),
-    .upset     (tmr_upset[0])
+      .clk      (cfg_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (thr_hi_we),
+      .d        (SCORE_W'(write_value)),
+      .q        (thr_hi),
+      .upset    (tmr_upset[0])
   );
 
   sae_tmr_reg #(
-    .T     (score_t),
-    .RESET (THR_RESET)
+      .T    (score_t),
+      .RESET(THR_RESET)
   ) u_thr_lo (
-    .clk       (cfg_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (thr_lo_we),
-    .d         (SCORE_W'(write_value)),
-    .q         (thr_lo),
-    .upset     (tmr_upset[1])
+      .clk      (cfg_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (thr_lo_we),
+      .d        (SCORE_W'(write_value)),
+      .q        (thr_lo),
+      .upset    (tmr_upset[1])
   );
 
   sae_tmr_reg #(
-    .T     (prescale_t),
-    .RESET (PRESCALE_RESET)
+      .T    (prescale_t),
+      .RESET(PRESCALE_RESET)
   ) u_prescale (
-    .clk       (cfg_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (prescale_we),
-    .d         (PRESCALE_W'(write_value)),
-    .q         (prescale),
-    .upset     (tmr_upset[2])
+      .clk      (cfg_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (prescale_we),
+      .d        (PRESCALE_W'(write_value)),
+      .q        (prescale),
+      .upset    (tmr_upset[2])
   );
 
   sae_tmr_reg #(
-    .T     (zs_t),
-    .RESET ('0)
+      .T    (zs_t),
+      .RESET('0)
   ) u_zs_thr (
-    .clk       (cfg_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (zs_thr_we),
-    .d         (ENERGY_W'(write_value)),
-    .q         (zs_thr),
-    .upset     (tmr_upset[3])
+      .clk      (cfg_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (zs_thr_we),
+      .d        (ENERGY_W'(write_value)),
+      .q        (zs_thr),
+      .upset    (tmr_upset[3])
   );
 
   assign zs_threshold = zs_thr;
@@ -190,22 +190,22 @@ module sae_trigger
   assign accept = clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 &&
                   q_beat.index[1] == 1'b0;
 
-  assign square_tag_next.valid  = accept;
+  assign square_tag_next.valid = accept;
   assign square_tag_next.second = q_beat.index[0];
-  assign square_tag_next.seq    = q_beat.seq;
+  assign square_tag_next.seq = q_beat.seq;
 
   assign beat_mask = latent_mask(q_beat.index[0]);
 
   sae_tmr_reg #(
-    .T     (stage_tag_t),
-    .RESET ('0)
+      .T    (stage_tag_t),
+      .RESET('0)
   ) u_square_tag (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (accept || square_tag.valid),
-    .d         (square_tag_next),
-    .q         (square_tag),
-    .upset     (tmr_upset[4])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (accept || square_tag.valid),
+      .d        (square_tag_next),
+      .q        (square_tag),
+      .upset    (tmr_upset[4])
   );
 
   always_comb begin
@@ -217,14 +217,14 @@ module sae_trigger
   end
 
   sae_gated_reg #(
-    .T         (square_data_t),
-    .HAS_RESET (1'b0)
+      .T        (square_data_t),
+      .HAS_RESET(1'b0)
   ) u_square (
-    .clk   (unit_clk),
-    .rst_n (rst_n),
-    .en    (accept),
-    .d     (square_next),
-    .q     (square_q)
+      .clk  (unit_clk),
+      .rst_n(rst_n),
+      .en   (accept),
+      .d    (square_next),
+      .q    (square_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -244,26 +244,26 @@ module sae_trigger
   assign sum_next = '{value: square_q.value, ded: square_q.ded, partial: square_sum};
 
   sae_tmr_reg #(
-    .T     (stage_tag_t),
-    .RESET ('0)
+      .T    (stage_tag_t),
+      .RESET('0)
   ) u_sum_tag (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (square_tag.valid || sum_tag.valid),
-    .d         (square_tag),
-    .q         (sum_tag),
-    .upset     (tmr_upset[5])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (square_tag.valid || sum_tag.valid),
+      .d        (square_tag),
+      .q        (sum_tag),
+      .upset    (tmr_upset[5])
   );
 
   sae_gated_reg #(
-    .T         (sum_data_t),
-    .HAS_RESET (1'b0)
+      .T        (sum_data_t),
+      .HAS_RESET(1'b0)
   ) u_sum (
-    .clk   (unit_clk),
-    .rst_n (rst_n),
-    .en    (clk_en && square_tag.valid),
-    .d     (sum_next),
-    .q     (sum_q)
+      .clk  (unit_clk),
+      .rst_n(rst_n),
+      .en   (clk_en && square_tag.valid),
+      .d    (sum_next),
+      .q    (sum_q)
   );
 
   // First half waits for the second
@@ -273,45 +273,45 @@ module sae_trigger
   logic        hold_load;
   logic        hold_match;
 
-  assign hold_load          = sum_tag.valid && !sum_tag.second;
+  assign hold_load           = sum_tag.valid && !sum_tag.second;
   assign hold_tag_next.valid = hold_load;
   assign hold_tag_next.seq   = sum_tag.seq;
-  assign hold_match         = hold_tag.valid && hold_tag.seq == sum_tag.seq;
+  assign hold_match          = hold_tag.valid && hold_tag.seq == sum_tag.seq;
 
   sae_tmr_reg #(
-    .T     (result_tag_t),
-    .RESET ('0)
+      .T    (result_tag_t),
+      .RESET('0)
   ) u_hold_tag (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (hold_load || (sum_tag.valid && sum_tag.second)),
-    .d         (hold_tag_next),
-    .q         (hold_tag),
-    .upset     (tmr_upset[6])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (hold_load || (sum_tag.valid && sum_tag.second)),
+      .d        (hold_tag_next),
+      .q        (hold_tag),
+      .upset    (tmr_upset[6])
   );
 
   sae_gated_reg #(
-    .T         (sum_data_t),
-    .HAS_RESET (1'b0)
+      .T        (sum_data_t),
+      .HAS_RESET(1'b0)
   ) u_hold (
-    .clk   (unit_clk),
-    .rst_n (rst_n),
-    .en    (clk_en && hold_load),
-    .d     (sum_q),
-    .q     (hold_q)
+      .clk  (unit_clk),
+      .rst_n(rst_n),
+      .en   (clk_en && hold_load),
+      .d    (sum_q),
+      .q    (hold_q)
   );
 
   // ---------------------------------------------------------------------------
   // Score, thresholds and selection
   // ---------------------------------------------------------------------------
 
-  logic        complete;
-  result_tag_t result_tag;
-  result_tag_t result_tag_next;
-  score_t      score;
-  prescale_t   select_count;
-  prescale_t   select_next;
-  prescale_t   select_step;
+  logic         complete;
+  result_tag_t  result_tag;
+  result_tag_t  result_tag_next;
+  score_t       score;
+  prescale_t    select_count;
+  prescale_t    select_next;
+  prescale_t    select_step;
   logic         selected;
   result_data_t result_next;
   result_data_t result_q;
@@ -322,18 +322,18 @@ module sae_trigger
   assign score = SCORE_W'(sum_q.partial) + (hold_match ? SCORE_W'(hold_q.partial) : '0);
 
   assign result_tag_next.valid = complete;
-  assign result_tag_next.seq   = sum_tag.seq;
+  assign result_tag_next.seq = sum_tag.seq;
 
   sae_tmr_reg #(
-    .T     (result_tag_t),
-    .RESET ('0)
+      .T    (result_tag_t),
+      .RESET('0)
   ) u_result_tag (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (complete || result_tag.valid),
-    .d         (result_tag_next),
-    .q         (result_tag),
-    .upset     (tmr_upset[7])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (complete || result_tag.valid),
+      .d        (result_tag_next),
+      .q        (result_tag),
+      .upset    (tmr_upset[7])
   );
 
   // Prescale 0 and 1 both keep the counter at 0
@@ -342,15 +342,15 @@ module sae_trigger
   assign select_next = (select_step >= prescale) ? '0 : select_step;
 
   sae_tmr_reg #(
-    .T     (prescale_t),
-    .RESET ('0)
+      .T    (prescale_t),
+      .RESET('0)
   ) u_select (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .we        (complete),
-    .d         (select_next),
-    .q         (select_count),
-    .upset     (tmr_upset[8])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (complete),
+      .d        (select_next),
+      .q        (select_count),
+      .upset    (tmr_upset[8])
   );
 
   assign result_next.score     = score;
@@ -362,14 +362,14 @@ module sae_trigger
   assign result_next.ded       = sum_q.ded || (hold_match && hold_q.ded);
 
   sae_gated_reg #(
-    .T         (result_data_t),
-    .HAS_RESET (1'b0)
+      .T        (result_data_t),
+      .HAS_RESET(1'b0)
   ) u_result (
-    .clk   (unit_clk),
-    .rst_n (rst_n),
-    .en    (clk_en && complete),
-    .d     (result_next),
-    .q     (result_q)
+      .clk  (unit_clk),
+      .rst_n(rst_n),
+      .en   (clk_en && complete),
+      .d    (result_next),
+      .q    (result_q)
   );
 
   assign enc_result.valid  = result_tag.valid;
@@ -383,53 +383,53 @@ module sae_trigger
   // Register file
   // ---------------------------------------------------------------------------
 
-  logic       reg_rd_en;
-  csr_addr_t  reg_rd_addr;
-  csr_data_t  reg_rd_data;
-  sae_resp_e  reg_rd_resp;
-  logic       reg_wr_en;
-  csr_addr_t  reg_wr_addr;
-  csr_data_t  reg_wr_data;
-  logic [3:0] reg_wr_strb;
-  sae_resp_e  reg_wr_resp;
-  logic       csr_upset;
-  logic       cnt_hi_clear;
-  logic       cnt_lo_clear;
-  csr_data_t  cnt_hi;
-  csr_data_t  cnt_lo;
-  csr_data_t  write_current;
+  logic            reg_rd_en;
+  csr_addr_t       reg_rd_addr;
+  csr_data_t       reg_rd_data;
+  sae_resp_e       reg_rd_resp;
+  logic            reg_wr_en;
+  csr_addr_t       reg_wr_addr;
+  csr_data_t       reg_wr_data;
+  logic      [3:0] reg_wr_strb;
+  sae_resp_e       reg_wr_resp;
+  logic            csr_upset;
+  logic            cnt_hi_clear;
+  logic            cnt_lo_clear;
+  csr_data_t       cnt_hi;
+  csr_data_t       cnt_lo;
+  csr_data_t       write_current;
 
   sae_csr_slave #(
-    .rd_req_t (rd_req_t),
-    .rd_rsp_t (rd_rsp_t),
-    .wr_req_t (wr_req_t),
-    .wr_rsp_t (wr_rsp_t)
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .wr_req_t(wr_req_t),
+      .wr_rsp_t(wr_rsp_t)
   ) u_csr (
-    .clk          (unit_clk),
-    .rst_n        (rst_n),
-    .rst_tmr_n    (rst_tmr_n),
-    .rd_req_valid (rd_req_valid),
-    .rd_req_ready (rd_req_ready),
-    .rd_req       (rd_req),
-    .rd_rsp_valid (rd_rsp_valid),
-    .rd_rsp_ready (rd_rsp_ready),
-    .rd_rsp       (rd_rsp),
-    .wr_req_valid (wr_req_valid),
-    .wr_req_ready (wr_req_ready),
-    .wr_req       (wr_req),
-    .wr_rsp_valid (wr_rsp_valid),
-    .wr_rsp_ready (wr_rsp_ready),
-    .wr_rsp       (wr_rsp),
-    .reg_rd_en    (reg_rd_en),
-    .reg_rd_addr  (reg_rd_addr),
-    .reg_rd_data  (reg_rd_data),
-    .reg_rd_resp  (reg_rd_resp),
-    .reg_wr_en    (reg_wr_en),
-    .reg_wr_addr  (reg_wr_addr),
-    .reg_wr_data  (reg_wr_data),
-    .reg_wr_strb  (reg_wr_strb),
-    .reg_wr_resp  (reg_wr_resp),
-    .upset        (csr_upset)
+      .clk         (unit_clk),
+      .rst_n       (rst_n),
+      .rst_tmr_n   (rst_tmr_n),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .wr_req_valid(wr_req_valid),
+      .wr_req_ready(wr_req_ready),
+      .wr_req      (wr_req),
+      .wr_rsp_valid(wr_rsp_valid),
+      .wr_rsp_ready(wr_rsp_ready),
+      .wr_rsp      (wr_rsp),
+      .reg_rd_en   (reg_rd_en),
+      .reg_rd_addr (reg_rd_addr),
+      .reg_rd_data (reg_rd_data),
+      .reg_rd_resp (reg_rd_resp),
+      .reg_wr_en   (reg_wr_en),
+      .reg_wr_addr (reg_wr_addr),
+      .reg_wr_data (reg_wr_data),
+      .reg_wr_strb (reg_wr_strb),
+      .reg_wr_resp (reg_wr_resp),
+      .upset       (csr_upset)
   );
 
   always_comb begin
@@ -482,27 +482,27 @@ module sae_trigger
 
   // Rate counters follow the registered result
   sae_control_counter #(
-    .STEP_W(1)
+      .STEP_W(1)
   ) u_cnt_hi (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .clear     (cnt_hi_clear),
-    .step      (result_tag.valid && result_q.hi),
-    .value     (cnt_hi),
-    .upset     (tmr_upset[9])
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .clear    (cnt_hi_clear),
+      .step     (result_tag.valid && result_q.hi),
+      .value    (cnt_hi),
+      .upset    (tmr_upset[9])
   );
 
   logic cnt_lo_upset;
 
   sae_control_counter #(
-    .STEP_W(1)
+      .STEP_W(1)
   ) u_cnt_lo (
-    .clk       (unit_clk),
-    .rst_tmr_n (rst_tmr_n),
-    .clear     (cnt_lo_clear),
-    .step      (result_tag.valid && result_q.lo_pass),
-    .value     (cnt_lo),
-    .upset     (cnt_lo_upset)
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .clear    (cnt_lo_clear),
+      .step     (result_tag.valid && result_q.lo_pass),
+      .value    (cnt_lo),
+      .upset    (cnt_lo_upset)
   );
 
   assign upset = |tmr_upset || cnt_lo_upset || csr_upset;
@@ -520,22 +520,22 @@ module sae_trigger
   assign port_busy = rd_req_valid || wr_req_valid || rd_rsp_valid || wr_rsp_valid;
 
   sae_unit_gate u_unit_gate (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .active (clk_en || in_flight || port_busy),
-    .upset  (upset),
-    .en     (unit_en),
-    .gclk   (unit_clk)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(clk_en || in_flight || port_busy),
+      .upset (upset),
+      .en    (unit_en),
+      .gclk  (unit_clk)
   );
 
   // Thresholds, prescale and the zero-suppression threshold change only on a write
   sae_unit_gate u_cfg_gate (
-    .clk    (unit_clk),
-    .rst_n  (rst_n),
-    .active (thr_hi_we || thr_lo_we || prescale_we || zs_thr_we),
-    .upset  (|tmr_upset[3:0]),
-    .en     (cfg_en),
-    .gclk   (cfg_clk)
+      .clk   (unit_clk),
+      .rst_n (rst_n),
+      .active(thr_hi_we || thr_lo_we || prescale_we || zs_thr_we),
+      .upset (|tmr_upset[3:0]),
+      .en    (cfg_en),
+      .gclk  (cfg_clk)
   );
 
   // Unused fields

@@ -218,9 +218,13 @@ module sae_encoder
     // A nonzero product is added into the accumulator in the next enabled
     // cycle, and the total leaves with the operation one cycle later
     a_product_lands :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $past(clk_en && |u_array.g_col[j].active, 2) && $past(clk_en)
-      |-> $past(u_array.g_col[j].u_column.acc_load) && u_array.sum_tag.valid);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        clk_en && |u_array.g_col[j].active, 2
+    ) && $past(
+        clk_en
+    ) |-> $past(
+        u_array.g_col[j].u_column.acc_load
+    ) && u_array.sum_tag.valid);
   end
 `endif
 

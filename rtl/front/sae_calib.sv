@@ -72,13 +72,13 @@ module sae_calib
   } beat_ctrl_t;
 
   // Clock tree
-  logic unit_en;
-  logic unit_clk;
-  logic cfg_en;
-  logic cfg_clk;
-  logic port_busy;
-  logic in_flight;
-  logic cfg_upset;
+  logic            unit_en;
+  logic            unit_clk;
+  logic            cfg_en;
+  logic            cfg_clk;
+  logic            port_busy;
+  logic            in_flight;
+  logic            cfg_upset;
 
   // ---------------------------------------------------------------------------
   // Register file port

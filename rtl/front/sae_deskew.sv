@@ -113,9 +113,9 @@ module sae_deskew
   } beat_ctrl_t;
 
   // Clock tree
-  logic unit_en;
-  logic unit_clk;
-  logic in_flight;
+  logic     unit_en;
+  logic     unit_clk;
+  logic     in_flight;
 
   // ---------------------------------------------------------------------------
   // Read schedule
@@ -209,7 +209,7 @@ module sae_deskew
   always_comb begin
     drop_line_d = {drop_line[CHECK_DELAY-2:0], drop_t'(0)};
     drop_line_d[0].valid = sched.short_end;
-    drop_line_d[0].slot  = sched.short_end ? sched.slot : '0;
+    drop_line_d[0].slot = sched.short_end ? sched.slot : '0;
   end
 
   assign drop = drop_line[CHECK_DELAY-1];
@@ -226,9 +226,9 @@ module sae_deskew
       .upset    (drop_upset)
   );
 
-  assign capture_we   = sched.last || empty_last || (|capture.pending);
-  assign check        = capture.pending[CHECK_DELAY-1];
-  assign check_full   = check && !capture.empty;
+  assign capture_we = sched.last || empty_last || (|capture.pending);
+  assign check      = capture.pending[CHECK_DELAY-1];
+  assign check_full = check && !capture.empty;
 
   sae_tmr_reg #(
       .T    (capture_t),

@@ -59,9 +59,9 @@ module sae_quant
   } info_ctrl_t;
 
   // Clock tree
-  logic unit_en;
-  logic unit_clk;
-  logic in_flight;
+  logic           unit_en;
+  logic           unit_clk;
+  logic           in_flight;
 
   // ---------------------------------------------------------------------------
   // Module sum and exponent
@@ -279,10 +279,10 @@ module sae_quant
     for (int word = 0; word < LANE_CHANNELS; word++) begin
       logic [ACT_BITS:0] rounded;
 
-      rounded       = {1'b0, shift_low[word]} + (ACT_BITS + 1)'(shift_round[word]);
+      rounded = {1'b0, shift_low[word]} + (ACT_BITS + 1)'(shift_round[word]);
       clipped[word] = shift_ctrl.encode && !shift_zero[word] &&
                       (shift_big[word] || rounded[ACT_BITS]);
-      act_d[word]   = '0;
+      act_d[word] = '0;
       if (shift_ctrl.encode) begin
         act_d[word] = clipped[word] ? ACT_W'(ACT_MAX) : ACT_W'(rounded[ACT_BITS-1:0]);
       end
@@ -478,10 +478,10 @@ module sae_quant
   end
 
   assign byp_beat.valid = byp_ctrl.valid;
-  assign byp_beat.mode = byp_ctrl.mode;
+  assign byp_beat.mode  = byp_ctrl.mode;
   assign byp_beat.first = byp_ctrl.first;
   assign byp_beat.index = byp_ctrl.index;
-  assign byp_beat.seq = byp_ctrl.seq;
+  assign byp_beat.seq   = byp_ctrl.seq;
   for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_byp_out
     assign byp_beat.energy[word] = byp_zero[word] ? '0 : byp_energy[word];
   end
@@ -519,8 +519,9 @@ module sae_quant
   a_info_once :
   assert property (@(posedge clk) disable iff (!rst_n) xing_info.valid |=> !xing_info.valid);
   a_act_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    act_next.valid |=> act_beat == $past(act_next));
+  assert property (@(posedge clk) disable iff (!rst_n) act_next.valid |=> act_beat == $past(
+      act_next
+  ));
   a_act_order :
   assert property (@(posedge clk) disable iff (!rst_n) act_beat.valid && !act_beat.first |-> $past(
       act_beat.valid

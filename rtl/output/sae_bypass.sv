@@ -338,8 +338,9 @@ module sae_bypass
   result_data_t result_next;
   result_data_t result_q;
 
-  assign result_next = top_emit ? '{hits: '0, payload: top_payload} :
-                                  '{hits: zs_count, payload: zs_payload};
+  assign result_next = top_emit ?
+      '{hits: '0, payload: top_payload} :
+      '{hits: zs_count, payload: zs_payload};
 
   sae_gated_reg #(
       .T        (result_data_t),
@@ -418,14 +419,17 @@ module sae_bypass
 
   // Gated groups hold while their gate is shut, and no beat enters a shut group
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !input_active |=> $stable({beat_valid, beat_top, beat_index, beat_energy}));
+  assert property (@(posedge clk) disable iff (!rst_n) !input_active |=> $stable(
+      {beat_valid, beat_top, beat_index, beat_energy}
+  ));
   a_top_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !top_active |=> $stable({sorted_valid, sorted_list, node_valid, node_list}));
+  assert property (@(posedge clk) disable iff (!rst_n) !top_active |=> $stable(
+      {sorted_valid, sorted_list, node_valid, node_list}
+  ));
   a_zero_sup_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !zs_active |=> $stable({zs_energy, zs_map, zs_count}));
+  assert property (@(posedge clk) disable iff (!rst_n) !zs_active |=> $stable(
+      {zs_energy, zs_map, zs_count}
+  ));
 
   // Gate tree
   a_tree_input :

@@ -659,8 +659,9 @@ module sae_formatter
 
   // Gated groups hold while their gate is shut, and lanes clear after a frame
   a_frame_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !frame_load |=> $stable({frame_buf, crc_q, trig_bits_q, trig_bx_q}));
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_load |=> $stable(
+      {frame_buf, crc_q, trig_bits_q, trig_bx_q}
+  ));
   a_lanes_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_q.active |=> out_data == '0 && trig_bits == '0 && trig_bx == '0);

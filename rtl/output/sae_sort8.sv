@@ -92,8 +92,8 @@ module sae_sort8 #(
 
   assign out_valid = valid[LEVELS];
   assign out_index = index[LEVELS];
-  assign out_last  = last[LEVELS];
-  assign out_list  = list[LEVELS];
+  assign out_last = last[LEVELS];
+  assign out_list = list[LEVELS];
 
   // Pipeline occupied
   assign busy = |valid[LEVELS:1];

@@ -116,7 +116,7 @@ module sae_top_merge #(
 
   assign out_valid = valid[STAGES];
   assign out_index = index[STAGES];
-  assign out_last  = last[STAGES];
+  assign out_last = last[STAGES];
 
   // Pipeline occupied. The hold register is left out because it loads only on
   // a valid input, which the parent already counts as activity.

@@ -515,14 +515,14 @@ module sae_weight_array_port
     written_tag.wt_bank, written_tag.bias_bank, written_tag.wt_word, written_tag.bias_word
   };
 
-  assign refresh_we     = refresh_next != refresh;
-  assign read_tag_we    = read_state_next != read_state;
-  assign forced_we      = forced_next != forced;
-  assign result_tag_we  = result_flags_new || (result_error && result_place_new);
+  assign refresh_we = refresh_next != refresh;
+  assign read_tag_we = read_state_next != read_state;
+  assign forced_we = forced_next != forced;
+  assign result_tag_we = result_flags_new || (result_error && result_place_new);
   assign written_tag_we = written_tag_next.single != written_tag.single ||
                           (written_tag_next.single != '0 && written_place_new);
-  assign corr_we        = corr_next != corr_inc;
-  assign ded_we         = ded_next != ded_inc;
+  assign corr_we = corr_next != corr_inc;
+  assign ded_we = ded_next != ded_inc;
 
   // Work in flight. Reads issue only while array_on is high, and the root gate
   // sees that as array_en. After the last read the trail bits keep the result

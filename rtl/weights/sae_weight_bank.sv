@@ -90,7 +90,7 @@ module sae_weight_bank
     // follows the registered read request of the encoder. The maintenance
     // grant depends on the encoder clock enable of this cycle and is too late
     // to steer the address of every file.
-    assign rd_en   = array_rd_en[s] || maint_rd_hit[s];
+    assign rd_en = array_rd_en[s] || maint_rd_hit[s];
     assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
 
     assign slice_rd_en[s] = rd_en;

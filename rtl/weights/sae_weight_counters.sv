@@ -34,9 +34,9 @@ module sae_weight_counters
 
     // A clear wins over the count of the same cycle
     assign corr_next = clear_corr[b] ? '0 : saturating_add(corr[b], array_corr[b], maint_corr[b]);
-    assign ded_next  = clear_ded[b] ? '0 : saturating_add(ded[b], array_ded[b], maint_ded[b]);
+    assign ded_next = clear_ded[b] ? '0 : saturating_add(ded[b], array_ded[b], maint_ded[b]);
 
-    assign count_we[2*b]   = clear_corr[b] || array_corr[b] != '0 || maint_corr[b];
+    assign count_we[2*b] = clear_corr[b] || array_corr[b] != '0 || maint_corr[b];
     assign count_we[2*b+1] = clear_ded[b] || array_ded[b] != '0 || maint_ded[b];
 
     sae_tmr_reg #(

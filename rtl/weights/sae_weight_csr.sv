@@ -301,8 +301,7 @@ module sae_weight_csr
         ENTRY_CAPTURE: begin
           rd_entry_update[i].state = ENTRY_DONE;
           rd_entry_update[i].resp  = slice_ded[rd_entry[i].slice] ? RESP_SLVERR : RESP_OKAY;
-          rd_entry_update[i].data  =
-              slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
+          rd_entry_update[i].data  = slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
         end
         ENTRY_MAINT: begin
           if (read_done && read_done_entry == entry_t'(i)) begin

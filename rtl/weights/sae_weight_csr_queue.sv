@@ -3,27 +3,27 @@
 // owner moves each entry through its states. Pointers and entries, response
 // payloads included, are triplicated.
 module sae_weight_csr_queue #(
-    parameter int unsigned DEPTH   = 4,
-    parameter type         entry_t = logic,
+    parameter  int unsigned DEPTH   = 4,
+    parameter  type         entry_t = logic,
     localparam int unsigned INDEX_W = 2
 ) (
     input logic       clk,
     input logic       rst_n,
     input logic [2:0] rst_tmr_n,
 
-    input  logic                     accept,
-    input  entry_t                   accept_entry,
-    input  logic                     pop,
-    input  entry_t     [DEPTH-1:0]   entry_update,
-    input  logic       [DEPTH-1:0]   candidate,
-    output entry_t     [DEPTH-1:0]   entry,
-    output logic       [DEPTH-1:0]   valid,
-    output logic       [INDEX_W-1:0] head,
-    output logic                     room,
-    output logic                     empty,
-    output logic                     oldest_valid,
-    output logic       [INDEX_W-1:0] oldest,
-    output logic                     upset
+    input  logic                 accept,
+    input  entry_t               accept_entry,
+    input  logic                 pop,
+    input  entry_t [  DEPTH-1:0] entry_update,
+    input  logic   [  DEPTH-1:0] candidate,
+    output entry_t [  DEPTH-1:0] entry,
+    output logic   [  DEPTH-1:0] valid,
+    output logic   [INDEX_W-1:0] head,
+    output logic                 room,
+    output logic                 empty,
+    output logic                 oldest_valid,
+    output logic   [INDEX_W-1:0] oldest,
+    output logic                 upset
 );
 
   localparam int unsigned COUNT_W = 3;
@@ -37,11 +37,11 @@ module sae_weight_csr_queue #(
     logic [DEPTH-1:0]   valid;
   } ring_t;
 
-  ring_t                ring;
-  ring_t                ring_next;
-  logic                 ring_upset;
-  entry_t [DEPTH-1:0]   entry_next;
-  logic   [DEPTH-1:0]   entry_upset;
+  ring_t              ring;
+  ring_t              ring_next;
+  logic               ring_upset;
+  entry_t [DEPTH-1:0] entry_next;
+  logic   [DEPTH-1:0] entry_upset;
 
   function automatic index_t advance(index_t index);
     return (int'(index) == DEPTH - 1) ? '0 : index + 1'b1;

@@ -212,26 +212,26 @@ module sae_weight_maintenance
     sae_word_addr_t addr;
   } history_t;
 
-  history_t  history;
-  history_t  history_next;
-  logic      history_we;
-  logic      history_upset;
-  codeword_t history_code;
+  history_t             history;
+  history_t             history_next;
+  logic                 history_we;
+  logic                 history_upset;
+  codeword_t            history_code;
 
   // Stage registers. A stage clears only its valid bit after an operation and
   // loads the payload only when it differs from the one it holds. The payload
   // compare of the issue is made per requester, so that the late grant only
   // picks a result.
-  logic           read_stage_valid;
-  sae_word_addr_t read_stage_addr;
-  payload_t       read_stage_payload;
-  payload_t       read_payload;
-  payload_t       write_payload;
-  payload_t       scrub_payload;
-  logic           issue_payload_new;
-  logic     [2:0] read_stage_upsets;
+  logic                 read_stage_valid;
+  sae_word_addr_t       read_stage_addr;
+  payload_t             read_stage_payload;
+  payload_t             read_payload;
+  payload_t             write_payload;
+  payload_t             scrub_payload;
+  logic                 issue_payload_new;
+  logic           [2:0] read_stage_upsets;
 
-  assign read_payload  = payload_of(read_req);
+  assign read_payload = payload_of(read_req);
   assign write_payload = payload_of(write_req);
   assign scrub_payload = payload_of(scrub_req);
 

@@ -151,13 +151,13 @@ module sae_weight_store
   // request. Scrub requests are covered by the due flag, which only stays up
   // without a grant while init or a swap keeps the gate open anyway.
   sae_unit_gate u_gate_store (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .active(array_en || init_en || swap_busy || array_busy || maint_busy || scrub_due ||
               csr_busy),
-      .upset (upset),
-      .en    (store_en),
-      .gclk  (store_clk)
+      .upset(upset),
+      .en(store_en),
+      .gclk(store_clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -185,10 +185,10 @@ module sae_weight_store
   logic        [        1:0] pacing_upsets;
   logic                      pacing_upset;
 
-  assign timer        = {timer_high, pacing.timer_low};
-  assign scrub_period = (scrub_interval == '0) ? SCRUB_W'(1) : scrub_interval;
-  assign scrub_expire = timer + 1'b1 >= scrub_period;
-  assign timer_next   = scrub_expire ? '0 : timer + 1'b1;
+  assign timer                 = {timer_high, pacing.timer_low};
+  assign scrub_period          = (scrub_interval == '0) ? SCRUB_W'(1) : scrub_interval;
+  assign scrub_expire          = timer + 1'b1 >= scrub_period;
+  assign timer_next            = scrub_expire ? '0 : timer + 1'b1;
 
   assign pacing_next.timer_low = timer_next[TIMER_LOW_W-1:0];
   assign pacing_next.due       = scrub_expire || (pacing.due && !scrub_grant);
@@ -518,8 +518,7 @@ module sae_weight_store
   // Maintenance never issues on a bank that the array may read, so an array
   // read and a scrub correction cannot meet on one word
   a_maint_not_on_array_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    maint_rd_en[active_bank] |-> !array_en);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_rd_en[active_bank] |-> !array_en);
 `endif
 
 endmodule

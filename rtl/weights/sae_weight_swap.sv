@@ -101,12 +101,12 @@ module sae_weight_swap
   // First reads per class
   assign class_first[CLASS_L1_WEIGHT] = wt_first && !wt_layer2;
   assign class_first[CLASS_L2_WEIGHT] = wt_first && wt_layer2;
-  assign class_first[CLASS_L1_BIAS]   = bias_first && !bias_layer2;
-  assign class_first[CLASS_L2_BIAS]   = bias_first && bias_layer2;
-  assign class_seq[CLASS_L1_WEIGHT]   = wt_seq;
-  assign class_seq[CLASS_L2_WEIGHT]   = wt_seq;
-  assign class_seq[CLASS_L1_BIAS]     = bias_seq;
-  assign class_seq[CLASS_L2_BIAS]     = bias_seq;
+  assign class_first[CLASS_L1_BIAS] = bias_first && !bias_layer2;
+  assign class_first[CLASS_L2_BIAS] = bias_first && bias_layer2;
+  assign class_seq[CLASS_L1_WEIGHT] = wt_seq;
+  assign class_seq[CLASS_L2_WEIGHT] = wt_seq;
+  assign class_seq[CLASS_L1_BIAS] = bias_seq;
+  assign class_seq[CLASS_L2_BIAS] = bias_seq;
 
   // A class moves at its first read of a crossing that is not one of its
   // OLD_CROSSINGS before swap_seq. We do not use the sign of the 3-bit
@@ -220,7 +220,9 @@ module sae_weight_swap
   assert property (@(posedge clk) disable iff (!rst_n)
     swap_go |-> regs.state == SWAP_CUTOFF && regs.timer != '0);
   a_status_at_cutoff :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |=> status_bank != $past(active_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |=> status_bank != $past(
+      active_bank
+  ));
 
   // No crossing reads the old bank just before the release, so the last
   // write-backs have landed, and no old crossing reads just after it
@@ -240,7 +242,9 @@ module sae_weight_swap
     a_no_old_read_after_release :
     assert property (@(posedge clk) disable iff (!rst_n)
       array_en && class_first[c] && idle && since_release < LATE_CYCLES |->
-        !old_crossing(class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])));
+        !old_crossing(
+        class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])
+    ));
   end
 
   // Full-period cycles since the cutoff, counted apart from the timer
@@ -318,7 +322,9 @@ module sae_weight_swap
     a_window_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
       regs.state == SWAP_SWITCH && class_first[c] |->
-        old_crossing(class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])) == crossing_old[c]);
+        old_crossing(
+        class_seq[c], regs.seq, int'(OLD_CROSSINGS[c])
+    ) == crossing_old[c]);
   end
 `endif
 
