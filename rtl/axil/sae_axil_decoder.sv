@@ -242,21 +242,28 @@ module sae_axil_decoder #(
   assign unused_prot = ^{s_axi_awprot, s_axi_arprot};
 
 `ifndef SYNTHESIS
-  // verilog_format: off
   // Upstream handshakes
-  a_r_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_rvalid && !s_axi_rready |=>
-      s_axi_rvalid && $stable(s_axi_rdata) && $stable(s_axi_rresp));
-  a_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bresp));
-  a_aw_hold_once: assert property (@(posedge clk) disable iff (!rst_n)
-    aw_hold.full |-> !s_axi_awready);
-  a_w_hold_once: assert property (@(posedge clk) disable iff (!rst_n)
-    w_hold.full |-> !s_axi_wready);
-  a_ready_in_reset: assert property (@(posedge clk)
+      s_axi_rvalid && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ));
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bresp
+  ));
+  a_aw_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hold.full |-> !s_axi_awready);
+  a_w_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hold.full |-> !s_axi_wready);
+  a_ready_in_reset :
+  assert property (@(posedge clk)
     !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready &&
                child_rd_rsp_ready == '0 && child_wr_rsp_ready == '0);
-  // verilog_format: on
 `endif
 
 endmodule

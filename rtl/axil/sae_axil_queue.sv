@@ -222,30 +222,41 @@ module sae_axil_queue #(
   assign upset     = ctrl_upset || out_upset || (|slot_upset);
 
 `ifndef SYNTHESIS
-  // verilog_format: off
   // Occupancy
-  a_count_sum: assert property (@(posedge clk) disable iff (!rst_n)
+  a_count_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
     32'(ctrl.outstanding) == 32'(ctrl.pending) + 32'(ctrl.issued) + 32'(out_q.valid));
-  a_count_max: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(ctrl.outstanding) <= DEPTH);
-  a_ring_order: assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl.tail == advance(ctrl.dispatch, ctrl.pending));
-  a_dispatch_order: assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl.dispatch == advance(ctrl.head, ctrl.issued));
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ctrl.outstanding) <= DEPTH);
+  a_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.tail == advance(
+      ctrl.dispatch, ctrl.pending
+  ));
+  a_dispatch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.dispatch == advance(
+      ctrl.head, ctrl.issued
+  ));
 
   // Handshakes
-  a_req_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(child_req_valid));
-  a_rsp_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(child_rsp_ready));
-  a_req_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_req_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_req_valid));
+  a_rsp_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_rsp_ready));
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (child_req_valid & ~child_req_ready) != '0 |=>
-      $stable(child_req_valid) && $stable(child_req));
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_rsp));
-  a_no_ready_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !in_ready && child_rsp_ready == '0);
-  // verilog_format: on
+      $stable(
+      child_req_valid
+  ) && $stable(
+      child_req
+  ));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_rsp
+  ));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !in_ready && child_rsp_ready == '0);
 `endif
 
 `ifdef FORMAL

@@ -30,11 +30,10 @@ module sae_gated_reg #(
     end
   end
 
-  // verilog_format: off
 `ifndef SYNTHESIS
   // Held while the gate is shut
-  a_held: assert property (@(posedge clk) disable iff (!rst_n) !en |=> $stable(q));
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !en |=> $stable(q));
 `endif
-  // verilog_format: on
 
 endmodule

@@ -79,18 +79,17 @@ module sae_tmr_reg #(
   assign q     = voted;
   assign upset = mismatch;
 
-  // verilog_format: off
 `ifndef SYNTHESIS
   // Copies agree again one cycle after a mismatch
   property p_refresh;
     @(posedge clk) disable iff (rst_tmr_n != 3'b111) mismatch && !we |=> copy0 == copy1 && copy1 == copy2;
   endproperty
-  a_refresh: assert property (p_refresh);
+  a_refresh :
+  assert property (p_refresh);
 
   // A write lands, so the gate opened for it
-  a_write: assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111)
-    we |=> q == $past(d));
+  a_write :
+  assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111) we |=> q == $past(d));
 `endif
-  // verilog_format: on
 
 endmodule

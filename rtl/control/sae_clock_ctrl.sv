@@ -438,23 +438,23 @@ module sae_clock_ctrl
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // verilog_format: off
 `ifndef SYNTHESIS
-  a_mode_legal: assert property (@(posedge clk) disable iff (!rst_n)
-    mode != MODE_RESERVED);
-  a_out_lanes_legal: assert property (@(posedge clk) disable iff (!rst_n)
+  a_mode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) mode != MODE_RESERVED);
+  a_out_lanes_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
     out_lanes >= OUT_LANES_MIN && out_lanes <= OUT_LANES_MAX);
-  a_lane_en_mask: assert property (@(posedge clk) disable iff (!rst_n)
-    (lane_en & ~LANE_MASK) == '0);
-  a_swap_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    swap_req |=> !swap_req || $past(swap_write));
-  a_encoder_drain: assert property (@(posedge clk) disable iff (!rst_n)
-    encoder_mode |-> encoder_on);
+  a_lane_en_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_en & ~LANE_MASK) == '0);
+  a_swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_req |=> !swap_req || $past(swap_write));
+  a_encoder_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) encoder_mode |-> encoder_on);
 
   // Gate tree
-  a_tree_unit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tree_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     reg_rd_en || reg_wr_en || swap_write || (|unit_upset) || draining |-> unit_en);
 `endif
-  // verilog_format: on
 
 endmodule

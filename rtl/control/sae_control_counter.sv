@@ -42,13 +42,14 @@ module sae_control_counter #(
       .upset    (upset)
   );
 
-  // verilog_format: off
 `ifndef SYNTHESIS
-  a_clear: assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111)
-    clear |=> value == '0);
-  a_monotonic: assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111)
-    !clear && !upset |=> value >= $past(value));
+  a_clear :
+  assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111) clear |=> value == '0);
+  a_monotonic :
+  assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111)
+    !clear && !upset |=> value >= $past(
+      value
+  ));
 `endif
-  // verilog_format: on
 
 endmodule

@@ -551,37 +551,45 @@ module sae_timing
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // verilog_format: off
 `ifndef SYNTHESIS
-  a_phase_range: assert property (@(posedge clk) disable iff (!rst_n)
-    state.phase <= LAST_PHASE);
-  a_bx_range: assert property (@(posedge clk) disable iff (!rst_n)
-    state.bx <= LAST_BX);
-  a_align_phase: assert property (@(posedge clk) disable iff (!rst_n)
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) state.phase <= LAST_PHASE);
+  a_bx_range :
+  assert property (@(posedge clk) disable iff (!rst_n) state.bx <= LAST_BX);
+  a_align_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
     align_req |-> align_phase <= LAST_PHASE && align_bx <= LAST_BX);
-  a_stretch_only_after_period: assert property (@(posedge clk) disable iff (!rst_n)
-    !state.run |-> $past(period_end) || !$past(state.run));
-  a_short_has_target: assert property (@(posedge clk) disable iff (!rst_n)
+  a_stretch_only_after_period :
+  assert property (@(posedge clk) disable iff (!rst_n) !state.run |-> $past(
+      period_end
+  ) || !$past(
+      state.run
+  ));
+  a_short_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
     state.run && state.short_period |-> target.pending);
-  a_short_after_period: assert property (@(posedge clk) disable iff (!rst_n)
-    catch_up |-> period_end && !start);
-  a_short_phase: assert property (@(posedge clk) disable iff (!rst_n)
+  a_short_after_period :
+  assert property (@(posedge clk) disable iff (!rst_n) catch_up |-> period_end && !start);
+  a_short_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
     state.run && state.short_period |-> state.phase >= SHORT_FIRST_PHASE);
-  a_stretch_has_target: assert property (@(posedge clk) disable iff (!rst_n)
-    !state.run |-> target.pending);
-  a_run_after_stretch: assert property (@(posedge clk) disable iff (!rst_n)
-    state.run && !$past(state.run) |-> state.phase == '0);
-  a_cutoff_single: assert property (@(posedge clk) disable iff (!rst_n)
-    swap_cutoff |-> !swap.committed);
-  a_go_commits: assert property (@(posedge clk) disable iff (!rst_n)
-    swap_go |-> !swap_cutoff);
-  a_pulse_resync: assert property (@(posedge clk) disable iff (!rst_n)
-    resync |=> !resync);
+  a_stretch_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n) !state.run |-> target.pending);
+  a_run_after_stretch :
+  assert property (@(posedge clk) disable iff (!rst_n) state.run && !$past(
+      state.run
+  ) |-> state.phase == '0);
+  a_cutoff_single :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |-> !swap.committed);
+  a_go_commits :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_go |-> !swap_cutoff);
+  a_pulse_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) resync |=> !resync);
 
   // Gate tree
-  a_tree_file: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tree_file :
+  assert property (@(posedge clk) disable iff (!rst_n)
     reg_rd_en || reg_wr_en || events.orbit_zero_miss || events.align || events.skip != '0 |-> file_en);
 `endif
-  // verilog_format: on
 
 endmodule

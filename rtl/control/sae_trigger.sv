@@ -546,22 +546,24 @@ module sae_trigger
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // verilog_format: off
 `ifndef SYNTHESIS
-  a_result_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    enc_result.valid |=> !enc_result.valid);
-  a_halves_paired: assert property (@(posedge clk) disable iff (!rst_n)
-    complete && hold_tag.valid |-> hold_match);
-  a_beat_index: assert property (@(posedge clk) disable iff (!rst_n)
+  a_result_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_result.valid |=> !enc_result.valid);
+  a_halves_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) complete && hold_tag.valid |-> hold_match);
+  a_beat_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
     clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 |-> q_beat.index < 2'd2);
-  a_select_all: assert property (@(posedge clk) disable iff (!rst_n)
+  a_select_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
     complete && prescale <= 1 |=> select_count == '0);
 
   // Gate tree
-  a_tree_cfg: assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
-  a_tree_unit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tree_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
+  a_tree_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     accept || complete || hold_load || reg_rd_en || reg_wr_en |-> unit_en);
 `endif
-  // verilog_format: on
 
 endmodule
