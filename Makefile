@@ -8,7 +8,7 @@ NETLIST ?= build/synth/sae_top.v
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test test-full coverage formal mutants onnx synth gate gate-rtl power activity clean
+.PHONY: ci lint elab format test test-full coverage formal mutants onnx synth gate gate-rtl power activity clean
 
 CI_STAGES := lint elab test formal mutants coverage
 
@@ -24,6 +24,10 @@ lint:
 
 elab:
 	scripts/elab.sh $(BUILDS)
+
+# Verible formatting of rtl/, outside ci
+format:
+	scripts/format.sh
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage

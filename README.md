@@ -89,6 +89,7 @@ outside CI.
 | `make formal` | SymbiYosys proofs of the decoder |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make coverage` | Merges the coverage of `make test` and checks lines, branches and cover points |
+| `make format` | `verible-verilog-format --verify` on every file of `rtl/`, failing on any difference or a missing Verible |
 | `make test-full` | `make test` plus the `full:` runs (20,000-crossing bit-exact run, 100,000-crossing upset run, long upset variants, further seeds) |
 | `make onnx` | Checks the model's network against onnxruntime on 10,000 inputs |
 | `make synth` | ASAP7 synthesis of the 64/16 build, OpenSTA at WC and BC, netlist and port budget checks (`FLOW_HOME` must be set) |
