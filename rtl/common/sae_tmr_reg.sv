@@ -3,16 +3,16 @@
 // behind its own clock gate, so a quiet register draws no clock. Each copy has
 // its own reset so that one upset reset synchronizer cannot clear all three.
 module sae_tmr_reg #(
-  parameter type T     = logic,
-  parameter T    RESET = T'(0),
-  parameter bit  GATED = 1'b1
+    parameter type T     = logic,
+    parameter T    RESET = T'(0),
+    parameter bit  GATED = 1'b1
 ) (
-  input  logic       clk,
-  input  logic [2:0] rst_tmr_n,
-  input  logic       we,
-  input  T           d,
-  output T           q,
-  output logic       upset
+    input  logic       clk,
+    input  logic [2:0] rst_tmr_n,
+    input  logic       we,
+    input  T           d,
+    output T           q,
+    output logic       upset
 );
 
   // The gate's three latches see every clock edge, so registers of one or two
@@ -21,9 +21,9 @@ module sae_tmr_reg #(
   // and synthesis would drop the latches of its constant enable.
   localparam int unsigned GATE_MIN_BITS = 3;
 
-  (* keep *) T copy0;
-  (* keep *) T copy1;
-  (* keep *) T copy2;
+  (* keep *)T     copy0;
+  (* keep *)T     copy1;
+  (* keep *)T     copy2;
 
   T     voted;
   logic mismatch;
@@ -40,9 +40,9 @@ module sae_tmr_reg #(
 
     // Copy clock
     sae_clock_gate u_gate_copies (
-      .clk  (clk),
-      .en   (load),
-      .gclk (copies_clk)
+        .clk (clk),
+        .en  (load),
+        .gclk(copies_clk)
     );
 
     always_ff @(posedge copies_clk or negedge rst_tmr_n[0]) begin
@@ -79,18 +79,17 @@ module sae_tmr_reg #(
   assign q     = voted;
   assign upset = mismatch;
 
-  // verilog_format: off
 `ifndef SYNTHESIS
   // Copies agree again one cycle after a mismatch
   property p_refresh;
     @(posedge clk) disable iff (rst_tmr_n != 3'b111) mismatch && !we |=> copy0 == copy1 && copy1 == copy2;
   endproperty
-  a_refresh: assert property (p_refresh);
+  a_refresh :
+  assert property (p_refresh);
 
   // A write lands, so the gate opened for it
-  a_write: assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111)
-    we |=> q == $past(d));
+  a_write :
+  assert property (@(posedge clk) disable iff (rst_tmr_n != 3'b111) we |=> q == $past(d));
 `endif
-  // verilog_format: on
 
 endmodule
