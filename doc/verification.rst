@@ -1631,10 +1631,11 @@ RTL differs from this state only in an assertion. Every window matched the
 model in every compared cycle of its replay and every pin was annotated. Both
 ratios meet their targets. Before this RTL, the gate tree of 9e267c1 gave
 49.5% at 5% occupancy (26.28 mW against 53.12 mW) and 21.9% in zero
-suppression. ``make gate`` last ran on the netlist of 9e267c1 and passed both
-replays (1,000 cycles from X with every output known after reset, then
-``top.bitexact`` over 100 crossings bit-exact from the seeded start) and
-``make gate-rtl``. It has not run on the netlist of db05a1e.
+suppression. ``make gate`` last ran on 785a0ea with the netlist of db05a1e
+(``NETLIST=`` that netlist) and passed both replays: 1,000 cycles from X with
+every output known after reset, and ``top.bitexact`` over 100 crossings
+(4,883 cycles) bit-exact from the seeded start. The ``make gate-rtl`` replay
+of the same recording passed as well.
 
 .. list-table::
    :header-rows: 1

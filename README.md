@@ -128,7 +128,7 @@ an assertion.
 | Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | db05a1e |
 | Unit port budgets | 0 ports over budget with the table derived from this netlist (256 entries on 13,519 bits), every listed port keeps at least 332 ps on each side | none over | `make synth` | db05a1e |
 | Unit layouts | 19 units and parts routed with 0 DRC; `encoder_column`, `encoder_seq` and `secded_dec` pass on this RTL with its port budgets, `timing` fails there by 56.0 ps at WC on a feed-through path | every unit, no negative slack at WC or BC | `make pnr` | b25b4a7 for those four, older commits for the rest (see the layout document) |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 9e267c1 |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
 | Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
 | `make ci` duration | 28.2 minutes in `.ci/run` on 8 cores (lint 50 s, elab 42 s, test 989 s, formal 87 s, mutants 517 s), beside a synthesis; two cores not measured | 30 min on 8 cores, 80 min on 2 | `make ci` | dc5a49b |
