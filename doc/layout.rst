@@ -589,13 +589,15 @@ the implementation document). The table is derived from one netlist, so it
 must be generated again when the logic around a unit changes.
 
 A path that runs combinationally through a unit, from an input to an output
-as in the SECDED decoder, is held in layout to the period less both budgets.
-That is tighter than what ``make synth`` checks at either port, because the
-near side of the output contains the real far side of the input rather than
-its full budget. A path that runs combinationally through
-several units is otherwise only timed in ``make synth``, without wires, for
-example from the encoder output stage through requantization and the weight
-store's capture logic to the read registers of the weight banks. A layout of a part also
+as in the SECDED decoder, is held in layout to the period less both budgets,
+and ``make synth`` checks that this leaves room for its delay inside the
+unit. A path that runs combinationally through several units, for example
+from the encoder output stage through requantization and the weight store's
+capture logic to the read registers of the weight banks, is split among them
+by the budgets of its ports, since each net between two units and each path
+through a unit is checked. Glue logic outside the laid-out modules is only
+timed in ``make synth``, and the wires between units are not timed until the
+block is laid out whole. A layout of a part also
 leaves out the wiring of its unit, such as the operand fan-out to the 32
 encoder columns or the lists passed between the merge nodes of the bypass.
 
