@@ -367,6 +367,70 @@ static void test_swap_release(int distance, unsigned mode, unsigned clk_en)
   sae_model_free(m);
 }
 
+/* Encoder crossings at PRESCALE 7 up to cycle stop, then PRESCALE lowered to lowered in zero
+   suppression and the encoder run again. The weights are zero and THR_LO is 0, so every score
+   passes and the low bit shows the selection. Returns the count at the lowering, or -1 on a
+   wrong bit. */
+static int prescale_run(long stop, unsigned lowered)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  uint16_t words[8];
+  sae_ports_t out;
+  int frames[2] = {0, 0};
+  int count = 0;
+  int ok = 1;
+
+  sae_model_write(m, 0x1804, 0, 0xF);
+  sae_model_write(m, 0x1808, 7, 0xF);
+  for (long cycle = 0; cycle < stop + 600; cycle++) {
+    int stretch = cycle >= stop + 150;
+    lane_words(cycle, 100, words);
+    if (cycle == stop)
+      sae_model_write(m, 0x0008, SAE_MODE_ZERO_SUP, 0xF);
+    if (cycle == stop + 140) {
+      count = frames[0] % 7;
+      sae_model_write(m, 0x1808, lowered, 0xF);
+    }
+    if (cycle == stop + 150)
+      sae_model_write(m, 0x0008, SAE_MODE_ENCODER, 0xF);
+    sae_model_cycle(m, words, 0xFF, 0, 0, &out);
+    if (out.out_sof && ((out.out_data[1] >> 6) & 3) == SAE_MODE_ENCODER) {
+      int n = frames[stretch]++;
+      int selected;
+      if (!stretch)
+        selected = n % 7 == 0;
+      else if (lowered <= 1)
+        selected = 1;
+      else if ((unsigned)count >= lowered)
+        selected = n % lowered == 0;
+      else
+        selected = (count + n) % lowered == 0;
+      ok = ok && (int)(out.trig_bits & 1) == selected;
+    }
+  }
+  ok = ok && frames[0] > 0 && frames[1] > 20;
+  sae_model_free(m);
+  return ok ? count : -1;
+}
+
+/* Every count at the lowering, lowered to each value below 7 */
+static void test_prescale(void)
+{
+  int restarts = 0;
+  int failed = 0;
+  for (int k = 0; k < 14; k++)
+    for (unsigned lowered = 0; lowered < 7; lowered++) {
+      int count = prescale_run(1500 + 10 * k, lowered);
+      if (count < 0)
+        failed++;
+      else if (lowered > 1 && (unsigned)count >= lowered)
+        restarts++;
+    }
+  expect(failed == 0, "low bits after PRESCALE is lowered");
+  expect(restarts > 10, "counts at or above the lowered PRESCALE");
+  printf("prescaler: %d of 98 lowerings restart the count, %d wrong\n", restarts, failed);
+}
+
 int main(void)
 {
   test_arithmetic();
@@ -397,6 +461,8 @@ int main(void)
   test_swap_release(3, 0, 0x1F);
   test_swap_release(9, 0, 0x1F);
   test_swap_release(7, 1, 0x1B);
+
+  test_prescale();
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }
