@@ -181,23 +181,11 @@
     check_release(cutoff, cutoff + 59);
   endtask
 
-  // PRESCALE 1 selects every crossing, so that undefined frames cannot shift the
-  // selection. The first encoder crossing after PRESCALE is lowered below the
-  // running count is selected by the design and not by the model, so THR_LO
-  // stays above every score until that crossing has passed.
+  // PRESCALE 1 selects every crossing, so that undefined frames cannot shift the selection
   task automatic select_every_crossing();
-    int threshold;
-    int mask;
     config_write(32'h0008, 32'h1);
     wait_crossings(12);
-    void'(sae_dpi_read(32'h1804, threshold, mask));
-    write_reg(32'h1804, 32'hFFFFF);
     write_reg(32'h1808, 32'h1);
-    config_write(32'h0008, 32'h0);
-    wait_crossings(3);
-    config_write(32'h0008, 32'h1);
-    wait_crossings(12);
-    write_reg(32'h1804, 32'(threshold));
     config_write(32'h0008, 32'h0);
   endtask
 
