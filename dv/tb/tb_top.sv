@@ -1406,6 +1406,7 @@ module tb_top
   `include "swap_move.svh"
   `include "swap_clock_on.svh"
   `include "swap_window.svh"
+  `include "prescale.svh"
 
   initial begin
     string name;
@@ -1451,6 +1452,7 @@ module tb_top
       "swap_move": test_swap_move();
       "swap_clock_on": test_swap_clock_on();
       "swap_window": test_swap_window();
+      "prescale": test_prescale();
       default: upset_run(name);
     endcase
     finish();
