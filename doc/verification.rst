@@ -51,7 +51,10 @@ the mode, the output lane count and the lane enables, and 40 cycles after phase 
 computes the frame from the bank that was active at the period start. The
 calibration registers, ``QOFFSET`` and ``ZS_THR`` are taken at the read-out,
 the thresholds and the prescaler at the computation. The
-frame leaves in the ten cycles ending at phase 9 plus 76.
+frame leaves in the ten cycles ending at phase 9 plus 76. When a lowered
+``PRESCALE`` leaves the selection count at or above it, the model sets the
+count to 0 at the next encoder crossing's computation, which selects that
+crossing.
 
 A short period is not read out and never reaches the encoder, so the
 prescaler and the trigger counters do not see it. Its frame is built when it
@@ -64,9 +67,10 @@ latency of the new schedule.
 ``dv/model/sae_model_test.c`` is a small self-test of the model (CRC check
 value, every single and double SECDED error, rounding, lock, alignment and
 latency on lanes with fixed delays, the moves of the specification's
-table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9, and the
+table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9, the
 release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
-encoder mode and with the encoder clock off). Build it with
+encoder mode and with the encoder clock off, and ``PRESCALE`` lowered from 7
+to every smaller value at every count). Build it with
 ``gcc -std=c99 -O2 dv/model/sae_model_test.c dv/model/sae_model.c``.
 
 The encoder arithmetic is one function, ``sae_network``, which the network
@@ -269,6 +273,12 @@ difference, with a latency of 76 cycles on all 20,102 full frames.
    * - ``thresholds``
      - A weight image with a known constant score, high and low thresholds
        one below, at and one above it, and prescaler values 0, 1, 2, 3 and 7
+   * - ``prescale``
+     - ``THR_LO`` at 0, so that every low bit shows the selection, and
+       ``PRESCALE`` lowered in zero suppression from 7, 9 and 16 to values
+       below, at and above the running count, and to 0 and 1. A watcher in the
+       testbench checks every encoder frame against the prescaler rule as well
+       as the model
    * - ``saturate``
      - All channels at 0xFFFF with maximum gain, at several exponent offsets,
        in every mode
