@@ -509,9 +509,6 @@ static void compute_frame(sae_model_t *m, xing_t *x)
     for (int k = 0; k < m->latent; k++)
       score += (uint32_t)(z[k] * z[k]);
 
-    // A PRESCALE lowered to the count or below restarts the count at this crossing
-    if (m->prescale_count >= m->prescale)
-      m->prescale_count = 0;
     selected = m->prescale_count == 0;
     m->prescale_count = m->prescale_count + 1 >= m->prescale ? 0 : m->prescale_count + 1;
     if (score >= m->thr_hi) {

@@ -399,10 +399,12 @@ static int prescale_run(long stop, unsigned lowered)
       int selected;
       if (!stretch)
         selected = n % 7 == 0;
+      else if (n == 0)
+        selected = count == 0;
       else if (lowered <= 1)
         selected = 1;
       else if ((unsigned)count >= lowered)
-        selected = n % lowered == 0;
+        selected = (n - 1) % lowered == 0;
       else
         selected = (count + n) % lowered == 0;
       ok = ok && (int)(out.trig_bits & 1) == selected;
@@ -413,10 +415,12 @@ static int prescale_run(long stop, unsigned lowered)
   return ok ? count : -1;
 }
 
-/* Every count at the lowering, lowered to each value below 7 */
+/* Every count at the lowering, lowered to each value below 7. A count at or above the new
+   PRESCALE is not selected at the next crossing, which returns it to 0, so the crossing after
+   that is the first one selected. */
 static void test_prescale(void)
 {
-  int restarts = 0;
+  int above = 0;
   int failed = 0;
   for (int k = 0; k < 14; k++)
     for (unsigned lowered = 0; lowered < 7; lowered++) {
@@ -424,11 +428,11 @@ static void test_prescale(void)
       if (count < 0)
         failed++;
       else if (lowered > 1 && (unsigned)count >= lowered)
-        restarts++;
+        above++;
     }
   expect(failed == 0, "low bits after PRESCALE is lowered");
-  expect(restarts > 10, "counts at or above the lowered PRESCALE");
-  printf("prescaler: %d of 98 lowerings restart the count, %d wrong\n", restarts, failed);
+  expect(above > 10, "counts at or above the lowered PRESCALE");
+  printf("prescaler: %d of 98 lowerings leave the count at or above PRESCALE, %d wrong\n", above, failed);
 }
 
 int main(void)

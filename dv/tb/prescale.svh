@@ -6,18 +6,17 @@
   int prescale_frames;
 
   // Low bit of every encoder frame against the prescaler rule. THR_LO is 0 in
-  // this run, so every score passes and the bit shows the selection alone.
+  // this run, so every score passes and the bit shows the selection alone. A
+  // count left at or above a lowered PRESCALE is not selected and goes to 0.
   always @(negedge clk) begin
     #1.5ns;
     if (prescale_watch && running && out_sof && out_data[1][7:6] == 2'd0) begin
-      int count;
       bit selected;
-      count = prescale_count >= prescale_value ? 0 : prescale_count;
-      selected = count == 0;
+      selected = prescale_count == 0;
       sae_checks::check(trig_valid && trig_bits[0] == selected,
                         $sformatf("encoder frame bx %0d: low bit %0b, PRESCALE %0d with count %0d selects %0b",
                                   trig_bx, trig_bits[0], prescale_value, prescale_count, selected));
-      prescale_count = count + 1 >= prescale_value ? 0 : count + 1;
+      prescale_count = prescale_count + 1 >= prescale_value ? 0 : prescale_count + 1;
       prescale_frames++;
     end
   end
