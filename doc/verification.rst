@@ -51,10 +51,10 @@ the mode, the output lane count and the lane enables, and 40 cycles after phase 
 computes the frame from the bank that was active at the period start. The
 calibration registers, ``QOFFSET`` and ``ZS_THR`` are taken at the read-out,
 the thresholds and the prescaler at the computation. The
-frame leaves in the ten cycles ending at phase 9 plus 76. When a lowered
-``PRESCALE`` leaves the selection count at or above it, the model sets the
-count to 0 at the next encoder crossing's computation, which selects that
-crossing.
+frame leaves in the ten cycles ending at phase 9 plus 76. A lowered
+``PRESCALE`` can leave the selection count at or above it. The next encoder
+crossing then reads a nonzero count and is not selected, and its count
+step returns the count to 0, which selects the crossing after it.
 
 A short period is not read out and never reaches the encoder, so the
 prescaler and the trigger counters do not see it. Its frame is built when it
@@ -276,9 +276,10 @@ difference, with a latency of 76 cycles on all 20,102 full frames.
    * - ``prescale``
      - ``THR_LO`` at 0, so that every low bit shows the selection, and
        ``PRESCALE`` lowered in zero suppression from 7, 9 and 16 to values
-       below, at and above the running count, and to 0 and 1. A watcher in the
-       testbench checks every encoder frame against the prescaler rule as well
-       as the model
+       below, at and above the running count, and to 0 and 1, once while the
+       trigger is still clocked in the drain and once after it is gated. A
+       watcher in the testbench checks every encoder frame against the
+       prescaler rule as well as the model
    * - ``saturate``
      - All channels at 0xFFFF with maximum gain, at several exponent offsets,
        in every mode
