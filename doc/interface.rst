@@ -416,7 +416,8 @@ set when it passes and it is selected. Selection does not depend on the data: a
 counter counts encoder-mode crossings modulo ``PRESCALE`` and selects the
 crossing on which it reads 0 (``PRESCALE`` 0 and 1 select every crossing). The
 counter starts at 0 after reset. When ``PRESCALE`` is lowered to a value at or
-below the running count, the count returns to 0 at the next crossing. ``CNT_HI`` and ``CNT_LO`` count the crossings
+below a nonzero running count, the next encoder crossing is not selected and
+returns the count to 0, so the crossing after it is the first one selected. ``CNT_HI`` and ``CNT_LO`` count the crossings
 that set the high bit and that pass the low threshold. In bypass modes the
 trigger bits are zero and the counters and the selection counter do not move.
 

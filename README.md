@@ -149,6 +149,7 @@ on this RTL, and a `make ci` measured on two cores.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
 - The layout of `timing` with the budgets of db05a1e fails setup by 56.0 ps at WC (`make pnr`, b25b4a7), because the path from `wr_rsp_ready` straight to `wr_req_ready` gets the period less two budgets derived for paths that end inside the unit.
 - Apart from `encoder_column`, `encoder_seq`, `secded_dec` and `timing`, every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so they have not been checked against the budgets derived from db05a1e.
+- Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
 - The block is about 696,000 cells (a417ff9), three times the planned 200,000 to 250,000, because the weight store and the encoder array take 436,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
@@ -162,7 +163,6 @@ on this RTL, and a `make ci` measured on two cores.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
-- The model keeps the low-threshold prescaler count when `PRESCALE` is lowered below it, while the design restarts it at the next crossing as the specification says, so `top.swap_window_clock` holds `THR_LO` above every score in the affected rounds.
 - The testbench's lane senders keep the crossings they have built across a restart, so only the runs that clear them (`top.swap_window*`, `top.swap_move`) may restart the lanes at another first BX.
 - In `top.swap_window_clock`, crossings read out while `CLK_EN` bit 2 was clear are compared in their header and CRC only, because the specification leaves their payload undefined, and later crossings are compared in full, a narrow reading of its rule for the first crossings after the clock returns.
 - `a_no_old_read_after_release` counts its six cycles on the gated store clock, so if that clock stops right after a release a much later read would be checked against a stale crossing, which no run has shown.
