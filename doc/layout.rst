@@ -214,11 +214,15 @@ The table gives the latest ``make pnr`` run of every laid-out unit. Slack is
 in picoseconds, area in square micrometres and peak memory in GB. Cells are
 the synthesized count, and utilization is the cell area over the core area
 after placement and timing repair. The commit is that of the RTL and the
-settings in the run, and the last column says whether the module or one of
-the modules inside it has changed in ``rtl/`` since that commit. The runs on
-b25b4a7 use the port budgets derived from the netlist of db05a1e, whose RTL
-they share, and ``encoder_out`` used those of 9e267c1. Every other run had
-500 ps on every port. Figures that the run did not record are left empty.
+settings in the run, and the last column says whether the logic of the
+module or of a module inside it has changed in ``rtl/`` since that commit.
+The Verible formatting of f8f9593 is not counted, because the Yosys
+elaboration of every build is the same before and after it once source
+positions are left out. The runs on e8ca857 and later use the current
+``syn/budgets.tcl``, which gives paths straight through a unit their own
+share. The runs on b25b4a7 used the earlier table derived from the same
+netlist of db05a1e, and ``encoder_out`` used that of 9e267c1. Every other run
+had 500 ps on every port. Figures that the run did not record are left empty.
 
 .. list-table:: Latest ``make pnr`` run of each unit
    :header-rows: 1
@@ -367,15 +371,15 @@ they share, and ``encoder_out`` used those of 9e267c1. Every other run had
      - 4,160
      - 690
      - 50.2 %
-     - -56.0 (2)
-     - -3.8
-     - +41.1
-     - +42.3
+     - 0.0 (1)
+     - 0.0
+     - +40.6
+     - +42.2
      - 0
      - 0
-     - 2.7
-     - fail
-     - ``b25b4a7``
+     - 2.9
+     - pass
+     - ``e8ca857``
      - no
    * - ``axil_decoder``
      - 5,377
@@ -507,16 +511,17 @@ they share, and ``encoder_out`` used those of 9e267c1. Every other run had
 (1) The worst setup slack of ``timing`` and ``encoder_seq`` is at the enable
 latches of a clock gate, which borrow time from the gating check. In
 ``encoder_seq`` the gating check after the latch of ``u_flags`` keeps
-+84.1 ps. In ``timing`` it is at the ``u_events`` clock gate. The input
-``align_req`` reaches the enable through about 28 cells. The corner report
-gives only the worst slack, so the margin at the gating check was not read.
++84.1 ps. In ``timing`` the latches of the ``u_events`` clock gate borrow,
+and the gating check after them keeps +305.2 ps at WC. The worst path to a
+flop keeps +346.2 ps, and the path straight through the register child from
+``wr_rsp_ready`` to ``wr_req_ready``, which failed by 56.0 ps with the
+earlier table, keeps +336.8 ps. These three figures were read from the
+final database with ``report_checks``, since the corner report gives only
+the worst slack.
 
-(2) The failing path of ``timing`` runs straight through the unit, from the
-register child's ``wr_rsp_ready`` input to its ``wr_req_ready`` output
-(1,695 ps against 1,639 ps required at WC). Its layout gets the period less
-the budgets of both ports, which were derived for paths that end or start
-inside the unit, so the derived table must give such feed-through pairs a
-shared budget. This is the first attempt with the new budgets.
+The first run of ``timing`` with this table stopped in global routing, where
+OpenROAD aborted on an assertion in the multi-threaded timing search (a
+fault of the tool), and the run repeated on the same settings passed.
 
 ``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
 settings files but no completed layout. In the synthesis of 9e267c1 the
