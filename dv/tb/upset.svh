@@ -232,12 +232,15 @@
       int crossing = (cycle - first_cycle) / 10;
       lanes.pattern.kind = $urandom_range(4, 0);
       lanes.pattern.occupancy = ($urandom_range(3, 0) == 0) ? 5 : ($urandom_range(1, 0) != 0 ? 100 : 30);
+      // Values not yet written come first, so that a short run still takes every one
       if (action < 3) begin
         int mode = $urandom_range(2, 0);
+        for (int m = 0; m < 3; m++) if (!upset_modes_seen[m]) mode = m;
         config_write(32'h0008, 32'(mode));
         upset_modes_seen[mode] = 1;
       end else if (action < 6) begin
         int count = $urandom_range(4, 2);
+        for (int n = 2; n <= 4; n++) if (!upset_lane_counts_seen[n]) count = n;
         config_write(32'h000C, 32'(count));
         upset_lane_counts_seen[count] = 1;
       end else if (action < 8) begin
