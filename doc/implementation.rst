@@ -299,7 +299,9 @@ the rest of ``make synth``, the times assume an ideal clock and no wires.
 
 The table in the repository was derived from the netlist of db05a1e and has
 259 entries on 13,522 bits of module ports. On that netlist it passes by
-construction. Every listed port keeps at least 208.6 ps on each side (the
+construction, and ``make synth`` on f8f9593, whose netlist differs only in
+source positions, derives the same table. Every listed port keeps at least
+208.6 ps on each side (the
 link from ``sae_encoder_out`` ``acc_beat`` at B = 2,120 ps into
 ``sae_requant`` at B = 380 ps), and the 418,646 pairs of port bits with a
 path straight through a unit in 65 instances keep at least 83.3 ps inside

@@ -101,8 +101,9 @@ outside CI.
 ## Measured results
 
 Each figure is from the most recent run of its target, on the commit named
-beside it. The RTL of db05a1e differs from that of dc5a49b and later only in
-an assertion.
+beside it. The netlist of f8f9593 is the netlist of db05a1e apart from source
+positions, and the RTL of f8f9593 and later differs from that of dc5a49b only
+in an assertion and in its Verible formatting.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -122,11 +123,11 @@ an assertion.
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | dc5a49b |
 | Mutants | 31 of 33 caught, 2 waived as equivalent | 30 caught, at most 2 waived | `make mutants` | dc5a49b |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
-| Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | db05a1e |
-| Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | db05a1e |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | db05a1e |
-| Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | db05a1e |
-| Unit port budgets | 0 ports over budget with the table derived from this netlist (256 entries on 13,519 bits), every listed port keeps at least 332 ps on each side | none over | `make synth` | db05a1e |
+| Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | f8f9593 |
+| Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | f8f9593 |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | f8f9593 |
+| Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | f8f9593 |
+| Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (259 entries on 13,522 bits); every listed port keeps 208.6 ps on each side and each of 418,646 paths through a unit 83.3 ps beyond its delay | none over | `make synth` | f8f9593 |
 | Unit layouts | 19 units and parts routed with 0 DRC; `timing` passes with the current port budgets (WC +336.8 ps on the path straight through its register child that failed before), `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | e8ca857 for `timing`, b25b4a7 for the other three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
@@ -149,7 +150,7 @@ on this RTL, and a `make ci` measured on two cores.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
 - Apart from `encoder_column`, `encoder_seq`, `secded_dec` and `timing`, every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so they have not been checked against the budgets derived from db05a1e.
 - Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
-- The block is about 696,000 cells (a417ff9), three times the planned 200,000 to 250,000, because the weight store and the encoder array take 436,000 of them.
+- The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
