@@ -329,12 +329,14 @@ is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 Results
 ~~~~~~~
 
-The last ``make synth`` ran on db05a1e in 60 minutes on 8 cores shared with
-test runs. Every netlist check passed and setup and hold met at both corners
-with an ideal clock and no wires. The port budget check failed on the table
-of an older netlist and passes with the table derived from this one (above).
+The last ``make synth`` ran on f8f9593 in 89 minutes on 8 cores shared with
+a unit layout and test runs. Its netlist is that of db05a1e apart from source
+positions, and the figures below are the same for both. Every netlist check
+passed, setup and hold met at both corners with an ideal clock and no wires,
+and the port budget check, paths straight through a unit included, passes
+with the table derived from this netlist (above).
 
-.. list-table:: ``make synth`` on db05a1e
+.. list-table:: ``make synth`` on f8f9593
    :header-rows: 1
 
    * - Result
@@ -359,7 +361,7 @@ of an older netlist and passes with the table derived from this one (above).
    * - Unit port bits over budget
      - 0 with the table derived from this netlist
 
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, db05a1e)
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, f8f9593)
    :header-rows: 1
 
    * - Unit
