@@ -239,9 +239,14 @@ schedule moves and the calibrated energies of every crossing.
 
 ``make test`` on db05a1e passed all 84 top-level runs and all 18 unit
 testbench runs (7,294 CPU seconds at four jobs, 5,631 of them in builds).
-``make test-full`` last ran
-``top.full_bitexact`` on b7dccd1, which compared 20,380 frames without a
-difference, with a latency of 76 cycles on all 20,102 full frames.
+``make test-full`` last ran on 785a0ea, whose RTL equals that of f8f9593 apart
+from formatting, and passed 127 of its 129 runs. ``top.full_bitexact``
+compared 20,379 frames without a difference, with a latency of 76 cycles on
+all 20,101 full frames. ``top.upset_seed2`` and ``top.upset_seed3`` failed the
+upset scenario's own check that the random run-time changes wrote every mode
+and lane count, with no differing output cycle. The scenario now writes
+values it has not yet written first, and on 8537ee8 both runs and
+``top.upset`` pass.
 
 .. list-table::
    :header-rows: 1
@@ -950,7 +955,8 @@ happened under traffic.
 
 Every upset run of ``make test`` passed in ``make test`` on db05a1e, and the
 table gives their figures from that run, on seed 1 in the 64/16 build.
-``top.upset_full`` last ran in ``make test-full`` on b7dccd1.
+``top.upset_full`` and ``top.upset_stream_full`` last ran in
+``make test-full`` on 785a0ea.
 
 .. list-table:: Upset runs
    :header-rows: 1
@@ -960,12 +966,12 @@ table gives their figures from that run, on seed 1 in the 64/16 build.
      - Result
      - Commit
    * - ``top.upset_full`` (``make test-full``)
-     - 200 over 100,519 crossings: weight 52 (29 into bank 0, 23 into
-       bank 1), configuration 34, control 47, reset synchronizer 27, gate
-       latch 40
-     - 100,859 frames and 0 differing output cycles, 26 bank swaps under
+     - 200 over 100,567 crossings: weight 29 (13 into bank 0, 16 into
+       bank 1), configuration 43, control 45, reset synchronizer 38, gate
+       latch 45
+     - 100,907 frames and 0 differing output cycles, 26 bank swaps under
        traffic, correction and upset counters reconciled at 202 checkpoints
-     - b7dccd1
+     - 785a0ea
    * - ``top.upset_datapath``
      - 70 drawn, 22 skipped under a shut root, and bypass 6, encoder 4,
        requantization 4, trigger 4 among those that landed
@@ -977,6 +983,11 @@ table gives their figures from that run, on seed 1 in the 64/16 build.
        difference among 1,089 frames, 9 link flips counted as one CRC error
        of their own lane, no other link counter moved
      - db05a1e
+   * - ``top.upset_stream_full`` (``make test-full``)
+     - 600 (calibration 200, link 200, port 200) over 13,479 crossings
+     - 195 frames excused (calibration 47, link 146, port 2), no other
+       difference among 13,820 frames, 107 link flips counted as CRC errors
+     - 785a0ea
    * - ``top.upset_writeback``
      - 12 rounds
      - 24 corrections counted as expected, ``DED`` unchanged, active bank
@@ -1209,7 +1220,8 @@ design:
 
 ``make test`` runs seed 1 only. ``make test-full`` adds seeds 2 to 12 of
 ``top.bitexact``, seeds 2 to 4 of ``top.first_cycle`` and ``top.reset_mid``,
-and seeds 2 and 3 of ``top.upset``, and all of them passed on 632dbf9. The
+and seeds 2 and 3 of ``top.upset``. On 785a0ea all of them passed except the
+two ``top.upset`` seeds, which pass on 8537ee8 as said above. The
 upset runs use their own build and run only in the 64/16 build. After a
 reset-synchronizer flip the upset counters are re-read as a new baseline
 instead of being checked for an exact count.

@@ -109,12 +109,13 @@ in an assertion and in its Verible formatting.
 | --- | --- | --- | --- | --- |
 | Top-level runs | 84 of 84 pass | all pass | `make test` | db05a1e |
 | Unit testbench runs | 18 of 18 pass | all pass | `make test` | db05a1e |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | b7dccd1 |
+| Bit-exact frames, 64/16 | 20,379 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 785a0ea |
 | Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | db05a1e |
-| Latency | 76 cycles on every full frame over 100,519 crossings | at most 80, constant | `make test-full` (`top.upset_full`) | b7dccd1 |
+| Latency | 76 cycles on every full frame over 100,567 crossings with upsets | at most 80, constant | `make test-full` (`top.upset_full`) | 785a0ea |
 | Schedule moves | earlier and later by 1, 9, 10, 25 and 39 cycles in every mode, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`) | db05a1e |
 | Bank swaps with moves and clock changes in the drain window | 164 swap rounds in `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | db05a1e |
-| Upset campaign, long | 200 flips over 100,519 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | b7dccd1 |
+| Upset campaign, long | 200 flips over 100,567 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 785a0ea |
+| Longer and further-seed runs | 127 of 129 pass; `top.upset_seed2` and `top.upset_seed3` failed the scenario's own check that every mode and lane count was written, and pass after the scenario fix | all pass | `make test-full`, then those two runs | 785a0ea, then 8537ee8 |
 | Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | db05a1e |
 | Line coverage of `rtl/` | 99.8% (834 of 836) | 90% | `make coverage` | db05a1e |
 | Branch coverage of `rtl/` | 97.1% (807 of 831) | 90% | `make coverage` | db05a1e |
@@ -154,7 +155,6 @@ on this RTL, and a `make ci` measured on two cores.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
-- `top.upset_stream_full` has never been run, so port data flips, which seldom reach a frame, are weakly covered.
 - The netlist started from X gives X frames in encoder mode, because synthesis folds the accumulator clear into the adder as `acc_q | ~acc_q`, so `make gate` compares from a seeded start and `make gate-rtl` shows the RTL does not depend on power-up state.
 - `sae_unit_gate` keeps a root open one cycle after a copy mismatch, because the checks of `sae_tmr_reg` sample on the gated clock.
 - The weight store's root is open nearly all the time in bypass modes with `SCRUB` at its reset value of 2, because the scrubber reads a word every `SCRUB` cycles through it.
