@@ -237,8 +237,8 @@ and plusargs, and ``dv/tb/c_files.txt`` lists the C files of the build.
 environment makes the model print lock changes, fast commands, alignments,
 schedule moves and the calibrated energies of every crossing.
 
-``make test`` on db05a1e passed all 84 top-level runs and all 18 unit
-testbench runs (7,294 CPU seconds at four jobs, 5,631 of them in builds).
+``make test`` in ``.ci/run`` on 8537ee8 passed all 85 top-level runs and all
+18 unit testbench runs.
 ``make test-full`` last ran on 785a0ea, whose RTL equals that of f8f9593 apart
 from formatting, and passed 127 of its 129 runs. ``top.full_bitexact``
 compared 20,379 frames without a difference, with a latency of 76 cycles on
@@ -1186,9 +1186,10 @@ write, need an upset in a stored word. The top-level runs cannot make one
 through the ports, and only the weight store testbench makes one (it forces
 flipped codewords into the bank registers).
 
-``make coverage`` on the runs of db05a1e counted 99.8% of lines (834 of 836)
-and 97.1% of branches (807 of 831) with two exclusions, and hit all 39 cover
-points.
+``make coverage`` in ``.ci/run`` on 8537ee8 counted 99.8% of lines (838 of
+840) and 97.1% of branches (811 of 835) with two exclusions, and hit all 39
+cover points. The totals differ from those of db05a1e (836 lines and 831
+branches), which had the same logic before the Verible formatting of f8f9593.
 
 Known limits
 ------------

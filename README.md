@@ -107,22 +107,22 @@ in an assertion and in its Verible formatting.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 84 of 84 pass | all pass | `make test` | db05a1e |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | db05a1e |
+| Top-level runs | 85 of 85 pass | all pass | `make test` | 8537ee8 |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 8537ee8 |
 | Bit-exact frames, 64/16 | 20,379 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 785a0ea |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | db05a1e |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 8537ee8 |
 | Latency | 76 cycles on every full frame over 100,567 crossings with upsets | at most 80, constant | `make test-full` (`top.upset_full`) | 785a0ea |
-| Schedule moves | earlier and later by 1, 9, 10, 25 and 39 cycles in every mode, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`) | db05a1e |
-| Bank swaps with moves and clock changes in the drain window | 164 swap rounds in `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | db05a1e |
+| Schedule moves | earlier and later by 1, 9, 10, 25 and 39 cycles in every mode, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`) | 8537ee8 |
+| Bank swaps with moves and clock changes in the drain window | 164 swap rounds in `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 8537ee8 |
 | Upset campaign, long | 200 flips over 100,567 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 785a0ea |
 | Longer and further-seed runs | 127 of 129 pass; `top.upset_seed2` and `top.upset_seed3` failed the scenario's own check that every mode and lane count was written, and pass after the scenario fix | all pass | `make test-full`, then those two runs | 785a0ea, then 8537ee8 |
-| Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | db05a1e |
-| Line coverage of `rtl/` | 99.8% (834 of 836) | 90% | `make coverage` | db05a1e |
-| Branch coverage of `rtl/` | 97.1% (807 of 831) | 90% | `make coverage` | db05a1e |
-| Cover points | 39 of 39 hit | every point | `make coverage` | db05a1e |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | dc5a49b |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | dc5a49b |
-| Mutants | 31 of 33 caught, 2 waived as equivalent | 30 caught, at most 2 waived | `make mutants` | dc5a49b |
+| Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | 8537ee8 |
+| Line coverage of `rtl/` | 99.8% (838 of 840) | 90% | `make coverage` | 8537ee8 |
+| Branch coverage of `rtl/` | 97.1% (811 of 835) | 90% | `make coverage` | 8537ee8 |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 8537ee8 |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 8537ee8 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | 8537ee8 |
+| Mutants | 31 of 33 caught, 2 waived as equivalent | 30 caught, at most 2 waived | `make mutants` | 8537ee8 |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
 | Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | f8f9593 |
 | Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | f8f9593 |
@@ -133,7 +133,7 @@ in an assertion and in its Verible formatting.
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
 | Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
-| `make ci` duration | 28.2 minutes in `.ci/run` on 8 cores (lint 50 s, elab 42 s, test 989 s, formal 87 s, mutants 517 s), beside a synthesis; two cores not measured | 30 min on 8 cores, 80 min on 2 | `make ci` | dc5a49b |
+| `make ci` duration | 45.1 minutes in `.ci/run` on 8 cores (lint 69 s, elab 66 s, test 1,880 s, formal 89 s, mutants 597 s, coverage 5 s), beside a unit layout, a synthesis and `make test-full`; two cores not measured | half an hour on 8 cores | `make ci` | 8537ee8 |
 
 ## Release state
 
