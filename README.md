@@ -121,6 +121,7 @@ in an assertion and in its Verible formatting.
 | Branch coverage of `rtl/` | 97.1% (811 of 835) | 90% | `make coverage` | 8537ee8 |
 | Cover points | 39 of 39 hit | every point | `make coverage` | 8537ee8 |
 | Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 8537ee8 |
+| Verible formatting | 52 of 52 files of `rtl/` match, logic unchanged (same Yosys elaboration of the three builds) | every file | `make format` | f8f9593 |
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | 8537ee8 |
 | Mutants | 31 of 33 caught, 2 waived as equivalent | 30 caught, at most 2 waived | `make mutants` | 8537ee8 |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
