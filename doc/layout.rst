@@ -507,6 +507,20 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - pass
      - ``632dbf9``
      - yes
+   * - ``requant``
+     - 33,372
+     - 4,158
+     - 46.7 %
+     - 0.0 (1)
+     - +112.5
+     - +24.5
+     - +33.1
+     - 0
+     - 0
+     - 9.8
+     - pass
+     - ``e8ca857``
+     - no
 
 (1) The worst setup slack of ``timing`` and ``encoder_seq`` is at the enable
 latches of a clock gate, which borrow time from the gating check. In
@@ -515,17 +529,20 @@ latches of a clock gate, which borrow time from the gating check. In
 and the gating check after them keeps +305.2 ps at WC. The worst path to a
 flop keeps +346.2 ps, and the path straight through the register child from
 ``wr_rsp_ready`` to ``wr_req_ready``, which failed by 56.0 ps with the
-earlier table, keeps +336.8 ps. These three figures were read from the
-final database with ``report_checks``, since the corner report gives only
-the worst slack.
+earlier table, keeps +336.8 ps. In ``requant`` the operand gate latches of
+the lanes borrow, the gating checks keep +409.3 ps and the flops +374.5 ps,
+and the path straight through from ``acc_beat`` to ``bias_rd`` keeps
++124.9 ps. These figures were read from the final database with
+``report_checks``, since the corner report gives only the worst slack.
 
 The first run of ``timing`` with this table stopped in global routing, where
 OpenROAD aborted on an assertion in the multi-threaded timing search (a
 fault of the tool), and the run repeated on the same settings passed.
 
-``weight_maintenance``, ``weight_csr``, ``formatter`` and ``requant`` have
-settings files but no completed layout. In the synthesis of 9e267c1 the
-formatter came to 26,925 cells and requantization to 33,368.
+``requant`` took 100 minutes on 5 threads, 66 of them in detailed
+routing. ``weight_maintenance``, ``weight_csr`` and ``formatter`` have
+settings files but no completed layout. In the synthesis of f8f9593 the
+formatter came to 26,968 cells.
 
 Units past 40,000 cells
 -----------------------

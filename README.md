@@ -130,7 +130,7 @@ in an assertion and in its Verible formatting.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | f8f9593 |
 | Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | f8f9593 |
 | Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (259 entries on 13,522 bits); every listed port keeps 208.6 ps on each side and each of 418,646 paths through a unit 83.3 ps beyond its delay | none over | `make synth` | f8f9593 |
-| Unit layouts | 19 units and parts routed with 0 DRC; `timing` passes with the current port budgets (WC +336.8 ps on the path straight through its register child that failed before), `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | e8ca857 for `timing`, b25b4a7 for the other three, older commits for the rest (see the layout document) |
+| Unit layouts | 20 units and parts routed with 0 DRC; `timing` and `requant` pass with the current port budgets (WC +336.8 ps and +124.9 ps on their paths straight through the unit), `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | e8ca857 for `timing` and `requant`, b25b4a7 for the other three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
 | Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
@@ -148,7 +148,7 @@ on this RTL, and a `make ci` measured on two cores.
 
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.5 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
-- `formatter`, `requant`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the runs of the first two did not finish and the resized dies of the other two have not been laid out.
+- `formatter`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the formatter runs did not finish and the resized dies of the other two have not been laid out.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
 - Apart from `encoder_column`, `encoder_seq`, `secded_dec` and `timing`, every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so they have not been checked against the budgets derived from db05a1e.
 - Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
