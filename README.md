@@ -139,10 +139,16 @@ in an assertion and in its Verible formatting.
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, and it passes `make ci`,
-`make synth`, `make power` and `make onnx`. A release still needs the unit
-layouts run on this RTL with its port budgets, `make gate` and `make test-full`
-on this RTL, and a `make ci` measured on two cores.
+requirements, with layer two one period later than they describe (see the
+known issues), and no known data corruption or hang. On this RTL it passes
+`make ci`, `make test-full` (with the two upset seeds rerun after a
+testbench fix), `make synth`, `make gate`, `make power` and `make onnx`
+(the last three on the same netlist or model). A release still needs every
+unit layout run on this RTL with its port budgets (`timing` and `requant`
+are, the others ran on older RTL or budgets, and `formatter`,
+`weight_maintenance`, `weight_csr`, `sae_deskew` and `sae_calib` have none),
+a `make ci` measured on two cores on a quiet machine, and agreement on when
+layer two runs.
 
 ## Known issues
 
@@ -150,7 +156,7 @@ on this RTL, and a `make ci` measured on two cores.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the formatter runs did not finish and the resized dies of the other two have not been laid out.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
-- Apart from `encoder_column`, `encoder_seq`, `secded_dec` and `timing`, every unit layout ran on RTL that has changed since, with 500 ps on every port or with the budgets of an older netlist, so they have not been checked against the budgets derived from db05a1e.
+- Apart from `timing` and `requant` (current budgets) and `encoder_column`, `encoder_seq` and `secded_dec` (earlier budgets of the same netlist), every unit layout ran on RTL whose logic has changed since or with 500 ps on every port, so those layouts have not been checked against the current budgets.
 - Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
 - The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
