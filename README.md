@@ -154,7 +154,8 @@ layer two runs.
 
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.5 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
-- `formatter`, `weight_maintenance` and `weight_csr` have settings but no completed layout, because the formatter runs did not finish and the resized dies of the other two have not been laid out.
+- `formatter` has no completed layout after two attempts (the first stopped by the out-of-memory killer at 8.4 GB on a full machine, the second for time with its first routing pass at 80% and 5,859 violations after 47 minutes at 10.2 GB), because its 26,968 cells need more routing time than a shared session gave it.
+- `weight_maintenance` and `weight_csr` have no completed layout, because the resized die of the first has not been run and the run of the second on e8ca857 had not finished its detailed routing when this state was recorded.
 - `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
 - Apart from `timing` and `requant` (current budgets) and `encoder_column`, `encoder_seq` and `secded_dec` (earlier budgets of the same netlist), every unit layout ran on RTL whose logic has changed since or with 500 ps on every port, so those layouts have not been checked against the current budgets.
 - Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
@@ -166,7 +167,7 @@ layer two runs.
 - `sae_unit_gate` keeps a root open one cycle after a copy mismatch, because the checks of `sae_tmr_reg` sample on the gated clock.
 - The weight store's root is open nearly all the time in bypass modes with `SCRUB` at its reset value of 2, because the scrubber reads a word every `SCRUB` cycles through it.
 - The energy bus into the deskew register files switches to zero on every zero word, because the lane beat carries no zero flag.
-- `make ci JOBS=2` has not finished on two cores, because the six top-level testbench builds each compile one very large generated file.
+- `make ci` on two cores has no full figure, because the only run (`.ci/run` on 52973da pinned to two cores beside a unit layout) took 66 minutes up to the end of `make formal` (test 3,759 s) and had not finished its mutants when this state was recorded, and a duration beside a layout is not the quiet-machine figure.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
