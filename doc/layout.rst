@@ -542,8 +542,9 @@ fault of the tool), and the run repeated on the same settings passed.
 ``requant`` took 100 minutes on 5 threads, 66 of them in detailed
 routing. ``weight_maintenance``, ``weight_csr`` and ``formatter`` have
 settings files but no completed layout. The run of ``weight_csr`` on e8ca857
-had finished its first detailed routing pass with 5,996 violations, after
-about 70 minutes in all, when this state was recorded. In the synthesis of
+had ended its first detailed routing pass with 5,996 violations and counted
+9,117 early in the first repair pass, 60 minutes after its start, when this
+state was recorded. In the synthesis of
 f8f9593 the formatter came to 26,968 cells, and its two attempts stopped as
 described above.
 
