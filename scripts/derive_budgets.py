@@ -111,13 +111,13 @@ def derive(sides, links, pins, through, default, period):
     listed = set()
     short = set()
     split = set()
+    bus_far = {key: worst([pair for pairs in bits.values() for pair in pairs])[0]
+               for key, bits in sides.items()}
     for (module, (in_bus, _), (out_bus, _)), delay in through.items():
-        ins, outs = sides.get((module, "input", in_bus)), sides.get((module, "output", out_bus))
-        if ins and outs:
-            far_in = worst([pair for pairs in ins.values() for pair in pairs])[0]
-            far_out = worst([pair for pairs in outs.values() for pair in pairs])[0]
-            if period - far_in - delay - far_out < MINIMUM_SLACK:
-                split.update(((module, "input", in_bus), (module, "output", out_bus)))
+        source, target = (module, "input", in_bus), (module, "output", out_bus)
+        if source in bus_far and target in bus_far:
+            if period - bus_far[source] - delay - bus_far[target] < MINIMUM_SLACK:
+                split.update((source, target))
     for key, bits in sides.items():
         module, direction, bus = key
         limit = default[direction]
