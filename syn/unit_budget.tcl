@@ -327,7 +327,7 @@ write_report units.rpt {
         if {$direction eq "output"} {
           dict lappend output_drivers [property $driver full_name] $name
         } elseif {$before ne {}} {
-          lappend input_ports $port $name
+          lappend input_ports $driver $name
         }
       }
       set before [format_time $before]
@@ -363,26 +363,11 @@ write_report units.rpt {
     }
     $iterator finish
 
-    # A net from an input straight to an output has the same driver at both
+    # The walk starts at each input's driver outside the unit, so a net from an
+    # input straight to an output is found as well
     set through_memo [dict create]
-    foreach {port name} $input_ports {
-      set found [dict create]
-      set driver [lindex [sta::net_driver_pins [$port net]] 0]
-      if {[dict exists $output_drivers [property $driver full_name]]} {
-        foreach output [dict get $output_drivers [property $driver full_name]] {
-          dict set found $output 0.0
-        }
-      }
-      foreach load [net_pins $port] {
-        if {[$load is_load] && [string first "$inside/" [property $load full_name]] == 0} {
-          dict for {output delay} [reach_outputs $load $inside] {
-            if {![dict exists $found $output] || $delay > [dict get $found $output]} {
-              dict set found $output $delay
-            }
-          }
-        }
-      }
-      dict for {output delay} $found {
+    foreach {driver name} $input_ports {
+      dict for {output delay} [reach_outputs $driver $inside] {
         puts "through $inside $name $output [format %.1f $delay]"
       }
     }
