@@ -8,7 +8,7 @@ NETLIST ?= build/synth/sae_top.v
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab format test test-full coverage formal mutants onnx synth gate gate-rtl power activity clean
+.PHONY: ci lint elab format model-test test test-full coverage formal mutants onnx synth gate gate-rtl power activity clean
 
 CI_STAGES := lint elab test formal mutants coverage
 
@@ -29,10 +29,16 @@ elab:
 format:
 	scripts/format.sh
 
-test:
+# Self-test of the reference model, ahead of the runs that take their expected values from it
+model-test:
+	@mkdir -p build/model
+	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -o build/model/sae_model_test dv/model/sae_model_test.c dv/model/sae_model.c
+	build/model/sae_model_test
+
+test: model-test
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
 
-test-full:
+test-full: model-test
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage --full
 
 coverage:

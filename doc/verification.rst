@@ -70,8 +70,9 @@ latency on lanes with fixed delays, the moves of the specification's
 table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9, the
 release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
 encoder mode and with the encoder clock off, and ``PRESCALE`` lowered from 7
-to every smaller value at every count). Build it with
-``gcc -std=c99 -O2 dv/model/sae_model_test.c dv/model/sae_model.c``.
+to every smaller value at every count). ``make model-test`` builds and runs
+it, and ``make test`` and ``make test-full`` start with it, so a fault in the
+model stops the runs that take their expected values from it.
 
 The encoder arithmetic is one function, ``sae_network``, which the network
 check calls as well. All sums are exact 32-bit integer sums, and the

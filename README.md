@@ -85,7 +85,7 @@ outside CI.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 64/16, 48/12 and 32/8 builds |
 | `make elab` | Yosys on the three builds, failing on a latch outside `sae_clock_gate`, a loop or a badly driven net |
-| `make test` | Unit testbenches and the top-level runs of `dv/tb/tests.txt` on seed 1, with assertions and coverage |
+| `make test` | Model self-test, then the unit testbenches and the top-level runs of `dv/tb/tests.txt` on seed 1, with assertions and coverage |
 | `make formal` | SymbiYosys proofs of the decoder |
 | `make mutants` | Every mutant of `dv/mutants/mutants.tsv` against its catching test |
 | `make coverage` | Merges the coverage of `make test` and checks lines, branches and cover points |
