@@ -297,14 +297,15 @@ counted, because the uniform values let the two layouts claim 1,500 ps of the
 same period and only the far-side check holds each of them to its share. Like
 the rest of ``make synth``, the times assume an ideal clock and no wires.
 
-The table in the repository was derived from the netlist of db05a1e and has
-259 entries on 13,522 bits of module ports. On that netlist it passes by
-construction, and ``make synth`` on f8f9593, whose netlist differs only in
-source positions, derives the same table. Every listed port keeps at least
+The table in the repository was derived from the netlist of f8f9593, with
+the calibration unit and the deskew buffer among the laid-out units, and has
+281 entries on 15,035 bits of module ports. On that netlist it passes by
+construction, and derived again from a ``units.rpt`` timed with the table
+itself it comes out unchanged. Every listed port keeps at least
 208.6 ps on each side (the
 link from ``sae_encoder_out`` ``acc_beat`` at B = 2,120 ps into
-``sae_requant`` at B = 380 ps), and the 418,646 pairs of port bits with a
-path straight through a unit in 65 instances keep at least 83.3 ps inside
+``sae_requant`` at B = 380 ps), and the 418,648 pairs of port bits with a
+path straight through a unit in 66 instances keep at least 83.3 ps inside
 beyond their delay (``sae_weight_csr`` from ``read_maint_ok`` to
 ``maint_read_valid``). With 500 ps on every port, ten
 buses fail the port check on the same netlist, among them the sequencer's
