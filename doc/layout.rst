@@ -2,8 +2,9 @@ Sigtuna-AE layout
 =================
 
 The whole block comes to far more standard cells on ASAP7 than the OpenROAD
-flow scripts take in one piece on our machines, where about 40,000 cells is
-the practical limit. We therefore lay it out unit by unit. Each unit is one
+flow scripts take in one piece on our machines, where a layout needs about
+18 GB for 60,000 cells and about 40,000 cells is the practical limit beside
+other work. We therefore lay it out unit by unit. Each unit is one
 RTL module, synthesized, placed and routed on its own as the top, from the same
 ``syn/config.mk`` and ``syn/constraints.sdc`` that ``make synth`` uses. A unit
 is elaborated with its default parameters, which give the default 64-channel,
@@ -110,7 +111,9 @@ Units
 
 The cut follows the module hierarchy. A unit must stay under about 40,000
 cells, so a larger unit is laid out through its parts, the modules it
-contains. Where a part is repeated we lay out one copy, for example one of
+contains. The calibration unit (39,617 cells in ``make synth`` on f8f9593)
+and the deskew buffer (48,323) have no module part that carries their bulk,
+so each is laid out whole as the only job on the machine. Where a part is repeated we lay out one copy, for example one of
 the 32 encoder columns or one of the three merge nodes of the bypass.
 
 Each part is laid out at its own default parameters, and these are the
@@ -137,6 +140,12 @@ setup at WC with 70.4 ps of slack, on the path from ``code[59]`` to
    * - Settings
      - Top
      - Part of
+   * - ``calib``
+     - ``sae_calib``
+     - whole unit, laid out alone
+   * - ``deskew``
+     - ``sae_deskew``
+     - whole unit, laid out alone
    * - ``csr_slave``
      - ``sae_csr_slave``
      - calibration, its slow-control port
@@ -540,19 +549,20 @@ OpenROAD aborted on an assertion in the multi-threaded timing search (a
 fault of the tool), and the run repeated on the same settings passed.
 
 ``requant`` took 100 minutes on 5 threads, 66 of them in detailed
-routing. ``weight_maintenance``, ``weight_csr`` and ``formatter`` have
-settings files but no completed layout. The run of ``weight_csr`` on e8ca857
-had ended its first detailed routing pass with 5,996 violations and counted
-9,117 early in the first repair pass, 60 minutes after its start, when this
-state was recorded. In the synthesis of
+routing. ``weight_maintenance``, ``weight_csr``, ``formatter``, ``calib`` and
+``deskew`` have settings files but no completed layout. The run of
+``weight_csr`` on e8ca857 reached detailed routing after 32 minutes, ended its
+first pass with 9,117 violations (4,908 of them M2 end-of-line keep-outs) at
+12.8 GB, and had come down to 5,235 in the second pass when it was stopped
+with its session, 72 minutes after its start. In the synthesis of
 f8f9593 the formatter came to 26,968 cells, and its two attempts stopped as
 described above.
 
-Units past 40,000 cells
------------------------
+Units laid out by their parts
+-----------------------------
 
-These units cannot be laid out whole with this flow, so they are covered by
-the layouts of their parts. What is left is the unit's own logic outside its
+These units are too large to be laid out whole with this flow, so they are
+covered by the layouts of their parts. What is left is the unit's own logic outside its
 module parts, which only ``make synth`` times, and the parts that have
 settings but no layout yet.
 
@@ -580,22 +590,6 @@ settings but no layout yet.
    * - ``sae_weight_array_port``
      - ``sae_secded_dec`` (one of 40)
      - read tags, data registers and the write-back path, most of the unit
-   * - ``sae_deskew``
-     - none
-     - all of it
-   * - ``sae_calib``
-     - ``sae_csr_slave``
-     - channel constants and lane pipelines
-
-The deskew buffer and the calibration unit have no module part that carries
-their bulk. The deskew buffer keeps its energies in 64 instances of
-``sae_regfile`` at 8 words of 16 bits, which the default-size layout does not
-represent, and its slot registers and read schedule are its own logic. The
-calibration unit spends nearly all of its cells on the triplicated pedestal
-and gain registers of the 64 channels and on the eight lane pipelines, and
-only its slow-control port is a module. Covering either unit needs a split of
-its RTL into modules (one lane of each, for example) or a whole layout on a
-machine with more memory.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a

@@ -156,7 +156,8 @@ layer two runs.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter` has no completed layout after two attempts (the first stopped by the out-of-memory killer at 8.4 GB on a full machine, the second for time with its first routing pass at 80% and 5,859 violations after 47 minutes at 10.2 GB), because its 26,968 cells need more routing time than a shared session gave it.
 - `weight_maintenance` and `weight_csr` have no completed layout, because the resized die of the first has not been run and the run of the second on e8ca857 had not finished its detailed routing when this state was recorded.
-- `sae_deskew`, `sae_calib` and the glue of the weight store, banks and array port are not laid out, because they exceed the flow's practical 40,000 cells and have no module parts that carry their bulk.
+- `sae_deskew` and `sae_calib` have settings for a whole layout, each run alone, but no completed run, because they were added after the other units' layouts.
+- The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
 - Apart from `timing` and `requant` (current budgets) and `encoder_column`, `encoder_seq` and `secded_dec` (earlier budgets of the same netlist), every unit layout ran on RTL whose logic has changed since or with 500 ps on every port, so those layouts have not been checked against the current budgets.
 - Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
 - The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
