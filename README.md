@@ -134,7 +134,8 @@ in an assertion and in its Verible formatting.
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
 | Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
-| `make ci` duration | 45.1 minutes in `.ci/run` on 8 cores (lint 69 s, elab 66 s, test 1,880 s, formal 89 s, mutants 597 s, coverage 5 s), beside a unit layout, a synthesis and `make test-full`; two cores not measured | half an hour on 8 cores | `make ci` | 8537ee8 |
+| `make ci` duration | 45.1 minutes in `.ci/run` on 8 cores (lint 69 s, elab 66 s, test 1,880 s, formal 89 s, mutants 597 s, coverage 5 s), beside a unit layout, a synthesis and `make test-full` | half an hour on 8 cores | `make ci` | 8537ee8 |
+| `make ci` duration on two cores | 79.7 minutes in `.ci/run` pinned to two cores with `taskset` (lint 57 s, elab 49 s, test 3,478 s, formal 84 s, mutants 1,107 s, coverage 5 s), with no other work on the machine except a six-minute single-thread timing run at its start | none | `make ci` | e897f84 |
 
 ## Release state
 
@@ -146,9 +147,8 @@ testbench fix), `make synth`, `make gate`, `make power` and `make onnx`
 (the last three on the same netlist or model). A release still needs every
 unit layout run on this RTL with its port budgets (`timing` and `requant`
 are, the others ran on older RTL or budgets, and `formatter`,
-`weight_maintenance`, `weight_csr`, `sae_deskew` and `sae_calib` have none),
-a `make ci` measured on two cores on a quiet machine, and agreement on when
-layer two runs.
+`weight_maintenance`, `weight_csr`, `sae_deskew` and `sae_calib` have
+none) and agreement on when layer two runs.
 
 ## Known issues
 
@@ -168,7 +168,6 @@ layer two runs.
 - `sae_unit_gate` keeps a root open one cycle after a copy mismatch, because the checks of `sae_tmr_reg` sample on the gated clock.
 - The weight store's root is open nearly all the time in bypass modes with `SCRUB` at its reset value of 2, because the scrubber reads a word every `SCRUB` cycles through it.
 - The energy bus into the deskew register files switches to zero on every zero word, because the lane beat carries no zero flag.
-- `make ci` on two cores has no full figure, because the only run (`.ci/run` on 52973da pinned to two cores beside a unit layout) took 66 minutes up to the end of `make formal` (test 3,759 s) and had not finished its mutants when this state was recorded, and a duration beside a layout is not the quiet-machine figure.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
 - Two mutants (M02, M29) are waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
