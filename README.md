@@ -129,7 +129,7 @@ in an assertion and in its Verible formatting.
 | Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | f8f9593 |
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | f8f9593 |
 | Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | f8f9593 |
-| Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (259 entries on 13,522 bits); every listed port keeps 208.6 ps on each side and each of 418,646 paths through a unit 83.3 ps beyond its delay | none over | `make synth` | f8f9593 |
+| Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (281 entries on 15,035 bits, calibration and deskew included); every listed port keeps 208.6 ps on each side and each of 418,648 paths through a unit 83.3 ps beyond its delay | none over | `make synth` (its WC timing and report steps, rerun on the netlist) | da49e98, netlist of f8f9593 |
 | Unit layouts | 20 units and parts routed with 0 DRC; `timing` and `requant` pass with the current port budgets (WC +336.8 ps and +124.9 ps on their paths straight through the unit), `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | e8ca857 for `timing` and `requant`, b25b4a7 for the other three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
