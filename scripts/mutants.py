@@ -14,7 +14,9 @@ WORK = os.path.join(ROOT, "build", "mutants")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 MAX_WAIVERS = 2
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n"
-          "# never to the product, and the test that must catch it.\n"
+          "# never to the product, and the test that must catch it. Rows of kind control or\n"
+          "# data were drawn by the draw command. Rows of kind hand were written by hand and\n"
+          "# do not count among the drawn mutants.\n"
           "id\tunit\tkind\tfile\tline\told\tnew\ttest\n")
 
 # Fixed operator list, tried in this order on a drawn line
