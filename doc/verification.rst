@@ -1191,6 +1191,59 @@ flipped codewords into the bank registers).
 cover points. The totals differ from those of db05a1e (836 lines and 831
 branches), which had the same logic before the Verible formatting of f8f9593.
 
+Mutants
+-------
+
+A mutant is a one-line fault in a copy of the RTL, and
+``dv/mutants/mutants.tsv`` lists each one with its old and new text and the
+test that must catch it. ``scripts/mutants.py draw`` picks the lines of one
+unit with ``shuf`` from a fixed seed, as many in control logic as asked, and
+takes each fault from a fixed list of operators. The operators are tried in
+order and the first match on the line is changed, for example ``==`` to
+``!=`` or the first ``||`` to ``&&``. The table is committed before its rows
+run, and a later draw only adds rows.
+
+``make mutants`` applies every row to its own copy under ``build/mutants``
+and runs the row's test in the quick build. A row counts as caught only when
+its own test fails. A survivor that is equivalent to the design is listed in
+``dv/mutants/waivers.txt`` with the reason, at most two in all, and any other
+survivor fails ``make mutants``. Listing a survivor in
+``dv/known_issues.txt`` does not change that, because the mutant script does
+not read that file.
+
+The kind column says how a row came in. The draw sets ``control`` or
+``data`` from the names on the line (a state, valid, enable, pointer or
+similar name makes it control). Rows of kind ``hand`` were written by hand to
+cover one change, and we keep them as a record but do not count them among
+the drawn mutants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Why it is not drawn
+   * - M33
+     - ``swap_pending`` in ``sae_timing``
+     - The fault puts back the old STATUS rule, and no operator applies to the
+       line
+   * - M34
+     - ``status_bank`` in ``sae_weight_swap``
+     - The fault puts back the old STATUS rule, and no operator applies to the
+       line
+   * - M35
+     - Flag register enable in ``sae_encoder_seq``
+     - The line was picked by hand when the shared zero-flag register was
+       added, and only its fault comes from the operator list
+
+When the RTL moves a drawn line, its row follows to the new line number. When
+the line is rewritten, the row takes the fault that the operator list gives
+on the new text, so M27, drawn on ``counter_upset || csr_upset``, now changes
+the first ``||`` of ``pacing_upset || counter_upset || csr_upset``. A row
+leaves the table only when it does not build or its line is gone, which means
+deleted or rewritten so that no operator applies. M25 left this way, because
+its mode check was taken out of the formatter line.
+
 Known limits
 ------------
 
