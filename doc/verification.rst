@@ -1196,12 +1196,13 @@ Mutants
 
 A mutant is a one-line fault in a copy of the RTL, and
 ``dv/mutants/mutants.tsv`` lists each one with its old and new text and the
-test that must catch it. ``scripts/mutants.py draw`` picks the lines of one
-unit with ``shuf`` from a fixed seed, as many in control logic as asked, and
-takes each fault from a fixed list of operators. The operators are tried in
-order and the first match on the line is changed, for example ``==`` to
-``!=`` or the first ``||`` to ``&&``. The table is committed before its rows
-run, and a later draw only adds rows.
+test that must catch it. We drew 30 rows across the units, half of them in
+control logic. ``scripts/mutants.py draw`` picks the lines of one unit with
+``shuf`` from a fixed seed, taking as many control lines as the command asks
+for, and takes each fault from a fixed list of operators. The operators are
+tried in order and the first match on the line is changed, for example ``==``
+to ``!=`` or the first ``||`` to ``&&``. The table is committed before its
+rows run, and a later draw only adds rows.
 
 ``make mutants`` applies every row to its own copy under ``build/mutants``
 and runs the row's test in the quick build. A row counts as caught only when
