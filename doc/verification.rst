@@ -1245,6 +1245,30 @@ leaves the table only when it does not build or its line is gone, which means
 deleted or rewritten so that no operator applies. M25 left this way, because
 its mode check was taken out of the formatter line.
 
+The table now holds 33 drawn rows (18 control, 15 data) and three rows
+written by hand. ``make mutants`` in ``.ci/run`` on 8537ee8 caught 31 of the
+33 rows of that time and waived M02 and M29. The four rows changed or
+returned since then ran on bafbbc8, whose RTL equals that of 8537ee8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - Result
+   * - M13
+     - ``unit.front``
+     - Caught, wrong crossing start tag and energies
+   * - M14
+     - ``unit.front``
+     - Caught, wrong partial sums
+   * - M27
+     - ``unit.weights``
+     - Caught, counter upset not reported
+   * - M30
+     - ``unit.weights``
+     - Caught by ``a_release_at_drain`` in ``sae_weight_swap``
+
 Known limits
 ------------
 
