@@ -30,6 +30,13 @@ else
   done
 fi
 
+# One run of the flow for $unit with $config, into its flow.log
+run_flow() {
+  make --no-print-directory -C "$FLOW_HOME" --file="$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$cores" \
+    POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" "$stage" > "$work/$unit/flow.log" 2>&1
+}
+
 status=0
 for unit in "${units[@]}"; do
   config=$root/syn/pnr/$unit.mk
@@ -50,9 +57,20 @@ for unit in "${units[@]}"; do
   fi
   echo "$commit" > "$work/$unit/commit.txt"
   echo "pnr: $unit on $cores cores, log $work/$unit/flow.log"
-  if ! make --no-print-directory -C "$FLOW_HOME" --file="$FLOW_HOME/Makefile" \
-      DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$cores" \
-      POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" "$stage" > "$work/$unit/flow.log" 2>&1; then
+  run_flow
+  flow_status=$?
+
+  # OpenROAD now and then aborts on an assertion in its multi-threaded timing
+  # search. The flow is make-based, so running it again repeats only the stage
+  # that aborted, once, and the first log is kept.
+  if [ $flow_status -ne 0 ] && grep -q "sta::DispatchQueue::dispatch_thread_handler" "$work/$unit/flow.log" &&
+    grep -q "Signal 6 received" "$work/$unit/flow.log"; then
+    mv "$work/$unit/flow.log" "$work/$unit/flow-aborted.log"
+    echo "pnr: $unit: OpenROAD aborted in its timing search, repeating the stage once (first log flow-aborted.log)"
+    run_flow
+    flow_status=$?
+  fi
+  if [ $flow_status -ne 0 ]; then
     echo "pnr: $unit flow FAILED, tail of $work/$unit/flow.log:"
     tail -20 "$work/$unit/flow.log"
     status=1
