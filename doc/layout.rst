@@ -38,6 +38,11 @@ frontend to the corners, comes from the shared configuration.
 ``PNR_STAGE`` stops the flow after an ORFS target (``PNR_STAGE=cts``, for
 example), to try a floorplan. Such a run prints no summary and never counts
 as a layout.
+OpenROAD now and then aborts on an assertion in its multi-threaded timing
+search (signal 6 with ``sta::DispatchQueue`` in the stack). The flow is
+make-based, so the script then runs it once more, which repeats only the
+stage that aborted, and keeps the first log as ``flow-aborted.log``. Any
+other failure, or a second abort, fails the unit.
 The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.
