@@ -232,9 +232,14 @@ settings in the run, and the last column says whether the logic of the
 module or of a module inside it has changed in ``rtl/`` since that commit.
 The Verible formatting of f8f9593 is not counted, because the Yosys
 elaboration of every build is the same before and after it once source
-positions are left out. The runs on e8ca857 and later use the current
+positions are left out. The runs on da49e98 and later use the current
 ``syn/budgets.tcl``, which gives paths straight through a unit their own
-share. The runs on b25b4a7 used the earlier table derived from the same
+share and counts the calibration unit and the deskew buffer among the
+laid-out units. The runs on e8ca857 used the table before these two joined,
+whose entries for ``timing`` and ``requant`` are the same as now except the
+``wr_rsp_ready`` input of ``timing``, which had 1,140 ps outside then and has
+1,130 ps now, so those runs were held to the stricter budget. The runs on
+b25b4a7 used the earlier table derived from the same
 netlist of db05a1e, and ``encoder_out`` used that of 9e267c1. Every other run
 had 500 ps on every port. Figures that the run did not record are left empty.
 
@@ -256,19 +261,19 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - Commit
      - RTL changed since
    * - ``csr_slave``
-     - 271
-     - 39
-     - 52.3 %
-     - +1245.8
-     - +1388.0
-     - +28.1
-     - +37.8
+     - 485
+     - 91
+     - 52.0 %
+     - +16.8
+     - +75.5
+     - +42.0
+     - +45.7
      - 0
      - 0
-     - 1.0
+     - 1.5
      - pass
-     - ``9a7a262``
-     - yes
+     - ``5e6a87e``
+     - no
    * - ``secded_dec``
      - 523
      - 76
@@ -298,47 +303,47 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - ``b25b4a7``
      - no
    * - ``link_lane``
-     - 1,739
-     - 305
-     - 51.4 %
-     - +641.1
-     - +980.1
-     - +44.3
-     - +40.5
+     - 1,791
+     - 308
+     - 51.7 %
+     - +483.2
+     - +664.1
+     - +36.9
+     - +39.0
      - 0
      - 0
-     - 1.6
+     - 2.4
      - pass
-     - ``037ae00``
-     - yes
+     - ``301a018``
+     - no
    * - ``weight_counters``
      - 1,761
      - 336
      - 52.1 %
-     - +507.8
-     - +630.4
-     - +44.5
-     - +42.5
+     - 0.0 (1)
+     - 0.0
+     - +48.3
+     - +44.9
      - 0
      - 0
-     - 1.5
+     - 2.4
      - pass
-     - ``e9ab87a``
-     - yes
+     - ``5467155``
+     - no
    * - ``encoder_hidden``
-     - 2,957
-     - 466
-     - 48.9 %
-     - +448.0
-     - +602.9
-     - +43.9
-     - +42.7
+     - 3,286
+     - 549
+     - 48.8 %
+     - 0.0 (1)
+     - 0.0
+     - +64.6
+     - +37.3
      - 0
      - 0
-     - 1.8
+     - 3.1
      - pass
-     - ``7d7dc27``
-     - yes
+     - ``5467155``
+     - no
    * - ``regfile``
      - 3,507
      - 706
