@@ -38,11 +38,14 @@ frontend to the corners, comes from the shared configuration.
 ``PNR_STAGE`` stops the flow after an ORFS target (``PNR_STAGE=cts``, for
 example), to try a floorplan. Such a run prints no summary and never counts
 as a layout.
-OpenROAD now and then aborts on an assertion in its multi-threaded timing
-search (signal 6 with ``sta::DispatchQueue`` in the stack). The flow is
-make-based, so the script then runs it once more, which repeats only the
-stage that aborted, and keeps the first log as ``flow-aborted.log``. Any
-other failure, or a second abort, fails the unit.
+OpenROAD at times crashes in its multi-threaded timing search, in the
+check-reconvergence step of a clock-gate latch (signal 6 or 11 with
+``sta::DispatchQueue`` in the stack). The flow is make-based, so the script
+then runs the stage that crashed again on one thread and goes on with the
+rest on all cores. It keeps each crash log as ``flow-crash-N.log`` and gives a
+unit at most three such repeats. Any other failure fails the unit.
+``quant`` crashed this way at the end of clock tree synthesis in two runs on
+one RTL (signal 6, then 11).
 The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.

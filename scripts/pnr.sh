@@ -60,16 +60,43 @@ for unit in "${units[@]}"; do
   run_flow
   flow_status=$?
 
-  # OpenROAD now and then aborts on an assertion in its multi-threaded timing
-  # search. The flow is make-based, so running it again repeats only the stage
-  # that aborted, once, and the first log is kept.
-  if [ $flow_status -ne 0 ] && grep -q "sta::DispatchQueue::dispatch_thread_handler" "$work/$unit/flow.log" &&
-    grep -q "Signal 6 received" "$work/$unit/flow.log"; then
-    mv "$work/$unit/flow.log" "$work/$unit/flow-aborted.log"
-    echo "pnr: $unit: OpenROAD aborted in its timing search, repeating the stage once (first log flow-aborted.log)"
+  # OpenROAD now and then crashes in its multi-threaded timing search (signal 6
+  # or 11 with sta::DispatchQueue in the stack), on the latches of the clock
+  # gates. The flow is make-based, so we run the stage that crashed again on
+  # one thread and then go on with the rest on all cores. The log of every
+  # crash is kept as flow-crash-N.log, and a unit gets at most three repeats.
+  for repeat in 1 2 3; do
+    log=$work/$unit/flow.log
+    if [ $flow_status -eq 0 ] || ! grep -q "sta::DispatchQueue::dispatch_thread_handler" "$log" ||
+      ! grep -q -E "Signal (6|11) received" "$log"; then
+      break
+    fi
+    failed=$(grep -o -E "base/[0-9]_[0-9]?_?[a-z_]*\.odb\] Error" "$log" | tail -1 | sed -E 's|base/||; s|\.odb.*||')
+    case "$failed" in
+      1*) target=synth ;;
+      2*) target=floorplan ;;
+      3*) target=place ;;
+      4*) target=cts ;;
+      5_1*) target=grt ;;
+      5*) target=route ;;
+      *) target=finish ;;
+    esac
+    mv "$log" "$work/$unit/flow-crash-$repeat.log"
+    echo "pnr: $unit: OpenROAD crashed in its timing search in $failed, repeating $target on one thread (log flow-crash-$repeat.log)"
+    cores_all=$cores
+    cores=1
+    stage_all=$stage
+    stage=$target
     run_flow
     flow_status=$?
-  fi
+    cores=$cores_all
+    stage=$stage_all
+    if [ $flow_status -eq 0 ]; then
+      mv "$log" "$work/$unit/flow-repeat-$repeat.log"
+      run_flow
+      flow_status=$?
+    fi
+  done
   if [ $flow_status -ne 0 ]; then
     echo "pnr: $unit flow FAILED, tail of $work/$unit/flow.log:"
     tail -20 "$work/$unit/flow.log"
