@@ -348,19 +348,19 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - ``5467155``
      - no
    * - ``regfile``
-     - 3,507
-     - 706
-     - 48.6 %
-     - +630.6
-     - +683.5
-     - +64.3
-     - +54.6
+     - 3,186
+     - 700
+     - 48.7 %
+     - 0.0 (1)
+     - 0.0
+     - +48.8
+     - +49.7
      - 0
      - 0
-     - 3.2
+     - 3.4
      - pass
-     - ``7d7dc27``
-     - yes
+     - ``ca24303``
+     - no
    * - ``quant``
      - 3,853
      - 695
