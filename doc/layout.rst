@@ -554,7 +554,13 @@ flop keeps +346.2 ps, and the path straight through the register child from
 earlier table, keeps +336.8 ps. In ``requant`` the operand gate latches of
 the lanes borrow, the gating checks keep +409.3 ps and the flops +374.5 ps,
 and the path straight through from ``acc_beat`` to ``bias_rd`` keeps
-+124.9 ps. These figures were read from the final database with
++124.9 ps. In ``weight_counters`` the enable latches of the correction
+counters' gates borrow, and the flops keep +321.6 ps and the gating checks
++367.0 ps. In ``encoder_hidden`` the latches of the read gate borrow, and the
+flops keep +741.1 ps, the outputs +554.0 ps and the gating checks +779.3 ps.
+In ``regfile`` the latches of the read-data gate borrow, the gating checks
+keep +429.6 ps and the outputs +470.2 ps, and the read-data flops keep only
++21.3 ps, because the read address now has up to 1,880 ps outside the unit. These figures were read from the final database with
 ``report_checks``, since the corner report gives only the worst slack.
 
 The first run of ``timing`` with this table stopped in global routing, where
