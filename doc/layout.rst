@@ -560,7 +560,8 @@ counters' gates borrow, and the flops keep +321.6 ps and the gating checks
 flops keep +741.1 ps, the outputs +554.0 ps and the gating checks +779.3 ps.
 In ``regfile`` the latches of the read-data gate borrow, the gating checks
 keep +429.6 ps and the outputs +470.2 ps, and the read-data flops keep only
-+21.3 ps, because the read address now has up to 1,880 ps outside the unit. These figures were read from the final database with
++21.3 ps on the path from ``rd_en``, which now has 1,800 ps outside the
+unit. These figures were read from the final database with
 ``report_checks``, since the corner report gives only the worst slack.
 
 The first run of ``timing`` with this table stopped in global routing, where
