@@ -376,19 +376,19 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - ``f76a3d2``
      - yes
    * - ``link_align``
-     - 3,868
-     - 652
-     - 50.5 %
-     - +165.8
-     - +479.2
-     - +49.4
-     - +46.8
+     - 4,041
+     - 659
+     - 50.2 %
+     - 0.0 (1)
+     - +48.6
+     - +46.9
+     - +50.7
      - 0
      - 0
-     - 2.2
+     - 4.3
      - pass
-     - ``8dbc0b0``
-     - yes
+     - ``2a2f034``
+     - no
    * - ``timing``
      - 4,160
      - 690
@@ -561,7 +561,8 @@ flops keep +741.1 ps, the outputs +554.0 ps and the gating checks +779.3 ps.
 In ``regfile`` the latches of the read-data gate borrow, the gating checks
 keep +429.6 ps and the outputs +470.2 ps, and the read-data flops keep only
 +21.3 ps on the path from ``rd_en``, which now has 1,800 ps outside the
-unit. These figures were read from the final database with
+unit. In ``link_align`` the latches of the result gate borrow, and the
+flops keep +433.0 ps, the outputs +318.9 ps and the gating checks +777.7 ps. These figures were read from the final database with
 ``report_checks``, since the corner report gives only the worst slack.
 
 The first run of ``timing`` with this table stopped in global routing, where
