@@ -1247,9 +1247,9 @@ deleted or rewritten so that no operator applies. M25 left this way, because
 its mode check was taken out of the formatter line.
 
 The table now holds 33 drawn rows (18 control, 15 data) and three rows
-written by hand. ``make mutants`` in ``.ci/run`` on 8537ee8 caught 31 of the
-33 rows of that time and waived M02 and M29. The four rows changed or
-returned since then ran on bafbbc8, whose RTL equals that of 8537ee8:
+written by hand. ``make mutants`` in ``.ci/run`` on f8e4abe caught 34 of the
+36 rows and waived M02 and M29. The four rows changed or returned in that
+state failed their tests as follows:
 
 .. list-table::
    :header-rows: 1

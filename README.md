@@ -123,7 +123,7 @@ in an assertion and in its Verible formatting.
 | Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 8537ee8 |
 | Verible formatting | 52 of 52 files of `rtl/` match, logic unchanged (same Yosys elaboration of the three builds) | every file | `make format` | f8f9593 |
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | 8537ee8 |
-| Mutants | 34 of 36 caught, 2 waived as equivalent (33 drawn rows, 3 written by hand); M13, M14, M27 and M30 ran on bafbbc8, whose RTL equals that of 8537ee8 | 30 caught, at most 2 waived | `make mutants`, then `scripts/mutants.py run --ids` | 8537ee8, then bafbbc8 |
+| Mutants | 34 of 36 caught, 2 waived as equivalent (33 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | f8e4abe |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
 | Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | f8f9593 |
 | Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | f8f9593 |
