@@ -107,8 +107,8 @@ in an assertion and in its Verible formatting.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 85 of 85 pass | all pass | `make test` | 8537ee8 |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 8537ee8 |
+| Top-level runs | 85 of 85 pass | all pass | `make test` | f8e4abe |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | f8e4abe |
 | Bit-exact frames, 64/16 | 20,379 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 785a0ea |
 | Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 8537ee8 |
 | Latency | 76 cycles on every full frame over 100,567 crossings with upsets | at most 80, constant | `make test-full` (`top.upset_full`) | 785a0ea |
@@ -117,12 +117,12 @@ in an assertion and in its Verible formatting.
 | Upset campaign, long | 200 flips over 100,567 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 785a0ea |
 | Longer and further-seed runs | 127 of 129 pass; `top.upset_seed2` and `top.upset_seed3` failed the scenario's own check that every mode and lane count was written, and pass after the scenario fix | all pass | `make test-full`, then those two runs | 785a0ea, then 8537ee8 |
 | Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | 8537ee8 |
-| Line coverage of `rtl/` | 99.8% (838 of 840) | 90% | `make coverage` | 8537ee8 |
-| Branch coverage of `rtl/` | 97.1% (811 of 835) | 90% | `make coverage` | 8537ee8 |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 8537ee8 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 8537ee8 |
+| Line coverage of `rtl/` | 99.8% (838 of 840) | 90% | `make coverage` | f8e4abe |
+| Branch coverage of `rtl/` | 97.1% (811 of 835) | 90% | `make coverage` | f8e4abe |
+| Cover points | 39 of 39 hit | every point | `make coverage` | f8e4abe |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | f8e4abe |
 | Verible formatting | 52 of 52 files of `rtl/` match, logic unchanged (same Yosys elaboration of the three builds) | every file | `make format` | f8f9593 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | 8537ee8 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | f8e4abe |
 | Mutants | 34 of 36 caught, 2 waived as equivalent (33 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | f8e4abe |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
 | Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | f8f9593 |
