@@ -71,7 +71,13 @@ for unit in "${units[@]}"; do
       ! grep -q -E "Signal (6|11) received" "$log"; then
       break
     fi
-    failed=$(grep -o -E "base/[0-9]_[0-9]?_?[a-z_]*\.odb\] Error" "$log" | tail -1 | sed -E 's|base/||; s|\.odb.*||')
+    # The stage's target is its odb, which a crash never writes, or for the
+    # final report its log, which has to go before make will run it again
+    output=$(grep -o -E "[^ ]*/base/[0-9][0-9a-z_]*\.(odb|log)\] Error" "$log" | tail -1 | sed -E 's|\] Error$||')
+    failed=$(basename "$output" | sed -E 's#\.(odb|log)$##')
+    case "$output" in
+      */logs/*.log) rm -f "$output" ;;
+    esac
     case "$failed" in
       1*) target=synth ;;
       2*) target=floorplan ;;
