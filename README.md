@@ -130,7 +130,7 @@ in an assertion and in its Verible formatting.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | f8f9593 |
 | Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | f8f9593 |
 | Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (281 entries on 15,035 bits, calibration and deskew included); every listed port keeps 208.6 ps on each side and each of 418,648 paths through a unit 83.3 ps beyond its delay | none over | `make synth` (its WC timing and report steps, rerun on the netlist) | da49e98, netlist of f8f9593 |
-| Unit layouts | 20 units and parts routed with 0 DRC; `timing` and `requant` pass with the current port budgets (WC +336.8 ps and +124.9 ps on their paths straight through the unit), `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | e8ca857 for `timing` and `requant`, b25b4a7 for the other three, older commits for the rest (see the layout document) |
+| Unit layouts | 20 units and parts routed with 0 DRC; with the current port budgets `csr_slave`, `link_lane`, `weight_counters`, `encoder_hidden`, `regfile` and `link_align` pass (smallest WC slack +16.8 ps at an enable latch of `csr_slave` and +21.3 ps at a flop of `regfile`), and `timing` and `requant` pass with the table before calibration and deskew joined, whose entries for them are the same or looser (WC +336.8 ps and +124.9 ps on their paths straight through the unit); `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | 5e6a87e to 2a2f034 (same RTL and settings) for the six, e8ca857 for `timing` and `requant`, b25b4a7 for the three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
 | Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
@@ -145,20 +145,21 @@ known issues), and no known data corruption or hang. On this RTL it passes
 `make ci`, `make test-full` (with the two upset seeds rerun after a
 testbench fix), `make synth`, `make gate`, `make power` and `make onnx`
 (the last three on the same netlist or model). A release still needs every
-unit layout run on this RTL with its port budgets (`timing` and `requant`
-are, the others ran on older RTL or budgets, and `formatter`,
-`weight_maintenance`, `weight_csr`, `sae_deskew` and `sae_calib` have
-none) and agreement on when layer two runs.
+unit layout run on this RTL with its port budgets (eight units and parts
+are, `quant` has no final report because OpenROAD crashes on it, eight others
+ran on older RTL or budgets, and `formatter`, `weight_maintenance`,
+`weight_csr`, `sae_deskew` and `sae_calib` have none) and agreement on when
+layer two runs.
 
 ## Known issues
 
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.5 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter` has no completed layout after two attempts (the first stopped by the out-of-memory killer at 8.4 GB on a full machine, the second for time with its first routing pass at 80% and 5,859 violations after 47 minutes at 10.2 GB), because its 26,968 cells need more routing time than a shared session gave it.
-- `weight_maintenance` and `weight_csr` have no completed layout, because the resized die of the first has not been run and the run of the second on e8ca857 had not finished its detailed routing when this state was recorded.
-- `sae_deskew` and `sae_calib` have settings for a whole layout, each run alone, but no completed run, because they were added after the other units' layouts.
+- `weight_maintenance`, `weight_csr`, `sae_deskew` and `sae_calib` have no completed layout, because each needs about two hours alone on the machine and the only run among them (`weight_csr` on e8ca857, down to 5,235 routing violations in its second pass) was stopped with its session.
+- `quant` has no sign-off figures on the current RTL, because OpenROAD crashes in its timing engine on this layout (in clock tree synthesis on several threads, and in the final report on one thread too) after routing with 0 DRC, so its last full figures are from f76a3d2.
 - The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
-- Apart from `timing` and `requant` (current budgets) and `encoder_column`, `encoder_seq` and `secded_dec` (earlier budgets of the same netlist), every unit layout ran on RTL whose logic has changed since or with 500 ps on every port, so those layouts have not been checked against the current budgets.
+- The layouts of `clock_ctrl`, `trigger`, `sort8`, `top_merge` and `link_rx` ran on RTL whose logic has changed since, and those of `axil_decoder`, `zero_sup` and `encoder_out` with 500 ps on every port or an older table, because the session's layout time ran out before their turn, so these have not been checked against the current budgets.
 - Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
 - The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
