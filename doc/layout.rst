@@ -565,8 +565,8 @@ unit. In ``link_align`` the latches of the result gate borrow, and the
 flops keep +433.0 ps, the outputs +318.9 ps and the gating checks +777.7 ps. These figures were read from the final database with
 ``report_checks``, since the corner report gives only the worst slack.
 
-Three runs of ``quant`` on the RTL of 5e6a87e to f15bd31 routed no
-sign-off figures. The first two crashed in OpenROAD's timing engine at the
+Three runs of ``quant`` on ca24303, 2a2f034 and f15bd31 (the same RTL and
+settings) gave no sign-off figures. The first two crashed in OpenROAD's timing engine at the
 end of clock tree synthesis (in ``sta::CheckCrpr::findCrpr`` under the latch
 borrowing of a clock-gate latch, signal 6 and then 11). The third repeated
 that stage on one thread, routed with 0 DRC violations (global routing gave
