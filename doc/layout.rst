@@ -38,9 +38,8 @@ frontend to the corners, comes from the shared configuration.
 ``PNR_STAGE`` stops the flow after an ORFS target (``PNR_STAGE=cts``, for
 example), to try a floorplan. Such a run prints no summary and never counts
 as a layout.
-OpenROAD at times crashes in its multi-threaded timing search, in the
-check-reconvergence step of a clock-gate latch (signal 6 or 11 with
-``sta::DispatchQueue`` in the stack). The flow is make-based, so the script
+OpenROAD at times crashes in its multi-threaded timing search (signal 6 or
+11 with ``sta::DispatchQueue`` in the stack). The flow is make-based, so the script
 then runs the stage that crashed again on one thread and goes on with the
 rest on all cores. It keeps each crash log as ``flow-crash-N.log`` and gives a
 unit at most three such repeats. Any other failure fails the unit.

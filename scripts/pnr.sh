@@ -30,11 +30,11 @@ else
   done
 fi
 
-# One run of the flow for $unit with $config, into its flow.log
+# One run of the flow for $unit with $config up to ORFS target $2 on $1 threads, into its flow.log
 run_flow() {
   make --no-print-directory -C "$FLOW_HOME" --file="$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$cores" \
-    POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" "$stage" > "$work/$unit/flow.log" 2>&1
+    DESIGN_CONFIG="$config" WORK_HOME="$work/$unit" NUM_CORES="$1" \
+    POST_FINAL_REPORT_TCL="$root/syn/pnr/corner_slack.tcl" "$2" > "$work/$unit/flow.log" 2>&1
 }
 
 status=0
@@ -57,12 +57,11 @@ for unit in "${units[@]}"; do
   fi
   echo "$commit" > "$work/$unit/commit.txt"
   echo "pnr: $unit on $cores cores, log $work/$unit/flow.log"
-  run_flow
+  run_flow "$cores" "$stage"
   flow_status=$?
 
   # OpenROAD now and then crashes in its multi-threaded timing search (signal 6
-  # or 11 with sta::DispatchQueue in the stack), on the latches of the clock
-  # gates. The flow is make-based, so we run the stage that crashed again on
+  # or 11 with sta::DispatchQueue in the stack). The flow is make-based, so we run the stage that crashed again on
   # one thread and then go on with the rest on all cores. The log of every
   # crash is kept as flow-crash-N.log, and a unit gets at most three repeats.
   for repeat in 1 2 3; do
@@ -89,17 +88,11 @@ for unit in "${units[@]}"; do
     esac
     mv "$log" "$work/$unit/flow-crash-$repeat.log"
     echo "pnr: $unit: OpenROAD crashed in its timing search in $failed, repeating $target on one thread (log flow-crash-$repeat.log)"
-    cores_all=$cores
-    cores=1
-    stage_all=$stage
-    stage=$target
-    run_flow
+    run_flow 1 "$target"
     flow_status=$?
-    cores=$cores_all
-    stage=$stage_all
     if [ $flow_status -eq 0 ]; then
       mv "$log" "$work/$unit/flow-repeat-$repeat.log"
-      run_flow
+      run_flow "$cores" "$stage"
       flow_status=$?
     fi
   done
