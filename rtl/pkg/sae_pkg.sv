@@ -26,7 +26,7 @@ package sae_pkg;
     cfg.queue_depth    = 4;
     cfg.lock_good      = 4;
     cfg.lock_bad       = 4;
-    cfg.latency        = 76;
+    cfg.latency        = 62;
     cfg.scrub_interval = 2;
     return cfg;
   endfunction
@@ -363,17 +363,18 @@ package sae_pkg;
   } sae_bias_rd_t;
 
   localparam int unsigned WT_RD_LAT = 2;  // request to corrected data
+  localparam int unsigned BEAT_LANES = 16;  // outputs per acc and requantized beat
 
-  // Accumulators of eight outputs, from the array to requantization
+  // Accumulators of sixteen outputs, from the array to requantization
   typedef struct packed {
     logic             valid;
     logic             encode;
     logic             first;
     logic             layer2;
-    logic [1:0]       index;   // group of eight outputs
+    logic             index;   // layer one: outputs 0 to 15 or 16 to 31
     seq_t             seq;
     logic             ded;     // an uncorrectable weight word was read
-    logic [7:0][23:0] acc;
+    logic [BEAT_LANES-1:0][23:0] acc;
   } sae_acc_beat_t;
 
   // Requantized outputs: hidden values (layer one) or latent values (layer two)
@@ -382,10 +383,10 @@ package sae_pkg;
     logic                  encode;
     logic                  first;
     logic                  layer2;
-    logic [1:0]            index;
+    logic                  index;
     seq_t                  seq;
     logic                  ded;
-    logic [7:0][ACT_W-1:0] value;
+    logic [BEAT_LANES-1:0][ACT_W-1:0] value;
   } sae_q_beat_t;
 
   // Bias word fields

@@ -394,6 +394,7 @@ module sae_top
       .wt_rd      (wt_rd),
       .wt_data    (wt_data),
       .wt_ded     (wt_ded),
+      .bias_rd    (bias_rd),
       .acc_beat   (acc_beat),
       .upset      (unit_upset[UNIT_ENCODER])
   );
