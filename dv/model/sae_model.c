@@ -10,7 +10,7 @@
 
 #define RING 64
 /* Full-period cycles after the cutoff up to the last draining cycle */
-#define DRAIN_CYCLES 59
+#define DRAIN_CYCLES 43
 #define SHORT_MODE 3
 
 typedef struct {

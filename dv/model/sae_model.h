@@ -11,7 +11,7 @@ extern "C" {
 #define SAE_ORBIT_LEN   3564
 #define SAE_PERIOD      10
 #ifndef SAE_LATENCY
-#define SAE_LATENCY     76
+#define SAE_LATENCY     62
 #endif
 #define SAE_MAX_LANES   8
 #define SAE_MAX_CH      64

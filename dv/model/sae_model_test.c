@@ -4,6 +4,10 @@
 #include <stdio.h>
 #include <stdlib.h>
 
+/* Figures of the specification, kept apart from the model's own constants */
+#define SPEC_LATENCY 62
+#define SPEC_DRAIN   43
+
 static int failures;
 
 static void expect(int ok, const char *what)
@@ -116,7 +120,7 @@ static void test_link(int channels, int latent)
         for (int l = 0; l < lanes; l++)
           if (crc_cycle[l][last_bx] > latest)
             latest = crc_cycle[l][last_bx];
-        if (cycle - latest != SAE_LATENCY)
+        if (cycle - latest != SPEC_LATENCY)
           late++;
       }
     }
@@ -189,7 +193,7 @@ static void test_move(int channels, int distance, int earlier, int shorts, int f
         for (int l = earlier ? 1 : 0; l < lanes; l++)
           if (crc_cycle[l][bxs[frames] % 64] > latest)
             latest = crc_cycle[l][bxs[frames] % 64];
-        late += cycle - latest != SAE_LATENCY;
+        late += cycle - latest != SPEC_LATENCY;
       }
       frames++;
     }
@@ -301,8 +305,8 @@ static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending
 
 /* Release of the old bank after a swap at C, with lane 0 distance cycles behind the others and
    enabled by a resync shortly before the cutoff, so that the move to its schedule puts distance
-   added cycles into the drain. The release must come 59 cycles after C plus the added cycles,
-   whatever the mode and encoder clock. */
+   added cycles into the drain. The release must come SPEC_DRAIN cycles after C plus the added
+   cycles, whatever the mode and encoder clock. */
 static void test_swap_release(int distance, unsigned mode, unsigned clk_en)
 {
   sae_model_t *m = sae_model_new(64, 16);
@@ -344,7 +348,7 @@ static void test_swap_release(int distance, unsigned mode, unsigned clk_en)
     if (cutoff > 0 && cycle > cutoff && release < 0) {
       if (sae_model_info(m, SAE_INFO_PHASE) == 10)
         added++;
-      else if (++counted == 59)
+      else if (++counted == SPEC_DRAIN)
         release = cycle;
     }
     if (cutoff > 0 && cycle >= cutoff && (release < 0 || cycle <= release + 1)) {
@@ -359,7 +363,7 @@ static void test_swap_release(int distance, unsigned mode, unsigned clk_en)
     }
   }
   ok = ok && sae_model_info(m, SAE_INFO_LAST_CUTOFF) == cutoff && added == distance &&
-       release == cutoff + 59 + distance && sae_model_info(m, SAE_INFO_RELEASE) == release;
+       release == cutoff + SPEC_DRAIN + distance && sae_model_info(m, SAE_INFO_RELEASE) == release;
   snprintf(what, sizeof what, "release after %d added cycles, mode %u, CLK_EN %02x", distance, mode, clk_en);
   expect(ok, what);
   printf("swap with %d added cycles in the drain, mode %u, CLK_EN %02x: release at C+%ld\n", added, mode, clk_en,
@@ -446,6 +450,8 @@ int main(void)
   test_move(48, 10, 1, 2, 11);
   test_move(32, 25, 1, 4, 16);
   test_move(64, 39, 1, 5, 12);
+  test_move(64, 49, 1, 7, 22);
+  test_move(32, 49, 1, 7, 22);
   test_move(64, 1, 0, 0, 2);
   test_move(32, 9, 0, 0, 10);
 
