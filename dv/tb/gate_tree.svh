@@ -1,7 +1,5 @@
 // Upsets around the unit clock gates: idle configuration, bypass scrubbing, return to the encoder
 
-  // Crossings until the units of the old mode have drained (latency plus 40 cycles, rounded up)
-  localparam int IDLE_DRAIN = 13;
 
   task automatic upset_unit_counts(output logic [31:0] counts[13]);
     for (int u = 0; u < 13; u++) upset_read(32'h400 + 32'(4 * u), counts[u]);

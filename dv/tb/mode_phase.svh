@@ -7,8 +7,6 @@
   localparam int LANDING_SWAP = 4;
   localparam int LANDING_KINDS = 5;
   localparam int LOG_DEPTH = 256;
-  // CLK_EN drain of the other mode's units, in crossings (116 cycles rounded up)
-  localparam int DRAIN_CROSSINGS = 13;
 
   bit  landing_watch;
   int  landing_phase_log[LOG_DEPTH];
@@ -199,7 +197,7 @@
   // Bypass modes with the encoder and trigger clocks off, then back to the encoder
   task automatic bypass_segment();
     if (current_mode == 0) land_mode($urandom_range(2, 1));
-    wait_crossings(DRAIN_CROSSINGS);
+    wait_crossings(IDLE_DRAIN);
     trigger_settings();
     land_clk_en(5'h13);
     change_burst($urandom_range(12, 6), 1);
@@ -212,7 +210,7 @@
   // Encoder mode with the bypass clock off, then out to a bypass mode
   task automatic encoder_segment();
     if (current_mode != 0) land_mode(0);
-    wait_crossings(DRAIN_CROSSINGS);
+    wait_crossings(IDLE_DRAIN);
     land_clk_en(5'h0F);
     for (int i = $urandom_range(6, 3); i > 0; i--) begin
       land_lanes(other_value(current_lanes, 2, 4));

@@ -1,14 +1,17 @@
 // Read-point moves and deskew clears in mid-traffic
 
-  // One latest lane, the others at least distance cycles earlier and all within the window
+  // One latest lane, the others at least distance cycles earlier and within the
+  // window where the distance allows it. Beyond 40 cycles the other lanes fall
+  // out of the window while the latest lane is enabled, and their frames are
+  // flagged and counted in ALIGN_ERR until the move.
   task automatic place_lanes(int distance, output int latest);
     int base;
     int second;
     int low;
     latest = $urandom_range(N_LANES - 1, 0);
     second = (latest + $urandom_range(N_LANES - 1, 1)) % N_LANES;
-    base = $urandom_range(40 - distance, 0);
-    low = base + distance > 40 ? base + distance - 40 : 0;
+    base = distance <= 40 ? $urandom_range(40 - distance, 0) : $urandom_range(5, 0);
+    low = base + distance > 40 && distance <= 40 ? base + distance - 40 : 0;
     if (base - 5 > low) low = base - 5;
 
     latency_armed = 0;

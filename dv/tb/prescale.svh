@@ -22,11 +22,12 @@
   end
 
   // PRESCALE is written in zero suppression, where the count stands still,
-  // either while the trigger is still clocked in the drain (116 cycles after the
-  // MODE write) or after it is gated. The last encoder frame has left 70 cycles
-  // after the MODE write, so the watcher's count is final before the write.
+  // either while the trigger is still clocked in the drain (CLOCK_DRAIN cycles
+  // after the MODE write) or after it is gated. The last encoder frame has left
+  // about L - 6 cycles after the MODE write, so the watcher's count is final
+  // before the write.
   task automatic prescale_settle(bit clocked);
-    wait_crossings(clocked ? 7 : 12);
+    wait_crossings(clocked ? (LATENCY + 14) / 10 : IDLE_DRAIN);
   endtask
 
   task automatic prescale_run(int value, int crossings, bit clocked);
@@ -59,13 +60,13 @@
   task automatic test_prescale();
     bring_up(10);
     config_write(32'h0008, 32'h1);
-    wait_crossings(12);
+    wait_crossings(IDLE_DRAIN);
     write_reg(32'h1804, 32'h0);
     write_reg(32'h1808, 32'h1);
     config_write(32'h0008, 32'h0);
     wait_crossings(3);
     config_write(32'h0008, 32'h1);
-    wait_crossings(12);
+    wait_crossings(IDLE_DRAIN);
     prescale_value = 1;
     prescale_count = 0;
     prescale_watch = 1;

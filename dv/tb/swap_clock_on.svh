@@ -3,7 +3,7 @@
   localparam logic [4:0] ENCODER_OFF = 5'h1B;
 
   // The lanes stay in a bypass mode, where the encoder clock counts as off with
-  // or without bit 2, so every frame is defined. Draining must still end at C+59.
+  // or without bit 2, so every frame is defined. Draining must still end at C+D.
   task automatic clock_on_round(int pass_offset, int parity);
     int shadow = sae_dpi_info(INFO_ACTIVE_BANK) ^ 1;
     int cutoff;
@@ -19,7 +19,7 @@
 
     $display("cutoff in cycle %0d, CLK_EN write aimed at %s", cutoff, after_cutoff(pass_offset));
     plan_access(PLAN_WRITE, cutoff + pass_offset - 2, 32'h0014, 32'h1F);
-    plan_release_checks(cutoff, cutoff + 59, parity);
+    plan_release_checks(cutoff, cutoff + SWAP_DRAIN, parity);
     run_plan(cutoff, cutoff + 90);
     foreach (plan_ops[i])
       if (plan_ops[i].addr == 32'h0014) clock_write = plan_passes[i] - cutoff;
@@ -30,7 +30,7 @@
     sae_checks::check(clock_write == pass_offset,
                       $sformatf("cutoff %0d: CLK_EN write passed in %s, aimed at %s", cutoff,
                                 after_cutoff(clock_write), after_cutoff(pass_offset)));
-    check_release(cutoff, cutoff + 59);
+    check_release(cutoff, cutoff + SWAP_DRAIN);
 
     config_write(32'h0014, 32'(ENCODER_OFF));
   endtask
@@ -40,7 +40,7 @@
     bring_up(20);
     lanes.pattern.occupancy = 100;
     config_write(32'h0008, 32'h1);
-    wait_crossings(13);
+    wait_crossings(IDLE_DRAIN);
     config_write(32'h0014, 32'(ENCODER_OFF));
     foreach (offsets[i]) begin
       lanes.pattern.kind = $urandom_range(4, 0);

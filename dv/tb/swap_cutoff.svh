@@ -137,13 +137,13 @@
     cutoff_round(0, -5, 0, 1, 3);
     cutoff_round(0, NO_COMMAND, 1, 0);
 
-    // the encoder clock off, which leaves draining to C+59 as well
+    // the encoder clock off, which leaves the release at C+D as well
     config_write(32'h0008, 32'h1);
-    wait_crossings(13);
+    wait_crossings(IDLE_DRAIN);
     cutoff_round(1, NO_COMMAND, 1, 0);
     cutoff_round(1, NO_COMMAND, 1, 0, 3);
     config_write(32'h0008, 32'h0);
-    wait_crossings(13);
+    wait_crossings(IDLE_DRAIN);
 
     $display("STATUS reads around cutoffs: %0d", status_checked);
     read_image(0);

@@ -144,7 +144,7 @@
 
   // Release for a stretch of cycles outside full periods that starts in first_added
   function automatic int stretch_release(int cutoff, int first_added, int added);
-    return cutoff + 59 + (first_added <= cutoff + 59 ? added : 0);
+    return cutoff + SWAP_DRAIN + (first_added <= cutoff + SWAP_DRAIN ? added : 0);
   endfunction
 
   // The schedule follows all lanes but one, which runs distance cycles behind

@@ -14,6 +14,7 @@
       9: begin short_periods = 2; added = 7; end
       10: begin short_periods = 2; added = 6; end
       25: begin short_periods = 4; added = 7; end
+      49: begin short_periods = 7; added = 7; end
       default: begin short_periods = 5; added = 1; end
     endcase
   endfunction
@@ -30,10 +31,12 @@
     wait_aligned();
   endtask
 
-  // All lanes enabled, one of them distance cycles late, so that the schedule follows it
+  // All lanes enabled, one of them distance cycles late, so that the schedule
+  // follows it. Beyond 40 cycles the other lanes are out of the window until the
+  // late lane is left out.
   task automatic late_schedule(int distance, output int latest);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
-    int base = $urandom_range(40 - distance, 0);
+    int base = distance <= 40 ? $urandom_range(40 - distance, 0) : $urandom_range(5, 0);
     lanes.active = 0;
     latency_armed = 0;
     lanes.sent.delete();
@@ -52,8 +55,9 @@
   // periods before the cutoff. Every other lane delivers a crossing in R-1 or
   // later, and the request for the earlier schedule reaches the timing unit in
   // R+52 to R+61. The move then starts after the period that ends in T = R+59,
-  // or R+69 for a move of one or two cycles.
-  task automatic earlier_round(int distance, int periods_before, int parity);
+  // or R+69 for a move of one or two cycles. R is chosen so that the first short
+  // period is C+1+10*start_period.
+  task automatic earlier_round(int distance, int start_period, int parity);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int latest;
     int cutoff;
@@ -63,6 +67,7 @@
     int added;
     int first_added;
     int first_full;
+    int periods_before = (distance <= 2 ? 7 : 6) - start_period;
 
     write_reg(32'h0018, 32'h1);
     late_schedule(distance, latest);
@@ -97,11 +102,12 @@
   endtask
 
   // A first resync moves the schedule nine cycles later from C+11, as in
-  // swap_move. A second one, sent in C+5 with the late lane disabled again,
-  // waits for the first full period on the new schedule (C+20), and its move
-  // back to the earlier schedule comes after C+79. A resync takes effect only
-  // at a full period start and its request reaches the timing unit at least 52
-  // cycles later, so the second move cannot come before the release.
+  // swap_move, so the release comes at C+D+9. A second one, sent in C+5 with the
+  // late lane disabled again, waits for the first full period on the new
+  // schedule (C+20), and its move back to the earlier schedule comes after
+  // C+79. A resync takes effect only at a full period start and its request
+  // reaches the timing unit at least 52 cycles later, so the second move cannot
+  // come before the release.
   task automatic second_alignment_round(int parity);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     int latest;
@@ -120,7 +126,7 @@
     plan_access(PLAN_COMMAND, cutoff - 64, 32'd0, 32'd1);
     plan_access(PLAN_WRITE, cutoff + 1, 32'h0010, 32'(all_lanes & ~(8'(1) << latest)));
     plan_access(PLAN_COMMAND, cutoff + 5, 32'd0, 32'd1);
-    plan_release_checks(cutoff, cutoff + 68, parity);
+    plan_release_checks(cutoff, cutoff + SWAP_DRAIN + 9, parity);
     run_plan(cutoff, cutoff + 100);
     reference_lanes = all_lanes & ~(8'(1) << latest);
     wait_crossings(12);
@@ -132,14 +138,16 @@
     sae_checks::check(sae_dpi_info(INFO_LAST_MOVE) == cutoff + 91,
                       $sformatf("second move after the cutoff in cycle %0d: first new period in %s, planned C+91",
                                 cutoff, after_cutoff(sae_dpi_info(INFO_LAST_MOVE) - cutoff)));
-    check_release(cutoff, cutoff + 68);
+    check_release(cutoff, cutoff + SWAP_DRAIN + 9);
   endtask
 
   // Rounds in which the encoder clock starts or stops in C+effect.
   //   WINDOW_MODE_ON    bypass past the drain, MODE into encoder mode
   //   WINDOW_CLOCK_ON   encoder mode with CLK_EN bit 2 clear, the bit set
-  //   WINDOW_MODE_OFF   encoder mode, MODE out of it in C+effect-116
-  //   WINDOW_CLOCK_OFF  MODE out of encoder mode in C-90, bit 2 cleared
+  //   WINDOW_MODE_OFF   encoder mode, MODE out of it in C+effect-(L+40)
+  //   WINDOW_CLOCK_OFF  MODE out of encoder mode in C+26-(L+40), bit 2 cleared
+  // In the last kind the drain keeps the encoder clocked up to C+25, and the
+  // last encoder frame has left by C-20.
   // The frames of encoder crossings read out while bit 2 is clear are not
   // defined and only their header and CRC are compared. In the other kinds
   // every frame is compared.
@@ -157,7 +165,7 @@
     end
     window_restart();
     cutoff = next_cutoff();
-    sae_checks::check(cutoff - sae_dpi_info(INFO_CYCLE) > 130, "cutoff too close after the restart");
+    sae_checks::check(cutoff - sae_dpi_info(INFO_CYCLE) > CLOCK_DRAIN + 14, "cutoff too close after the restart");
 
     $display("cutoff in cycle %0d, %s in %s", cutoff, names[kind], after_cutoff(effect));
     case (kind)
@@ -166,25 +174,25 @@
         plan_access(PLAN_WRITE, cutoff + effect - 3, 32'h0014, 32'h1F);
         undefined_to = cutoff + effect;
       end
-      WINDOW_MODE_OFF: plan_access(PLAN_WRITE, cutoff + effect - 119, 32'h0008, bypass);
+      WINDOW_MODE_OFF: plan_access(PLAN_WRITE, cutoff + effect - CLOCK_DRAIN - 3, 32'h0008, bypass);
       default: begin
-        plan_access(PLAN_WRITE, cutoff - 93, 32'h0008, bypass);
+        plan_access(PLAN_WRITE, cutoff + 26 - CLOCK_DRAIN - 3, 32'h0008, bypass);
         plan_access(PLAN_WRITE, cutoff + effect - 3, 32'h0014, 32'h1B);
       end
     endcase
-    plan_release_checks(cutoff, cutoff + 59, parity);
+    plan_release_checks(cutoff, cutoff + SWAP_DRAIN, parity);
     run_plan(cutoff, cutoff + 90);
     wait_crossings(12);
 
     sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff,
                       $sformatf("no swap at the cutoff in cycle %0d", cutoff));
-    check_release(cutoff, cutoff + 59);
+    check_release(cutoff, cutoff + SWAP_DRAIN);
   endtask
 
   // PRESCALE 1 selects every crossing, so that undefined frames cannot shift the selection
   task automatic select_every_crossing();
     config_write(32'h0008, 32'h1);
-    wait_crossings(12);
+    wait_crossings(IDLE_DRAIN);
     write_reg(32'h1808, 32'h1);
     config_write(32'h0008, 32'h0);
   endtask
@@ -200,10 +208,15 @@
     make_image(0, 0, 0);
     load_image(0, 0);
 
+    // Nine added cycles after each period of the drain, up to the period that
+    // holds D and one more, and earlier moves whose short periods start in the
+    // last periods of the drain and in its second one
     if (part == "moves") begin
-      int earlier[6][2] = '{'{25, 1}, '{9, 2}, '{10, 3}, '{39, 1}, '{1, 2}, '{39, 5}};
+      int last = (SWAP_DRAIN - 1) / 10;
+      int earlier[8][2] = '{'{25, last}, '{9, last - 1}, '{10, last - 2}, '{39, last}, '{1, last}, '{39, 1},
+                            '{49, last}, '{49, 1}};
       for (int parity = 0; parity < 2; parity++) begin
-        for (int late = 0; late <= 5; late++) begin
+        for (int late = 0; late <= last; late++) begin
           lanes.pattern.kind = $urandom_range(4, 0);
           move_round(9, late, parity, 0, WINDOW_FIRST_BX);
         end
@@ -225,7 +238,7 @@
           end
       // trigger counts of undefined frames are not defined either
       config_write(32'h0008, 32'h1);
-      wait_crossings(12);
+      wait_crossings(IDLE_DRAIN);
       write_reg(32'h180C, 32'h0);
       write_reg(32'h1810, 32'h0);
     end

@@ -12,7 +12,13 @@ module tb_top
   timeprecision 10ps;
 
   localparam int unsigned N_LANES = CHANNELS / 8;
-  localparam int LATENCY = 76;
+  localparam int LATENCY = 62;
+  // Full-period cycles from a swap cutoff to the release of the old bank
+  localparam int SWAP_DRAIN = 43;
+  // Cycles a unit of the old mode stays clocked after a MODE write takes effect
+  localparam int CLOCK_DRAIN = LATENCY + 40;
+  // Crossings until that drain is over, with room for the write's own response
+  localparam int IDLE_DRAIN = (CLOCK_DRAIN + 9) / 10 + 1;
   localparam int AXI_TIMEOUT = 4000;
   localparam int FRAME_TIMEOUT = 60;
 
@@ -412,7 +418,7 @@ module tb_top
       expected_bx = e_trig_bx;
       first_mismatch = "";
       upset_frame_excused = 0;
-      payload_free = e_data[1][7:6] == 2'd0 && cycle - 62 >= undefined_from && cycle - 62 < undefined_to;
+      payload_free = e_data[1][7:6] == 2'd0 && cycle - (LATENCY - 14) >= undefined_from && cycle - (LATENCY - 14) < undefined_to;
       if (payload_free) payload_free_frames++;
     end
     for (int lane = 0; lane < 4; lane++) begin
@@ -814,7 +820,7 @@ module tb_top
       while ((sae_dpi_info(INFO_ALIGNED) == 0 || sae_dpi_info(INFO_ALIGN_BUSY) != 0) && cycle < limit) wait_cycles(1);
       sae_checks::check(cycle < limit, "model never aligned");
       // frames of crossings read before the move still leave on the old schedule
-      wait_cycles(110);
+      wait_cycles(LATENCY + 34);
       latency_armed = 1;
     endtask
 
@@ -855,7 +861,7 @@ module tb_top
     // Counters are read in a bypass mode, where the trigger counters stand still
     static task automatic read_counters();
       config_write(32'h0008, 32'h1);
-      wait_crossings(12);
+      wait_crossings(IDLE_DRAIN);
       for (int l = 0; l < int'(N_LANES); l++)
         for (int r = 0; r < 5; r++) void'(post(0, 32'h1100 + 32'(32 * l + 4 * r)));
       for (int a = 'h800; a <= 'h814; a += 4) void'(post(0, 32'(a)));
@@ -1290,7 +1296,7 @@ module tb_top
       race_single(cutoff, cutoff - 30, "before");
       race_single(cutoff, cutoff - 3 + kind, kind == 0 ? "last OKAY" : "first SLVERR");
       release_cycle = sae_dpi_info(INFO_RELEASE);
-      sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff && release_cycle == cutoff + 59,
+      sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff && release_cycle == cutoff + SWAP_DRAIN,
                         $sformatf("cutoff %0d: model swaps at %0d and releases at %0d", cutoff,
                                   sae_dpi_info(INFO_LAST_CUTOFF), release_cycle));
       race_single(cutoff, release_cycle - 2 + kind, kind == 0 ? "end of draining" : "after draining");
@@ -1307,12 +1313,12 @@ module tb_top
 
     // encoder clock off: bypass mode past the drain
     config_write(32'h0008, 32'h1);
-    wait_crossings(13);
+    wait_crossings(IDLE_DRAIN);
     race_round(0);
     race_round(1);
     race_round(3);
     config_write(32'h0008, 32'h0);
-    wait_crossings(13);
+    wait_crossings(IDLE_DRAIN);
 
     read_image(0);
     read_image(1);

@@ -383,7 +383,7 @@
   // ---------------------------------------------------------------------------
   // Datapath flips: only the crossing that holds the flipped flop may differ
 
-  localparam int SPOIL_WINDOW = 150;
+  localparam int SPOIL_WINDOW = LATENCY + 74;
   string upset_datapath_units[7] = '{"deskew", "quant", "encoder", "requant", "trigger", "bypass", "formatter"};
   int  upset_datapath_flip_cycle = -1;
   int  upset_spoiled_bx = -1;
