@@ -5,9 +5,9 @@
 // crossing, send the tag and the masked partial sums, and then stream the
 // lanes' energies out one lane per cycle, which is the only read of each slot.
 // Slots of short periods are dropped unread at the same offset. When a move
-// leaves ten or twenty cycles without a full period, we send a single empty
-// beat in mode 3 in its place, so that the encoder still runs layer two of the
-// crossings it holds. The schedule keeps the unit clock running while crossings
+// leaves no full period on the ten-cycle grid of the last one, we send one
+// empty beat in mode 3 there, so that the encoder still runs layer two of the
+// crossing it holds. The schedule keeps the unit clock running while crossings
 // pass even with clk_en low, since lanes then report errors and send zeros.
 module sae_deskew
   import sae_pkg::*;
@@ -43,10 +43,9 @@ module sae_deskew
   // cycle of the previous period's check, which drops every frame whose CRC word
   // came before the period start while that check still takes its bypass.
   localparam int unsigned CLEAR_DELAY = CHECK_DELAY - 1;
-  // The encoder holds the layer two of two crossings
-  localparam int unsigned EMPTY_PERIODS = 2;
-  localparam int unsigned GAP_W = 5;
-  localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(EMPTY_PERIODS * PERIOD);
+  // The encoder holds the layer two of one crossing
+  localparam int unsigned GAP_W = 4;
+  localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(PERIOD);
   localparam int unsigned STEP_W = 4;
 
   typedef logic [SEQ_W-1:0] slot_t;
@@ -133,10 +132,9 @@ module sae_deskew
   logic     full_start;
   logic     empty_last;
 
-  // Empty periods on the grid of the last full one
+  // Empty period on the grid of the last full one
   assign full_start = sched.run && sched.phase == '0;
-  assign empty_last = !gap.full && !full_start &&
-                      (gap.count == GAP_W'(PERIOD) || gap.count == GAP_LIMIT);
+  assign empty_last = !gap.full && !full_start && gap.count == GAP_LIMIT;
 
   always_comb begin
     gap_d = gap;
