@@ -187,7 +187,7 @@ short frame. Short periods occur only when a move puts the schedule earlier.
 Between periods the schedule can hold added cycles, in which the phase reads 9.
 
 Every period produces exactly one frame, and frames leave in period order. The
-last word of a frame leaves exactly **L = 76** cycles after the last cycle of
+last word of a frame leaves exactly **L = 62** cycles after the last cycle of
 its period, in every mode, lane count and data pattern. A full frame occupies
 the ten cycles ending there, so its last word leaves L cycles after the latest
 lane's CRC word of its crossing. A short frame occupies two cycles and starts
@@ -264,6 +264,10 @@ T+2i.
      - P+1 to P+5
      - T+11
      - P+6 from T+12
+   * - earlier by 49
+     - P+1 to P+7
+     - T+15 to T+21
+     - P+8 from T+22
 
 A change of the BX sequence (rule 3 with b different from c) sets the realign
 flag in the frame of the new full period, and ``SKIPS`` counts
@@ -483,7 +487,7 @@ its layer two and requantization, and then becomes the shadow bank.
 
 On a running schedule, the cutoff is the cycle in which the latest lane's CRC
 word of crossing ``ORBIT_LEN-1`` arrives, and the last word of that crossing's
-frame leaves in cycle C+76. Cycles below are counted from C.
+frame leaves in cycle C+L (C+62). Cycles below are counted from C.
 
 A swap armed after the cutoff waits for the next wrap. A bank-swap command takes
 effect, like every command, at the next full period start, so a command that
@@ -492,9 +496,9 @@ into that swap. A ``SWAP`` write arms the swap two cycles after its pass cycle
 (defined below). A ``SWAP`` write passed in cycle C-2 or earlier therefore
 belongs to the swap at C, and one passed in C-1 or later arms the next wrap.
 
-The old bank is released after cycle D, the 59th cycle after C that belongs
+The old bank is released after cycle D, the 43rd cycle after C that belongs
 to a full period (C+1 is the first that counts). Added cycles and the two
-cycles of each short period are not counted. Without a move D is C+59, and
+cycles of each short period are not counted. Without a move D is C+43, and
 every added or short-period cycle between C and D makes it one cycle later,
 because a move delays the last reads of the crossings before the swap by at
 most that much. The draining bit of the weight store STATUS
@@ -503,10 +507,10 @@ D+1. This rule holds in every build and mode, whatever the encoder clock does.
 
 For example, take a move to a later schedule whose request reaches the timing
 unit during the first period on the new bank and adds nine cycles, C+11 to
-C+19. D is then C+68. A STATUS read passed in C+68 returns draining 1, and one
-passed in C+69 returns draining 0. A move to an earlier schedule in the same
-place that gives four short periods, C+11 to C+18, and no added cycle also
-gives D = C+67.
+C+19. D is then C+52. A STATUS read passed in C+52 returns draining 1, and one
+passed in C+53 returns draining 0. A move to an earlier schedule in the same
+place that gives four short periods, C+11 to C+18, and no added cycle
+gives D = C+51.
 
 Every crossing read out of the deskew buffer up to and including the cutoff's
 own crossing (the crossings before the swap) reads only the old bank, and
@@ -579,8 +583,8 @@ all. A write with partial strobes to an uncorrectable word, for example, ends
 in SLVERR whenever it is passed. Every bank write passed from C to D ends in
 SLVERR, whichever bank it addresses. A write passed in D+1 or later is answered
 under the new roles, so the old active bank takes writes again as the shadow
-bank. In the example above with D = C+68, a write to the old active bank passed
-in C+68 ends in SLVERR, and one passed in C+69 ends in OKAY.
+bank. In the example above with D = C+52, a write to the old active bank passed
+in C+52 ends in SLVERR, and one passed in C+53 ends in OKAY.
 
 The B handshake does not change the outcome of the write. It only decides when
 later requests find room. With empty queues, a write that ends in SLVERR
@@ -871,7 +875,7 @@ ends in SLVERR and changes nothing. A counter is cleared by any write to it
      - 0x1F
      - Clock enables of calibration, deskew, encoder, trigger and bypass (bits
        0 to 4). The encoder and trigger are also gated in bypass modes and the
-       bypass unit in encoder mode, from 116 cycles after the mode write takes
+       bypass unit in encoder mode, from 102 cycles after the mode write takes
        effect. Software clears a bit only while its unit is idle.
    * - 0x018
      - SWAP
@@ -1146,19 +1150,19 @@ Where requests meet
    * - MODE written away from a unit's mode, then its CLK_EN bit cleared
      - With the new mode in effect from E, the encoder and trigger after a
        move out of encoder mode (or the bypass unit after a move out of the
-       bypass modes) stay clocked up to E+115 and are gated from E+116. The
-       drain is 116 cycles (L + 40). A change between zero suppression and
+       bypass modes) stay clocked up to E+101 and are gated from E+102. The
+       drain is 102 cycles (L + 40). A change between zero suppression and
        top-12 keeps the bypass unit clocked, and a return to the unit's mode
-       before E+116 keeps it clocked.
+       before E+102 keeps it clocked.
 
        Software clears the idle unit's CLK_EN bit with a write that takes
-       effect at E+116 or later. It is enough to start that write (the later
-       of its AW and W handshakes) at least 112 cycles after the B handshake
-       of the MODE write, and the testbench waits 13 crossings. Such a write
+       effect at E+102 or later. It is enough to start that write (the later
+       of its AW and W handshakes) at least 98 cycles after the B handshake
+       of the MODE write, and the testbench waits 12 crossings. Such a write
        then changes nothing at the ports.
 
        If the CLK_EN write takes effect earlier, at F, the unit stops at F
-       instead of E+116. Every frame of the old mode whose last word leaves at
+       instead of E+102. Every frame of the old mode whose last word leaves at
        or after F can then carry payload words, a weight or truncation flag
        and trigger bits left over from an older crossing. ``CNT_HI`` and
        ``CNT_LO`` can miss its counts, and when the encoder stops, the weight
@@ -1292,7 +1296,7 @@ the frame assembly in the formatter. An upset in one of them can spoil only
 the crossing whose data that flop holds at the time of the upset. That
 crossing's header has already arrived, at most four periods before its own
 period, and its frame has not yet left completely. Its frame therefore ends at
-most 150 cycles after the upset (four periods of early arrival, nine cycles of
+most 136 cycles after the upset (four periods of early arrival, nine cycles of
 a moved schedule and L).
 
 For the spoiled crossing, any word of its frame, its trigger port word and its
