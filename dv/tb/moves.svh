@@ -3,7 +3,9 @@
   // One latest lane, the others at least distance cycles earlier and within the
   // window where the distance allows it. Beyond 40 cycles the other lanes fall
   // out of the window while the latest lane is enabled, and their frames are
-  // flagged and counted in ALIGN_ERR until the move.
+  // flagged and counted in ALIGN_ERR until the move. They then share one delay,
+  // because a lane that delivers the alignment target more than 50 cycles after
+  // the first one is left out of the measurement.
   task automatic place_lanes(int distance, output int latest);
     int base;
     int second;
@@ -11,8 +13,9 @@
     latest = $urandom_range(N_LANES - 1, 0);
     second = (latest + $urandom_range(N_LANES - 1, 1)) % N_LANES;
     base = distance <= 40 ? $urandom_range(40 - distance, 0) : $urandom_range(5, 0);
-    low = base + distance > 40 && distance <= 40 ? base + distance - 40 : 0;
+    low = base + distance > 40 ? base + distance - 40 : 0;
     if (base - 5 > low) low = base - 5;
+    if (low > base) low = base;
 
     latency_armed = 0;
     start_lanes(0);
@@ -37,8 +40,12 @@
   task automatic test_moves();
     int distance;
     int latest;
+    int short_periods;
+    int added;
+    int first_short;
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     if (!$value$plusargs("distance=%d", distance)) distance = 9;
+    earlier_move(distance, short_periods, added);
     bring_up(20);
     place_lanes(distance, latest);
     $display("moves of %0d cycles, latest lane %0d, delays %p", distance, latest, lanes.delay);
@@ -51,10 +58,17 @@
         lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 30;
 
         // earlier by distance, then back
+        first_short = short_frames;
         resync_with(all_lanes & ~(8'(1) << latest));
         wait_crossings(15);
+        sae_checks::check(short_frames - first_short == short_periods,
+                          $sformatf("earlier by %0d: %0d short frames, %0d expected", distance,
+                                    short_frames - first_short, short_periods));
+        first_short = short_frames;
         resync_with(all_lanes);
         wait_crossings(15);
+        sae_checks::check(short_frames == first_short, $sformatf("later by %0d: %0d short frames", distance,
+                                                            short_frames - first_short));
       end
 
     // the same move by link-reset
