@@ -63,22 +63,9 @@ read produces. The deskew unit reads a crossing a few cycles after phase 9 and
 sends its lanes one per cycle, the quantizer turns them into eight activations
 per cycle, and each later unit starts on the first beat it sees. The formatter
 is the one place where the schedule comes back in: it sends each frame a fixed
-76 cycles after phase 9, taking the crossing's records from small buffers
-indexed by the crossing's sequence number.
-
-The encoder runs layer two of a crossing in the period two full crossings
-later, so a gap between full periods delays the layer two of the two crossings
-before it. The encoder result normally arrives a few cycles before the
-formatter reads the records, and the formatter also takes a result that arrives
-in the read cycle or in the cycle after it, straight from the trigger unit.
-This covers the nine added cycles of a later schedule (``top.moves_9`` moves
-back by nine cycles). A move to an earlier schedule can leave twenty or more
-cycles between full periods. For that case the deskew unit sends a single empty
-beat in mode 3 on the ten-cycle grid of the last full period, once or twice,
-while no full period has started. The encoder takes it as a period without
-layer one and runs the pending layer two on time. The quantizer reports a
-crossing only at its last beat and the bypass unit ignores mode 3, so the beat
-leaves no record.
+62 cycles after phase 9, taking the crossing's records from small buffers
+indexed by the crossing's sequence number. This latency L is one design
+constant, and the requirements allow at most 80 cycles.
 
 Short frames have no records. The timing unit marks each short period, the
 formatter counts them against the booking of the full period before them, and
@@ -116,14 +103,101 @@ The array has eight rows and 32 columns. In layer one each input lane of eight
 channels takes one cycle: row r carries channel 8k + r in cycle k to every
 column, and column j accumulates output j. In layer two each row carries two
 hidden values, one for columns 0 to 15 and one for columns 16 to 31, and the
-two halves are added at the end. A period holds layer one of the newest
-crossing followed by layer two of the crossing two periods older, because the
-hidden values of the previous crossing are not requantized in time for the
-next slot.
+two halves are added at the end. Layer two takes hidden values 0 to 15 in its
+first cycle and 16 to 31 in its second. A period holds layer one of its own
+crossing followed by layer two of the crossing just before it.
 
 A zero operand gates itself: it holds its operand register, its products reach
 the adder trees as zeros, and its weight words are not read. At low occupancy
 the array and the weight banks therefore do very little.
+
+Layer two
+---------
+
+Layer two of crossing N runs in cycles 8 and 9 of the next full period, the
+one that carries layer one of N+1. The encoder numbers the cycles of a period
+from the crossing's first act beat, which comes eleven cycles after phase 9,
+and in the default build layer one fills cycles 0 to 7. The hidden values of N
+must therefore be summed, requantized and read back within about one period. The table follows crossing N through the default build
+(64 channels, latent 16), with T the cycle of phase 9 of N's period.
+
+.. list-table:: Layer-two turnaround of crossing N
+   :header-rows: 1
+
+   * - Cycle
+     - Period cycle
+     - Step
+   * - T+11 to T+18
+     - 0 to 7 of N
+     - act beats of N, layer one issued
+   * - T+13 to T+16
+     - 2 to 5 of N
+     - layer-one bias words 0 to 3 of N read
+   * - T+23
+     - 2 of N+1
+     - final layer-one sums (multiply-accumulate depth 5), acc beat of hidden
+       values 0 to 15
+   * - T+24
+     - 3 of N+1
+     - acc beat of hidden values 16 to 31
+   * - T+27
+     - 6 of N+1
+     - hidden values 0 to 15 requantized into the hidden buffer
+   * - T+28
+     - 7 of N+1
+     - hidden values 16 to 31 requantized into the hidden buffer
+   * - T+29, T+30
+     - 8 and 9 of N+1
+     - layer two of N issued, layer-two bias words 4 and 5 read
+   * - T+35
+     - 4 of N+2
+     - acc beat of the latent
+   * - T+39
+     - 8 of N+2
+     - latent requantized and passed to the trigger unit as one beat of 16
+       values
+   * - T+62
+     -
+     - last word of N's frame (L)
+
+Requantization has four stages and sixteen lanes, so every acc beat goes
+through it as one beat. The first stage adds the bias with 24-bit saturation
+and applies ReLU, the next two form the 24 x 16 rescale product, and the last
+shifts with round half to even and saturates to INT8.
+
+The sequencer reads each half of the hidden values from the hidden buffer one
+cycle before it issues it. A single hidden buffer is enough, because a
+crossing's hidden values are read back within two cycles of being written and
+the next crossing's arrive ten cycles later.
+
+The bias words must be in place when a beat enters requantization, and they
+cannot be read in that cycle. Outputs l and 8+l of one beat keep their bias
+words in the same bias slice, which has a single read port, and fetching them
+one after the other would cost cycles that the schedule does not have. The
+encoder therefore reads them ahead, one word per bias slice per cycle:
+layer-one words 0 to 3 of a crossing in cycles 2 to 5 of its own period, and
+layer-two words 4 and 5 in the two layer-two issue cycles. Requantization holds each crossing's words in read-ahead registers for
+that crossing's own beats only, so an upset there spoils one crossing and
+never the next.
+
+A move to a later schedule adds up to nine cycles before the period of N+1,
+and layer two of N moves with that period. The encoder result normally
+arrives a few cycles before the formatter reads the records, and the formatter
+also takes a result that arrives in the read cycle or in the cycle after it,
+straight from the trigger unit. This late path absorbs the nine added cycles
+(``top.moves_9`` moves back by nine cycles).
+
+A move to an earlier schedule can leave twenty or more cycles between full
+periods, and short periods have no layer one and no layer-two slot. When the
+move leaves no full period on the ten-cycle grid of the last full period, the
+deskew unit sends one empty beat in mode 3 on that grid. The encoder takes it
+as a period without layer one and runs the pending layer two of N at T+29 and
+T+30, and the layer-two slot of the next full period stays idle. The quantizer
+reports a crossing only at its last beat and the bypass unit ignores mode 3,
+so the beat leaves no record. For example, after a move 49 cycles earlier the
+short periods and added cycles fill T+1 to T+21, and the next full period
+starts at T+22. Without the empty beat, layer two of N would run at T+50, and
+its score would be ready only about when N's frame leaves.
 
 Weight store
 ------------
@@ -138,29 +212,49 @@ orbit wrap moves each kind over exactly when the first crossing on the new bank
 reaches it.
 
 The crossings before a swap keep reading the old bank for a while after the
-cutoff, because a crossing's layer two runs two periods after its layer one
-and its bias reads follow the accumulators into requantization. Each kind of
-read moves to the new bank at its first read of a crossing after the cutoff,
-which we recognize by the 3-bit sequence number. The first reads of a kind
-trail the act beats of their crossing by a fixed number of cycles, so only the
-last one to four crossings before the swap can still start reading after the
-first period on the new bank ends: one for layer-one weights, two for
-layer-one biases, three for layer-two weights and four for layer-two biases.
-Each kind takes exactly that many crossings as old. A single window of four
-would take the fifth crossing on the new bank for an old one, and that
-crossing can start its layer one before the release when a move follows its
-period.
+cutoff, because a crossing's layer two runs in the period after its layer one.
+Each kind of read moves to the new bank at its first read of a crossing after
+the cutoff, which we recognize by the 3-bit sequence number. The first reads
+of a kind trail the act beats of their crossing by a fixed number of cycles.
+The table counts them from the cutoff C, which is phase 9 of the last crossing
+before the swap (``swap_seq - 1``).
 
-The old bank is released by a timer of 59 cycles that counts only the cycles
-of full periods. Added cycles and short periods both delay the act beats that
-start the old crossings' layer two, by at most their own length, so the timer
-holds in them. Without a move the last layer-two bias reads of the cutoff's
-own crossing come at C+45 and C+46, and the release keeps the same distance
-from them after any move, well clear of the six-cycle guard that the swap
-unit's assertions check. When a move leaves ten cycles or more without a full
-period, the deskew's empty beat keeps the old crossings on time and the timer
-simply waits longer than needed. The timer runs the same way whatever the mode and the
-encoder clock do. A kind also moves on a first read that comes while the
+.. list-table:: First reads of the old crossings after the cutoff
+   :header-rows: 1
+
+   * - Kind
+     - First reads
+     - Old crossings
+   * - layer-one weights
+     - ``swap_seq - 1`` at C+11
+     - 1
+   * - layer-one biases
+     - ``swap_seq - 2`` at C+3, ``swap_seq - 1`` at C+13
+     - 1
+   * - layer-two weights
+     - ``swap_seq - 3`` at C+9, ``swap_seq - 2`` at C+19, ``swap_seq - 1``
+       at C+29
+     - 2
+   * - layer-two biases
+     - as the layer-two weights
+     - 2
+
+Each kind takes as old exactly the crossings whose first read comes after the
+first period on the new bank has ended (C+10), which gives the counts in the
+last column. A single window of two would take the
+layer-one reads of the first crossing on the new bank for old ones, and they
+start at C+21, well before the release.
+
+The old bank is released by a timer of 43 cycles that counts only the cycles
+of full periods. Added cycles and short periods both delay the periods that
+carry the old crossings' layer two, by at most their own length, so the timer
+holds in them. Without a move the last reads of the old bank, the layer-two
+bias reads of the cutoff's own crossing, come at C+29 and C+30. The release
+keeps the same distance from them after any move, well clear of the six-cycle
+guard that the swap unit's assertions check. When a move leaves ten cycles or
+more without a full period, the deskew's empty beat keeps the old crossings on
+time and the timer simply waits longer than needed. The timer runs the same
+way whatever the mode and the encoder clock do. A kind also moves on a first read that comes while the
 encoder clock is off, because the sequencer still issues it, so a crossing
 that starts its reads before the clock returns stays on one bank.
 
@@ -311,7 +405,7 @@ Only what must see every cycle stays on the free clock:
 - the schedule of the timing unit (phase, BX, sequence, orbit, commands,
   pulses, swap and events), which advances in every cycle,
 - the formatter. A frame leaves in every period of every mode and a booking
-  waits 64 cycles, so six or seven are pending at any time and a root would
+  waits 50 cycles, so five or six are pending at any time and a root would
   shut only in the first cycles after reset. Its record buffers are read only
   when their record is present, so the bypass read registers rest in encoder
   mode and the encoder's in the bypass modes.
@@ -449,20 +543,20 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
      - the accumulator loads (a product in the pair stage, or the first
        operation of a layer)
    * - encoder
-     - hidden buffer, per beat
-     - 8
+     - hidden buffer, per beat of sixteen values
+     - 2
      - the beat is written
    * - encoder
      - layer-one and layer-two results
      - 2
      - the layer's final sums arrive
    * - requantization
-     - stages (two accumulator delays, live flags and output), all lanes
-     - 6
+     - stages (bias add, two multiply stages, output), all lanes
+     - 4
      - a beat with at least one used lane enters the stage
    * - requantization
      - multiplier operands, partial products and product, per lane
-     - 24
+     - 48
      - the lane's value in the stage is live
    * - trigger
      - square, sum, hold and result stages
@@ -495,8 +589,13 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
      - a frame is being sent, or a lane is still nonzero
    * - total
      -
-     - 2,169
+     - not recounted
      -
+
+The hidden buffer and requantization rows give the counts that one buffer of
+two beats and four stages of sixteen lanes imply. The total and the other rows
+were counted before requantization moved to sixteen lanes, have not been
+counted again since, and leave out the bias read-ahead registers.
 
 As an example, take a crossing in encoder mode in which every energy is at or
 below its pedestal. The calibration stages and the deskew energy words draw no
@@ -506,13 +605,14 @@ step through the crossing, and its layer two still runs on the hidden values
 that the biases give.
 
 Requantization shows why the gates follow the stages rather than the lanes.
-The encoder sends six acc beats back to back in every period, and the biases
-make nearly every sum nonzero, so a gate per lane that covered the whole
-pipeline would be open in every cycle. Instead each of the six stages has
-one gate for all lanes, opened as a beat enters it, so each stage sees six
-edges per period. A value is live when it is nonzero after ReLU and its
-multiplier is nonzero. Only live values go through the three multiply stages,
-and these stages have a second gate per lane below the stage gate. The live
+The encoder sends three acc beats back to back in every period (two of layer
+one and the latent of the crossing before), and the biases make nearly every
+sum nonzero, so a gate per lane that covered the whole pipeline would be open
+in most cycles. Instead each of the four stages has one gate for all lanes,
+opened as a beat enters it, so each stage sees three edges per period. A value
+is live when it is nonzero after ReLU and its multiplier is nonzero. Only live
+values reach the multiplier operands, partial products and product, and these
+registers have a second gate per lane below the stage gate. The live
 flags are loaded as a beat enters a stage and are read only while the stage
 holds a beat, so they are never cleared and keep no gate open.
 
