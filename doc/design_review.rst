@@ -6,7 +6,9 @@ requirements and the plan and worked concrete cases through it. Every fault
 they could show is listed here with the fix that went into the design and the
 test or run that covers it. A second review of the plan added cases R2-1 to
 R2-6, and a review of the clock-gate tree added PG-1 to PG-5. Case SW-1 came
-from a top-level run that failed on the design's own assertions.
+from a top-level run that failed on the design's own assertions. A review of
+the move of layer two into the next period added LT-1 to LT-3. In these cases
+T is phase 9 of the crossing that the case names, and C is the swap cutoff.
 
 .. list-table::
    :header-rows: 1
@@ -118,7 +120,7 @@ from a top-level run that failed on the design's own assertions.
        slots follow a counter that advances with every period, short ones
        included.
      - ``top.moves_1``, ``top.moves_9``, ``top.moves_10``, ``top.moves_25`` and
-       ``top.moves_39`` in 64/16, 48/12 and 32/8 against the model: moves
+       ``top.moves_49`` in 64/16, 48/12 and 32/8 against the model: moves
        earlier by those distances and back, in every mode and output lane
        count. ``unit.control``: the short periods of moves earlier by 1 to 9,
        10, 25, 39, 40, 49 and 50 cycles, cycle by cycle.
@@ -189,11 +191,12 @@ from a top-level run that failed on the design's own assertions.
        crossings move to about C+54, and the fixed release at C+59 falls
        inside the six-cycle guard before it.
      - High
-     - The old bank is released at the 59th cycle after the cutoff that
-       belongs to a full period, so added cycles and short periods both hold
-       it, with one rule for every mode and encoder clock state. Each read
-       class takes only the crossings before the swap that can still start
-       reading it after swap_go as old (one to four).
+     - The old bank is released at a fixed count of cycles after the cutoff
+       that belong to a full period (D, now 43), so added cycles and short
+       periods both hold it, with one rule for every mode and encoder clock
+       state. Each read class takes only the crossings before the swap that
+       can still start reading it after swap_go as old (one or two, see
+       LT-3).
      - ``top.swap_move``: moves with one to nine added cycles after the first
        period on the new bank. ``top.swap_window``: nine added cycles after
        each period in the window, earlier moves with short periods and two
@@ -203,3 +206,34 @@ from a top-level run that failed on the design's own assertions.
        old-bank writes passed in D and D+1. Assertions in ``sae_weight_swap``
        check the release count and the bank of every first read against its
        crossing.
+   * - LT-1
+     - Final layer-one sums of crossing N are ready at T+23, and layer two of
+       N issues at T+29. With two cycles of waiting for the bias word, six
+       requantization stages and eight lanes, hidden values 8 to 15 arrive one
+       cycle late and 24 to 31 two cycles late. Sixteen lanes alone cannot be
+       fed, because outputs l and 8+l share one single-port bias slice.
+     - High
+     - Bias words are read ahead and held per crossing, and requantization has
+       four stages of sixteen lanes and takes hidden values 0 to 15 first, so
+       they are ready at T+27 and 16 to 31 at T+28.
+     - The encoder assertion that layer two of each crossing issues in the next full period or on the empty beat and reads only its own crossing's hidden values. ``make synth``, which fails on negative setup slack, on the new stages. ``top.bitexact``, ``top.bitexact_48_12``, ``top.bitexact_32_8``, ``top.bitexact_64_12``, ``top.bitexact_64_8`` and ``unit.encoder_64_16``, ``unit.encoder_48_12`` and ``unit.encoder_32_8``, bit-exact against the model.
+   * - LT-2
+     - A resync moves the schedule 49 cycles earlier after the full period of
+       crossing P. Short periods and added cycles fill T+1 to T+21, and the
+       next full period starts at T+22, so
+       layer two of P would run at T+50 and its score would be ready only
+       about when P's last frame word leaves, L = 62 cycles after T.
+     - High
+     - The deskew unit sends one empty beat on the ten-cycle grid, on which
+       the pending layer two runs at T+29 and T+30, and the layer-two slot of
+       the next full period stays idle.
+     - ``top.moves_1``, ``top.moves_10``, ``top.moves_25`` and ``top.moves_49``, each also in 48/12 and 32/8: moves earlier by those distances, and the later moves of ``top.moves_1`` and ``top.moves_9``, with the frames and the trigger port compared with the model.
+   * - LT-3
+     - With the bias reads moved ahead and the drain count and windows left as
+       they were, crossing swap_seq+4 can read layer-two biases at C+65 while a
+       nine-cycle move puts the release at C+68, so it reads the old bank.
+     - High
+     - The windows and D are derived again from the new read times: one old
+       crossing for layer-one weights and biases, two for layer-two weights
+       and biases, and D = 43.
+     - ``top.swap_window``, ``top.swap_window_mode`` and ``top.swap_window_clock``, each also in 32/8 (``_32_8``): nine added cycles starting in each period of the drain. The assertions in ``sae_weight_swap`` that check the bank of every first read against its crossing.
