@@ -51,14 +51,14 @@ the mode, the output lane count and the lane enables, and 40 cycles after phase 
 computes the frame from the bank that was active at the period start. The
 calibration registers, ``QOFFSET`` and ``ZS_THR`` are taken at the read-out,
 the thresholds and the prescaler at the computation. The
-frame leaves in the ten cycles ending at phase 9 plus 76. A lowered
+frame leaves in the ten cycles ending at phase 9 plus 62. A lowered
 ``PRESCALE`` can leave the selection count at or above it. The next encoder
 crossing then reads a nonzero count and is not selected, and its count
 step returns the count to 0, which selects the crossing after it.
 
 A short period is not read out and never reaches the encoder, so the
 prescaler and the trigger counters do not see it. Its frame is built when it
-leaves, in the two cycles ending 76 cycles after the period's last cycle, on
+leaves, in the two cycles ending 62 cycles after the period's last cycle, on
 the lane count of the frame just before it. For example, after an earlier
 move by 9 cycles the model sends the full frame of crossing P, then the short
 frames of P+1 and P+2 back to back, then the full frame of P+3 at the
@@ -83,11 +83,11 @@ The weight store is modelled as two arrays of 72-bit words with the Hsiao code
 built from the column rule of the specification. Bank reads decode and write
 back corrections, writes merge into the corrected word, and the staging
 register for full-strobe halves of uncorrectable words is kept as in the
-specification. The old bank drains up to cycle D, the 59th cycle after the
+specification. The old bank drains up to cycle D, the 43rd cycle after the
 cutoff C that belongs to a full period, in every mode and whatever the encoder
 clock does. The model counts the added cycles and short periods of its own
-schedule, so D is C+59 without a move and, for example, C+68 after nine added
-cycles behind C+50. Until D is reached the model reports it as if no further
+schedule, so D is C+43 without a move and, for example, C+52 after nine added
+cycles behind C+40. Until D is reached the model reports it as if no further
 such cycle came. Every crossing takes the bank that was active at the start of its
 period, so the crossings up to the cutoff's own use the old bank. In the
 cutoff cycle itself the three STATUS registers still show the old roles,
@@ -173,7 +173,7 @@ model:
   it. A short frame lasts two cycles and starts in the cycle after the frame
   before it ends.
 * Once the schedule is aligned, the last word of the full frame for BX b
-  leaves exactly 76 cycles after the latest reference lane delivered the CRC
+  leaves exactly 62 cycles after the latest reference lane delivered the CRC
   word of b. Reference lanes are the enabled lanes that have not been
   slipped.
 * Outputs and READY/VALID signals stay low during reset.
@@ -242,8 +242,9 @@ schedule moves and the calibrated energies of every crossing.
 18 unit testbench runs.
 ``make test-full`` last ran on 785a0ea, whose RTL equals that of f8f9593 apart
 from formatting, and passed 127 of its 129 runs. ``top.full_bitexact``
-compared 20,379 frames without a difference, with a latency of 76 cycles on
-all 20,101 full frames. ``top.upset_seed2`` and ``top.upset_seed3`` failed the
+compared 20,379 frames without a difference, with the latency of that RTL,
+76 cycles, on all 20,101 full frames. ``top.upset_seed2`` and
+``top.upset_seed3`` failed the
 upset scenario's own check that the random run-time changes wrote every mode
 and lane count, with no differing output cycle. The scenario now writes
 values it has not yet written first, and on 8537ee8 both runs and
@@ -313,7 +314,7 @@ values it has not yet written first, and on 8537ee8 both runs and
        C-28, C-1 and C, and D and D+1 at the end of draining, then bursts of
        24 writes, one posted per cycle, across the cutoff with the weight
        store queue full. Encoder mode and zero suppression with the encoder
-       clock off, with D = C+59 in both. Then a read-back of both banks
+       clock off, with D = C+43 in both. Then a read-back of both banks
    * - ``weights_mixed``
      - Random reads and partial writes to both banks with back-pressure,
        including the active bank, then a read-back
@@ -340,7 +341,7 @@ values it has not yet written first, and on 8537ee8 both runs and
        while its row partner, hidden value 11, stays at 57, once with every
        other hidden value nonzero and once with most rows zero in both halves
    * - ``moves_<d>`` on 64/16, 48/12 and 32/8
-     - One lane placed d cycles after all others (d = 1, 9, 10, 25, 39). In
+     - One lane placed d cycles after all others (d = 1, 9, 10, 25, 49). In
        every mode and at two, three and four output lanes, the lane is
        disabled and a resync moves the read point d cycles earlier, then it
        is enabled and a resync moves it d cycles later. The same pair follows
@@ -370,30 +371,31 @@ values it has not yet written first, and on 8537ee8 both runs and
        d added cycles right behind it, for d = 1 to 9, and in one more round
        (d = 9) one period later. Every round reads the weight store STATUS
        with pass cycles C, C+1 and D-2 to D+2 and writes the old bank twice,
-       passed in D and D+2 or in D-1 and D+1, where D is C+59 plus the added
+       passed in D and D+2 or in D-1 and D+1, where D is C+43 plus the added
        cycles before it. A round fails when the model's move, its release or
        a pass cycle is not where it was aimed
    * - ``swap_clock_on`` on 64/16 and 32/8
      - A swap taken in zero suppression or top-12 with ``CLK_EN`` bit 2
        clear, and a write that sets the bit passed in C+1, C+5, C+10, C+14,
        C+15 or C+16 (one round each). STATUS reads and old-bank writes are
-       placed as in ``swap_move``, and draining must end at C+59 as in
+       placed as in ``swap_move``, and draining must end at C+43 as in
        encoder mode
    * - ``swap_window`` on 64/16 and 32/8
      - Moves between a cutoff and its release, on two different random
-       images that swap roles in every round: nine added cycles after each
-       period from C+10 to C+60, earlier moves by 25, 9, 10, 39, 1 and 39
-       cycles whose short periods start in C+51, C+41, C+31, C+51, C+51 and
-       C+11, and two resyncs in a row. Each case runs twice, so that an
-       old-bank write is passed in D in one round and in D+1 in the other
+       images that swap roles in every round: nine added cycles starting in
+       each period of the drain, earlier moves whose short periods start
+       inside the drain, and two resyncs in a row. Each case runs twice, so
+       that an old-bank write is passed in D in one round and in D+1 in the
+       other
    * - ``swap_window_mode`` on 64/16 and 32/8
      - MODE writes that start the encoder clock in each cycle from C+1 to
        C+16 (into encoder mode from a bypass mode past the drain) and that
-       stop it there (out of encoder mode 116 cycles earlier), two rounds
-       for each cycle as in ``swap_window``
+       stop it there (out of encoder mode 102 cycles earlier, so that the
+       drain ends there), two rounds for each cycle as in ``swap_window``
    * - ``swap_window_clock`` on 64/16 and 32/8
      - The same with ``CLK_EN`` bit 2, set in encoder mode and cleared in a
-       bypass mode entered in C-90, while the drain still clocks the encoder
+       bypass mode entered late enough that the drain of the mode change
+       still clocks the encoder
 
 In ``registers_modes`` a write whose effect on the frames would depend on
 the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
@@ -436,14 +438,14 @@ model in both cases.
 C+65 around each cutoff, one read at a time in some rounds (pass cycle one
 after the AR handshake) and up to three in flight in the others. Every read
 is compared with the model at its pass cycle. Two of the rounds run with the
-encoder clock off, where draining still ends at C+59.
+encoder clock off, where draining still ends at C+43.
 
 ``swap_bypass`` (64/16 and 32/8, ``swap_cutoff`` with ``+bypass``) covers a
 swap whose first crossings on the new bank are not encoder crossings. Each of
 its 12 rounds resets the links, arms a swap, changes to a bypass mode zero to
 two crossings before the cutoff and returns to encoder mode one to six
-crossings after it. One shadow-bank write is passed in C+59, which must end in
-SLVERR, or in C+60, which must end in OKAY, and every frame is compared with
+crossings after it. One shadow-bank write is passed in D, which must end in
+SLVERR, or in D+1, which must end in OKAY, and every frame is compared with
 the model. An earlier design released the old bank only at the first read of
 an encoder crossing on the new bank, so it answered SLVERR up to C+89 and,
 after four bypass crossings, took the first encoder crossing for an old one
@@ -451,9 +453,10 @@ and computed three frames on the old bank (``mode_phase`` on 64/16 showed it).
 
 The ``swap_window`` runs check the release rule where the schedule or the
 encoder clock changes between C and D. Each round plans its STATUS reads and
-old-bank writes around the release that it expects from its own moves, for
-example D = C+74 for an earlier move by 25 whose four short periods start in
-C+51 and whose seven added cycles follow them, and fails when the model's release differs. Both banks hold random
+old-bank writes around the release that it expects from its own moves, and
+fails when the model's release differs. For example, an earlier move by 25
+whose four short periods start in C+31 and whose seven added cycles follow
+them gives D = C+58. Both banks hold random
 images, so a crossing that takes the wrong bank shows in its frame. Every
 crossing up to the cutoff's own must use the old bank, including one that a
 MODE or ``CLK_EN`` write in C+1 to C+5 turns into an encoder crossing after
@@ -471,9 +474,8 @@ A second alignment cannot move the schedule before the release. A resync
 sent in the window takes effect only at the first full period on the new
 schedule, C+12 or later, and its request reaches the timing unit at least 52
 cycles after that, while the first move has added as many cycles to D as to
-that period. The round with two resyncs therefore moves back to the earlier
-schedule from C+80, 12 cycles after D = C+68, and checks that this move
-leaves D alone.
+that period. The round with two resyncs therefore checks that its second
+move, which comes after D, leaves D alone.
 
 Decoder properties
 ------------------
@@ -703,7 +705,7 @@ lanes keep sending, so the latency reference stays the set of lanes that were
 aligned.
 
 ``top.upset_full`` is also the 100,000-crossing latency run: every frame after
-the alignment is checked against L = 76 while the mode, the lane count, the
+the alignment is checked against L = 62 while the mode, the lane count, the
 lane enables, the patterns and the active bank change.
 
 Datapath upsets
@@ -1282,9 +1284,7 @@ design:
   the count. A fast command other than bank-swap, or a request that is due,
   at the end of the period also blocks the cutoff.
 * A resync or link-reset drops a request that has not been applied yet.
-* The earlier moves are run only as far as 39 cycles. Moves of 40 to 49
-  cycles, which give up to six short periods, are modelled but not
-  exercised.
+* Earlier moves are run end to end only at 1, 9, 10, 25 and 49 cycles.
 * The specification leaves the payload of a crossing undefined when the
   encoder clock started or stopped while it was held. ``swap_window_clock``
   compares the crossings read out while ``CLK_EN`` bit 2 was clear in their
@@ -1314,10 +1314,11 @@ configuration struct, so it would share an error in them, and ``unit.axil``
 checks both against its own table. The top-level lane model computes its CRC
 itself and checks it against the C model's.
 
-Layer two of the crossings before a schedule move has little slack, and a
-stretch of nine added cycles uses almost all of it. The frames are kept by
-empty deskew beats during the gap and by taking an encoder result up to one
-cycle late at the frame read.
+Layer two of the crossing before a schedule move has little slack. Nine added
+cycles delay it by nine cycles, and its frame is kept because the formatter
+takes an encoder result up to one cycle late at the frame read. After a move
+to an earlier schedule, one empty deskew beat runs the pending layer two on
+time.
 
 SECDED corrections, uncorrectable words, the staging register and the
 scrubber cannot be reached through the ports without an upset. Apart from
@@ -1435,7 +1436,7 @@ random configuration with the lanes idle, starts the lanes at BX 3386, loads
 the weights into bank 1 over AXI while the lanes align, and arms the bank swap,
 which takes effect at the orbit wrap shortly after the load. The mode is then
 written, and the window starts 15 crossings later, after the drain time of the
-other mode's clock enable (116 cycles).
+other mode's clock enable (102 cycles, L + 40).
 
 .. list-table::
    :header-rows: 1
@@ -1587,7 +1588,10 @@ passes an edge, and Verilator's toggle coverage, switched on for flops only,
 counts the flop bit toggles of every instance. The run fails when a counter
 is missing, a line cannot be parsed or the window is not exactly one.
 
-The tables below are from ``make activity`` on db05a1e. The work of the
+The tables below are from ``make activity`` on db05a1e. That RTL predates the
+move of layer two into the next period. It had two hidden buffers and six
+requantization stages of eight lanes, which the rows below reflect, and the
+run has not been repeated on the current RTL. The work of the
 array at 5% occupancy is about a fifth of its work at full occupancy,
 because layer two takes the hidden values, which the biases keep as dense as
 at full occupancy. Bias words and requantization beats do not fall at all.
@@ -1730,8 +1734,9 @@ Results
 ~~~~~~~
 
 ``make power`` last ran on the netlist of ``make synth`` on db05a1e, whose
-RTL differs from this state only in an assertion. Every window matched the
-model in every compared cycle of its replay and every pin was annotated. Both
+RTL predates the move of layer two into the next period and the four-stage
+requantization of sixteen lanes. It has not been run on the current RTL.
+Every window matched the model in every compared cycle of its replay and every pin was annotated. Both
 ratios meet their targets. Before this RTL, the gate tree of 9e267c1 gave
 49.5% at 5% occupancy (26.28 mW against 53.12 mW) and 21.9% in zero
 suppression. ``make gate`` last ran on 785a0ea with the netlist of db05a1e
