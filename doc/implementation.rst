@@ -299,7 +299,8 @@ the rest of ``make synth``, the times assume an ideal clock and no wires.
 
 The table in the repository was derived from the netlist of f8f9593, with
 the calibration unit and the deskew buffer among the laid-out units, and has
-281 entries on 15,035 bits of module ports. On that netlist it passes by
+281 entries on 15,035 bits of module ports. It has not been derived again
+since the acc and requantized beats widened to sixteen lanes. On that netlist it passes by
 construction, and derived again from a ``units.rpt`` timed with the table
 itself it comes out unchanged. Every listed port keeps at least
 208.6 ps on each side (the
@@ -332,7 +333,10 @@ Results
 
 The last ``make synth`` ran on f8f9593 in 89 minutes on 8 cores shared with
 a unit layout and test runs. Its netlist is that of db05a1e apart from source
-positions, and the figures below are the same for both. Every netlist check
+positions, and the figures below are the same for both. That RTL predates the
+move of layer two into the next period, with its four requantization stages
+of sixteen lanes, single hidden buffer and bias read-ahead, and ``make synth``
+has not been run on the current RTL. Every netlist check
 passed, setup and hold met at both corners with an ideal clock and no wires,
 and the port budget check, paths straight through a unit included, passes
 with the table derived from this netlist (above).
