@@ -1,8 +1,8 @@
-// Trigger unit. It collects the two layer-two beats of each encoder crossing,
-// squares and sums the latent values into the score and compares it with the
-// high and low thresholds. Passes of the low threshold are prescaled by a
+// Trigger unit. It takes the layer-two beat of each encoder crossing, squares
+// and sums the latent values into the score and compares it with the high and
+// low thresholds. Passes of the low threshold are prescaled by a
 // data-independent selection counter. The result leaves three cycles after the
-// second beat, and two rate counters count the passing crossings.
+// beat, and two rate counters count the passing crossings.
 module sae_trigger
   import sae_pkg::*;
 #(
@@ -36,7 +36,7 @@ module sae_trigger
     output logic                           upset
 );
 
-  localparam int unsigned HALF = 8;  // latent values per beat
+  localparam int unsigned HALF = MAX_LATENT / 2;
   localparam int unsigned SQUARE_W = 2 * ACT_W;
   localparam int unsigned PARTIAL_W = SQUARE_W + 3;
   localparam int unsigned PRESCALE_W = 16;
@@ -48,51 +48,44 @@ module sae_trigger
   typedef logic [PRESCALE_W-1:0] prescale_t;
   typedef logic [ENERGY_W-1:0] zs_t;
   typedef logic [PARTIAL_W-1:0] partial_t;
-  typedef logic [HALF-1:0][ACT_W-1:0] half_t;
+  typedef logic [MAX_LATENT-1:0][ACT_W-1:0] latent_t;
 
-  // Control tags of the pipeline stages
+  // Control tag of the pipeline stages
   typedef struct packed {
     logic valid;
-    logic second;  // beat of latent 8 to 15
     seq_t seq;
   } stage_tag_t;
 
-  typedef struct packed {
-    logic valid;
-    seq_t seq;
-  } result_tag_t;
-
   // Data of the pipeline stages
   typedef struct packed {
-    half_t                         value;
-    logic [HALF-1:0][SQUARE_W-1:0] square;
-    logic                          ded;
+    latent_t                             value;
+    logic [MAX_LATENT-1:0][SQUARE_W-1:0] square;
+    logic                                ded;
   } square_data_t;
 
   typedef struct packed {
-    half_t    value;
-    logic     ded;
-    partial_t partial;
+    latent_t        value;
+    logic           ded;
+    partial_t [1:0] partial;
   } sum_data_t;
 
   typedef struct packed {
-    score_t score;
-    logic   hi;
-    logic   lo_pass;
-    logic   lo;
-    half_t  low_half;
-    half_t  high_half;
-    logic   ded;
+    score_t  score;
+    logic    hi;
+    logic    lo_pass;
+    logic    lo;
+    latent_t value;
+    logic    ded;
   } result_data_t;
 
   // Values at or above the latent count are forced to zero
-  function automatic half_t latent_mask(logic second);
-    half_t mask;
-    for (int l = 0; l < HALF; l++) begin
-      mask[l] = ((second ? HALF : 0) + l < CFG.n_latent) ? '1 : '0;
-    end
+  function automatic latent_t latent_mask();
+    latent_t mask;
+    for (int l = 0; l < MAX_LATENT; l++) mask[l] = (l < CFG.n_latent) ? '1 : '0;
     return mask;
   endfunction
+
+  localparam latent_t LATENT_MASK = latent_mask();
 
   function automatic logic [SQUARE_W-1:0] square_of(logic [ACT_W-1:0] value);
     logic signed [2*ACT_W-1:0] product;
@@ -108,7 +101,7 @@ module sae_trigger
     return merged;
   endfunction
 
-  logic      [9:0] tmr_upset;
+  logic      [8:0] tmr_upset;
   logic            unit_clk;
   logic            cfg_clk;
 
@@ -185,16 +178,11 @@ module sae_trigger
   stage_tag_t   square_tag_next;
   square_data_t square_next;
   square_data_t square_q;
-  half_t        beat_mask;
 
-  assign accept = clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 &&
-                  q_beat.index[1] == 1'b0;
+  assign accept = clk_en && q_beat.valid && q_beat.encode && q_beat.layer2;
 
   assign square_tag_next.valid = accept;
-  assign square_tag_next.second = q_beat.index[0];
   assign square_tag_next.seq = q_beat.seq;
-
-  assign beat_mask = latent_mask(q_beat.index[0]);
 
   sae_tmr_reg #(
       .T    (stage_tag_t),
@@ -209,9 +197,9 @@ module sae_trigger
   );
 
   always_comb begin
-    for (int l = 0; l < HALF; l++) begin
-      square_next.value[l]  = q_beat.value[l] & beat_mask[l];
-      square_next.square[l] = (beat_mask[l] == '0) ? '0 : square_of(q_beat.value[l]);
+    for (int l = 0; l < MAX_LATENT; l++) begin
+      square_next.value[l]  = q_beat.value[l] & LATENT_MASK[l];
+      square_next.square[l] = (LATENT_MASK[l] == '0) ? '0 : square_of(q_beat.value[l]);
     end
     square_next.ded = q_beat.ded;
   end
@@ -231,14 +219,17 @@ module sae_trigger
   // Sum stage
   // ---------------------------------------------------------------------------
 
+  // Two sums of eight squares, so that the stage keeps its adder depth
   stage_tag_t sum_tag;
-  sum_data_t  sum_next;
-  sum_data_t  sum_q;
-  partial_t   square_sum;
+  sum_data_t sum_next;
+  sum_data_t sum_q;
+  partial_t [1:0] square_sum;
 
   always_comb begin
     square_sum = '0;
-    for (int l = 0; l < HALF; l++) square_sum = square_sum + PARTIAL_W'(square_q.square[l]);
+    for (int l = 0; l < MAX_LATENT; l++) begin
+      square_sum[l/HALF] = square_sum[l/HALF] + PARTIAL_W'(square_q.square[l]);
+    end
   end
 
   assign sum_next = '{value: square_q.value, ded: square_q.ded, partial: square_sum};
@@ -266,48 +257,13 @@ module sae_trigger
       .q    (sum_q)
   );
 
-  // First half waits for the second
-  result_tag_t hold_tag;
-  result_tag_t hold_tag_next;
-  sum_data_t   hold_q;
-  logic        hold_load;
-  logic        hold_match;
-
-  assign hold_load           = sum_tag.valid && !sum_tag.second;
-  assign hold_tag_next.valid = hold_load;
-  assign hold_tag_next.seq   = sum_tag.seq;
-  assign hold_match          = hold_tag.valid && hold_tag.seq == sum_tag.seq;
-
-  sae_tmr_reg #(
-      .T    (result_tag_t),
-      .RESET('0)
-  ) u_hold_tag (
-      .clk      (unit_clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (hold_load || (sum_tag.valid && sum_tag.second)),
-      .d        (hold_tag_next),
-      .q        (hold_tag),
-      .upset    (tmr_upset[6])
-  );
-
-  sae_gated_reg #(
-      .T        (sum_data_t),
-      .HAS_RESET(1'b0)
-  ) u_hold (
-      .clk  (unit_clk),
-      .rst_n(rst_n),
-      .en   (clk_en && hold_load),
-      .d    (sum_q),
-      .q    (hold_q)
-  );
-
   // ---------------------------------------------------------------------------
   // Score, thresholds and selection
   // ---------------------------------------------------------------------------
 
   logic         complete;
-  result_tag_t  result_tag;
-  result_tag_t  result_tag_next;
+  stage_tag_t   result_tag;
+  stage_tag_t   result_tag_next;
   score_t       score;
   prescale_t    select_count;
   prescale_t    select_next;
@@ -316,16 +272,14 @@ module sae_trigger
   result_data_t result_next;
   result_data_t result_q;
 
-  assign complete = sum_tag.valid && sum_tag.second;
-
-  // A second beat without its first counts the missing half as zero
-  assign score = SCORE_W'(sum_q.partial) + (hold_match ? SCORE_W'(hold_q.partial) : '0);
+  assign complete = sum_tag.valid;
+  assign score = SCORE_W'(sum_q.partial[0]) + SCORE_W'(sum_q.partial[1]);
 
   assign result_tag_next.valid = complete;
   assign result_tag_next.seq = sum_tag.seq;
 
   sae_tmr_reg #(
-      .T    (result_tag_t),
+      .T    (stage_tag_t),
       .RESET('0)
   ) u_result_tag (
       .clk      (unit_clk),
@@ -333,7 +287,7 @@ module sae_trigger
       .we       (complete || result_tag.valid),
       .d        (result_tag_next),
       .q        (result_tag),
-      .upset    (tmr_upset[7])
+      .upset    (tmr_upset[6])
   );
 
   // Prescale 0 and 1 both keep the counter at 0
@@ -350,16 +304,15 @@ module sae_trigger
       .we       (complete),
       .d        (select_next),
       .q        (select_count),
-      .upset    (tmr_upset[8])
+      .upset    (tmr_upset[7])
   );
 
-  assign result_next.score     = score;
-  assign result_next.hi        = score >= thr_hi;
-  assign result_next.lo_pass   = score >= thr_lo;
-  assign result_next.lo        = score >= thr_lo && selected;
-  assign result_next.low_half  = hold_match ? hold_q.value : '0;
-  assign result_next.high_half = sum_q.value;
-  assign result_next.ded       = sum_q.ded || (hold_match && hold_q.ded);
+  assign result_next.score   = score;
+  assign result_next.hi      = score >= thr_hi;
+  assign result_next.lo_pass = score >= thr_lo;
+  assign result_next.lo      = score >= thr_lo && selected;
+  assign result_next.value   = sum_q.value;
+  assign result_next.ded     = sum_q.ded;
 
   sae_gated_reg #(
       .T        (result_data_t),
@@ -374,7 +327,7 @@ module sae_trigger
 
   assign enc_result.valid  = result_tag.valid;
   assign enc_result.seq    = result_tag.seq;
-  assign enc_result.latent = {result_q.high_half, result_q.low_half};
+  assign enc_result.latent = result_q.value;
   assign enc_result.score  = result_q.score;
   assign enc_result.trig   = {result_q.hi, result_q.lo};
   assign enc_result.ded    = result_q.ded;
@@ -489,7 +442,7 @@ module sae_trigger
       .clear    (cnt_hi_clear),
       .step     (result_tag.valid && result_q.hi),
       .value    (cnt_hi),
-      .upset    (tmr_upset[9])
+      .upset    (tmr_upset[8])
   );
 
   logic cnt_lo_upset;
@@ -540,7 +493,7 @@ module sae_trigger
 
   // Unused fields
   logic unused_bits;
-  assign unused_bits = ^{reg_rd_en, q_beat.first, write_value[CSR_DATA_W-1:SCORE_W]};
+  assign unused_bits = ^{reg_rd_en, q_beat.first, q_beat.index, write_value[CSR_DATA_W-1:SCORE_W]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -549,11 +502,8 @@ module sae_trigger
 `ifndef SYNTHESIS
   a_result_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) enc_result.valid |=> !enc_result.valid);
-  a_halves_paired :
-  assert property (@(posedge clk) disable iff (!rst_n) complete && hold_tag.valid |-> hold_match);
   a_beat_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    clk_en && q_beat.valid && q_beat.encode && q_beat.layer2 |-> q_beat.index < 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !q_beat.index);
   a_select_all :
   assert property (@(posedge clk) disable iff (!rst_n)
     complete && prescale <= 1 |=> select_count == '0);
@@ -563,7 +513,7 @@ module sae_trigger
   assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
   a_tree_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept || complete || hold_load || reg_rd_en || reg_wr_en |-> unit_en);
+    accept || complete || reg_rd_en || reg_wr_en |-> unit_en);
 `endif
 
 endmodule

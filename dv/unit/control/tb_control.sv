@@ -481,7 +481,7 @@ module tb_control
 
       // Trigger beats
       if (q_beat.valid && q_beat.encode && q_beat.layer2 && enables[1]) begin
-        tr.beat(now, int'(q_beat.index), int'(q_beat.seq), q_beat.value, q_beat.ded);
+        tr.beat(now, int'(q_beat.seq), q_beat.value, q_beat.ded);
       end
 
       tm.advance(now, gm.swap_req);
@@ -577,21 +577,15 @@ module tb_control
     align_req = 1'b0;
   endtask
 
-  task automatic send_crossing(int seq, logic [15:0][7:0] latent, bit ded0, bit ded1);
+  task automatic send_crossing(int seq, logic [15:0][7:0] latent, bit ded);
     q_beat        = '0;
     q_beat.valid  = 1'b1;
     q_beat.encode = 1'b1;
     q_beat.layer2 = 1'b1;
     q_beat.first  = 1'b1;
-    q_beat.index  = 2'd0;
     q_beat.seq    = 3'(seq);
-    q_beat.ded    = ded0;
-    q_beat.value  = latent[7:0];
-    @(negedge clk);
-    q_beat.first  = 1'b0;
-    q_beat.index  = 2'd1;
-    q_beat.ded    = ded1;
-    q_beat.value  = latent[15:8];
+    q_beat.ded    = ded;
+    q_beat.value  = latent;
     @(negedge clk);
     q_beat = '0;
   endtask
@@ -1088,9 +1082,9 @@ module tb_control
         write(TRIGGER, ADDR_THR_HI, 32'(score + delta));
         write(TRIGGER, ADDR_THR_LO, 32'(score - delta));
         cycles(2);
-        send_crossing(seq++, latent, $urandom_range(1, 0) == 1, 1'b0);
+        send_crossing(seq++, latent, $urandom_range(1, 0) == 1);
         cycles(2);
-        check(enc_result.valid, "result not three cycles after the second beat");
+        check(enc_result.valid, "result not three cycles after the beat");
         check(enc_result.trig[1] == (score >= score + delta), "high bit at the threshold");
         cycles(4);
       end
@@ -1103,13 +1097,13 @@ module tb_control
     for (int k = 0; k < 16; k++) latent[k] = 8'h80;
     write(TRIGGER, ADDR_THR_HI, 32'h40000);
     cycles(2);
-    send_crossing(seq++, latent, 1'b0, 1'b1);
+    send_crossing(seq++, latent, 1'b1);
     cycles(8);
     latent = '0;
     write(TRIGGER, ADDR_THR_HI, 0);
     write(TRIGGER, ADDR_THR_LO, 0);
     cycles(2);
-    send_crossing(seq++, latent, 1'b0, 1'b0);
+    send_crossing(seq++, latent, 1'b0);
     cycles(8);
 
     // Prescaler with passing and failing data
@@ -1119,22 +1113,26 @@ module tb_control
       write(TRIGGER, ADDR_PRESCALE, prescales[i]);
       cycles(2);
       repeat (24) begin
-        send_crossing(seq++, random_latent(85), 1'b0, 1'b0);
-        cycles($urandom_range(9, 0));
+        send_crossing(seq++, random_latent(85), 1'b0);
+        cycles($urandom_range(9, 1));
       end
       cycles(6);
     end
 
-    // Back-to-back crossings
-    repeat (8) send_crossing(seq++, random_latent(85), 1'b0, 1'b0);
+    // Crossings at the closest spacing that keeps the results apart. The
+    // encoder sends one layer-two beat per period, so the trigger never sees
+    // two beats in adjacent cycles.
+    repeat (8) begin
+      send_crossing(seq++, random_latent(85), 1'b0);
+      cycles(1);
+    end
     cycles(6);
 
     // Bypass beats are ignored
     q_beat        = '0;
     q_beat.valid  = 1'b1;
     q_beat.layer2 = 1'b1;
-    @(negedge clk);
-    q_beat.index  = 2'd1;
+    q_beat.value  = random_latent(50);
     @(negedge clk);
     q_beat = '0;
     cycles(6);
@@ -1143,12 +1141,12 @@ module tb_control
     write(TRIGGER, ADDR_THR_HI, 0);
     write(TRIGGER, ADDR_THR_LO, 0);
     cycles(2);
-    send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+    send_crossing(seq++, random_latent(20), 1'b0);
     cycles(6);
     fork
-      send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+      send_crossing(seq++, random_latent(20), 1'b0);
       begin
-        cycles(3);
+        cycles(2);
         csr_write(TRIGGER, ADDR_CNT_HI, 0, 4'h0, wr_resp);
       end
     join
@@ -1156,16 +1154,16 @@ module tb_control
     check(wr_handshake[TRIGGER] == result_cycle, "CNT_HI clear did not meet the count");
     read_expect(TRIGGER, ADDR_CNT_HI, 0, "CNT_HI after the race");
     fork
-      send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+      send_crossing(seq++, random_latent(20), 1'b0);
       begin
-        cycles(3);
+        cycles(2);
         write(TRIGGER, ADDR_CNT_LO, 32'h1234);
       end
     join
     cycles(4);
     check(wr_handshake[TRIGGER] == result_cycle, "CNT_LO clear did not meet the count");
     read_expect(TRIGGER, ADDR_CNT_LO, 0, "CNT_LO after the race");
-    send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+    send_crossing(seq++, random_latent(20), 1'b0);
     cycles(6);
     read_expect(TRIGGER, ADDR_CNT_HI, 2, "CNT_HI after the race and two counts");
 
@@ -1179,7 +1177,7 @@ module tb_control
     release u_trigger.u_cnt_hi.u_count.copy2;
     tr.cnt_hi = 64'hFFFF_FFFD;
     repeat (4) begin
-      send_crossing(seq++, random_latent(20), 1'b0, 1'b0);
+      send_crossing(seq++, random_latent(20), 1'b0);
       cycles(5);
       csr_read(TRIGGER, ADDR_CNT_HI, count, rd_resp);
     end
@@ -1207,7 +1205,7 @@ module tb_control
     check(!clk_en.trigger, "trigger still clocked after the drain");
 
     // Trigger gated in bypass
-    send_crossing(0, random_latent(50), 1'b0, 1'b0);
+    send_crossing(0, random_latent(50), 1'b0);
     cycles(6);
 
     write(GLOBAL, ADDR_MODE, TOP12_MODE);
@@ -1235,7 +1233,7 @@ module tb_control
       cycles(3);
     end
     write(GLOBAL, ADDR_CLK_EN, 32'h1F);
-    send_crossing(1, random_latent(50), 1'b0, 1'b0);
+    send_crossing(1, random_latent(50), 1'b0);
     cycles(6);
   endtask
 
@@ -1322,9 +1320,8 @@ module tb_control
       write(TRIGGER, ADDR_PRESCALE, $urandom_range(9, 0));
       cycles(3);
       repeat (16) begin
-        send_crossing(seq++, random_latent($urandom_range(127, 1)), $urandom_range(3, 0) == 0,
-                      $urandom_range(3, 0) == 0);
-        cycles($urandom_range(12, 0));
+        send_crossing(seq++, random_latent($urandom_range(127, 1)), $urandom_range(1, 0) == 0);
+        cycles($urandom_range(12, 1));
       end
       cycles(4);
       csr_read(TRIGGER, ADDR_CNT_HI, rd_data, rd_resp);

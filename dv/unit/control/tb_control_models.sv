@@ -10,7 +10,7 @@ package tb_control_models;
   // Schedule and latency
   localparam int unsigned PERIOD    = 10;
   localparam int unsigned ORBIT_LEN = 3564;
-  localparam int unsigned LATENCY   = 76;
+  localparam int unsigned LATENCY   = 62;
 
   // Register map
   localparam int unsigned UPSET_UNITS = 13;
@@ -247,8 +247,6 @@ package tb_control_models;
     int          select_count;
     longint unsigned cnt_hi;
     longint unsigned cnt_lo;
-    logic [7:0][7:0] first_values;
-    bit          first_ded;
     result_t     pending[$];
 
     function new(int unsigned n_latent);
@@ -257,20 +255,15 @@ package tb_control_models;
       select_count = 0; cnt_hi = 0; cnt_lo = 0;
     endfunction
 
-    function void beat(longint now, int index, int seq, logic [7:0][7:0] values, bit ded);
+    // One layer-two beat carries the whole latent vector
+    function void beat(longint now, int seq, logic [15:0][7:0] values, bit ded);
       result_t r;
-      if (index == 0) begin
-        first_values = values;
-        first_ded = ded;
-        return;
-      end
       r.due = now + 3;
       r.seq = seq;
       r.score = 0;
       for (int k = 0; k < 16; k++) begin
         logic [7:0] v;
-        v = (k < 8) ? first_values[k] : values[k - 8];
-        if (k >= int'(n_latent)) v = '0;
+        v = (k < int'(n_latent)) ? values[k] : '0;
         r.latent[k] = v;
         r.score += int'($signed(v)) * int'($signed(v));
       end
@@ -278,7 +271,7 @@ package tb_control_models;
       r.lo_pass = r.score >= thr_lo;
       r.lo = r.lo_pass && select_count == 0;
       select_count = (select_count + 1 >= prescale) ? 0 : select_count + 1;
-      r.ded = ded || first_ded;
+      r.ded = ded;
       pending.push_back(r);
     endfunction
   endclass
