@@ -1,6 +1,7 @@
-// Requantization of eight accumulators per cycle. The bias words are read when
-// an acc beat arrives and meet it two cycles later. Each lane then adds the
-// bias with 24-bit saturation, applies ReLU, multiplies by the 16-bit
+// Requantization of sixteen accumulators per cycle. The encoder reads the bias
+// words ahead of the acc beats, and we keep each word row in a read-ahead
+// register from the cycle its data arrives until the beat that uses it. A beat
+// then adds its bias with 24-bit saturation and ReLU, multiplies by the 16-bit
 // multiplier over two stages and shifts with round half to even into INT8.
 module sae_requant
   import sae_pkg::*;
@@ -12,20 +13,20 @@ module sae_requant
     input  logic          [            2:0]             rst_tmr_n,
     input  logic                                        clk_en,
     input  sae_acc_beat_t                               acc_beat,
-    output sae_bias_rd_t                                bias_rd,
+    input  sae_bias_rd_t                                bias_rd,
     input  logic          [BIAS_SLICES-1:0][DATA_W-1:0] bias_data,
     input  logic                                        bias_ded,
     output sae_q_beat_t                                 q_beat,
     output logic                                        upset
 );
 
-  localparam int unsigned LANES = BIAS_SLICES;
-  localparam int unsigned ACC_W = $bits(acc_beat.acc[0]);
+  localparam int unsigned LANES = BEAT_LANES;
+  localparam int unsigned WORD_ROWS = BIAS_WORDS;
   localparam int unsigned HALF_W = MULT_W / 2;
   localparam int unsigned PART_W = BIAS_W + HALF_W;
   localparam int unsigned PRODUCT_W = BIAS_W + MULT_W;
-  localparam int unsigned STAGES = 6;
-  localparam int unsigned L2_WORD = 4;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned L2_ROW = 4;
 
   localparam logic signed [BIAS_W:0] T_MAX = (BIAS_W + 1)'(2 ** (BIAS_W - 1) - 1);
   localparam logic signed [BIAS_W:0] T_MIN = -(BIAS_W + 1)'(2 ** (BIAS_W - 1));
@@ -33,21 +34,63 @@ module sae_requant
   localparam logic signed [ACT_W-1:0] Q_MIN = ACT_W'(2 ** (ACT_W - 1));
 
   typedef struct packed {
-    logic       valid;
-    logic       encode;
-    logic       first;
-    logic       layer2;
-    logic [1:0] index;
-    seq_t       seq;
+    logic valid;
+    logic encode;
+    logic first;
+    logic layer2;
+    logic index;
+    seq_t seq;
   } rq_tag_t;
 
+  // Bias word without its reserved bits
+  typedef struct packed {
+    logic               relu;
+    logic [SHIFT_W-1:0] shift;
+    logic [MULT_W-1:0]  mult;
+    logic [BIAS_W-1:0]  bias;
+  } rq_word_t;
+
+  typedef rq_word_t [BIAS_SLICES-1:0] rq_row_t;
+  typedef logic [WORD_ROWS-1:0] rq_rows_t;
+
+  typedef struct packed {
+    logic signed [BIAS_W-1:0] t;
+    logic [MULT_W-1:0]        mult;
+    logic [SHIFT_W-1:0]       shift;
+  } rq_operand_t;
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] low;
+    logic signed [PART_W-1:0] high;
+    logic [SHIFT_W-1:0]       shift;
+  } rq_part_t;
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] value;
+    logic [SHIFT_W-1:0]          shift;
+  } rq_product_t;
+
   // Lanes of a beat that carry an output of the build
-  function automatic logic [LANES-1:0] lanes_used(logic valid, logic layer2, logic [1:0] index);
+  function automatic logic [LANES-1:0] lanes_used(logic valid, logic layer2);
     logic [LANES-1:0] lanes;
     for (int l = 0; l < LANES; l++) begin
-      lanes[l] = valid && (!layer2 || 8 * int'(index) + l < int'(CFG.n_latent));
+      lanes[l] = valid && (!layer2 || l < int'(CFG.n_latent));
     end
     return lanes;
+  endfunction
+
+  // Word rows that the beats of a layer and index read
+  function automatic rq_rows_t rows_used(logic layer2, logic index);
+    rq_rows_t rows;
+    rows = '0;
+    if (layer2) begin
+      rows[L2_ROW]   = 1'b1;
+      rows[L2_ROW+1] = CFG.n_latent > BIAS_SLICES;
+    end else begin
+      rows[2*index]   = 1'b1;
+      rows[2*index+1] = 1'b1;
+    end
+    return rows;
   endfunction
 
   // Tags down the pipeline
@@ -59,20 +102,30 @@ module sae_requant
     assign tag_valid[s] = tag[s].valid;
   end
 
+  // Bias reads on their way from the store
+  rq_rows_t [WT_RD_LAT:0] request;
+  logic [WT_RD_LAT-1:0] request_upset;
+  logic [WT_RD_LAT:0] request_valid;
+
+  for (genvar d = 0; d <= WT_RD_LAT; d++) begin : g_request_valid
+    assign request_valid[d] = request[d] != '0;
+  end
+
   // Unit and pipeline clocks
   // The encoder clock enable stays high for the whole of encoder mode, so the
   // root alone would clock every stage gate in every cycle. We add a second
-  // gate under it that opens only while a beat or a weight flag is in the
-  // pipeline.
+  // gate under it that opens only while a beat, a bias read or a weight flag
+  // is in the pipeline.
   logic unit_en;
   logic unit_clk;
   logic pipe_en;
   logic pipe_clk;
   logic ded_change;
+  logic row_ded_change;
 
-  // Every triplicated register of the unit is a tag under the pipeline gate,
-  // so that gate carries the mismatch hold. Its hold flop runs on the unit
-  // clock, which is open whenever the pipeline gate is.
+  // Every triplicated register of the unit sits under the pipeline gate, so
+  // that gate carries the mismatch hold. Its hold flop runs on the unit clock,
+  // which is open whenever the pipeline gate is.
   assign unit_en = clk_en || pipe_en;
 
   sae_clock_gate u_unit_gate (
@@ -84,8 +137,8 @@ module sae_requant
   sae_unit_gate u_pipe_gate (
       .clk   (unit_clk),
       .rst_n (rst_n),
-      .active(|tag_valid || ded_change),
-      .upset (|tag_upset),
+      .active(|tag_valid || |request_valid || ded_change || row_ded_change),
+      .upset (|tag_upset || |request_upset),
       .en    (pipe_en),
       .gclk  (pipe_clk)
   );
@@ -112,34 +165,87 @@ module sae_requant
     );
   end
 
-  // Bias reads
-  logic [LANES-1:0] used[STAGES+1];
-
-  for (genvar s = 0; s <= STAGES; s++) begin : g_used
-    assign used[s] = lanes_used(tag[s].valid, tag[s].layer2, tag[s].index);
+  // Read delay
+  // Only the row that a read fills has to wait for its data. The slices that
+  // a layer-two read leaves out are loaded too, because no lane reads them.
+  for (genvar w = 0; w < WORD_ROWS; w++) begin : g_request_row
+    assign request[0][w] = bias_rd.en != '0 && int'(bias_rd.word) == w;
   end
 
-  always_comb begin
-    bias_rd = '0;
-    if (acc_beat.valid) begin
-      bias_rd.en = used[0];
-      bias_rd.word = acc_beat.layer2 ? 3'(L2_WORD + int'(acc_beat.index)) : {1'b0, acc_beat.index};
-      bias_rd.first = acc_beat.first;
-      bias_rd.layer2 = acc_beat.layer2;
-      bias_rd.seq = acc_beat.seq;
-    end
+  for (genvar d = 0; d < WT_RD_LAT; d++) begin : g_request
+    sae_tmr_reg #(
+        .T(rq_rows_t)
+    ) u_request (
+        .clk      (pipe_clk),
+        .rst_tmr_n(rst_tmr_n),
+        .we       (request_valid[d] || request_valid[d+1]),
+        .d        (request[d]),
+        .q        (request[d+1]),
+        .upset    (request_upset[d])
+    );
   end
 
-  // Weight flags
+  // Read-ahead rows
+  rq_rows_t row_en;
+  rq_row_t  row_d;
+  rq_row_t  row_q  [WORD_ROWS];
+
+  assign row_en = clk_en ? request[WT_RD_LAT] : '0;
+
+  for (genvar l = 0; l < BIAS_SLICES; l++) begin : g_row_slice
+    sae_bias_word_t word;
+    logic           unused_reserved;
+
+    assign word = sae_bias_word_t'(bias_data[l]);
+    assign row_d[l] = '{relu: word.relu, shift: word.shift, mult: word.mult, bias: word.bias};
+    assign unused_reserved = ^word.reserved;
+  end
+
+  for (genvar w = 0; w < WORD_ROWS; w++) begin : g_row
+    sae_gated_reg #(
+        .T        (rq_row_t),
+        .HAS_RESET(1'b0)
+    ) u_row (
+        .clk  (pipe_clk),
+        .rst_n(rst_n),
+        .en   (row_en[w]),
+        .d    (row_d),
+        .q    (row_q[w])
+    );
+  end
+
+  // Weight flags of the rows
+  rq_rows_t row_ded_d;
+  rq_rows_t row_ded_q;
+
+  for (genvar w = 0; w < WORD_ROWS; w++) begin : g_row_ded
+    assign row_ded_d[w] = row_en[w] ? bias_ded : row_ded_q[w];
+  end
+
+  assign row_ded_change = row_ded_d != row_ded_q;
+
+  sae_gated_reg #(
+      .T(rq_rows_t)
+  ) u_row_ded (
+      .clk  (pipe_clk),
+      .rst_n(rst_n),
+      .en   (row_ded_change),
+      .d    (row_ded_d),
+      .q    (row_ded_q)
+  );
+
+  // Weight flags of the beats
   // The flags load only when one of them changes, so that a crossing without
   // weight errors leaves them unclocked.
-  logic [STAGES:1] ded_d;
-  logic [STAGES:1] ded_q;
+  logic     [STAGES:1] ded_d;
+  logic     [STAGES:1] ded_q;
+  rq_rows_t            beat_rows;
+
+  assign beat_rows = rows_used(acc_beat.layer2, acc_beat.index);
 
   always_comb begin
     ded_d    = ded_q << 1;
-    ded_d[1] = acc_beat.valid && acc_beat.ded;
-    ded_d[3] = ded_q[2] || (tag[2].valid && bias_ded);
+    ded_d[1] = acc_beat.valid && (acc_beat.ded || (row_ded_q & beat_rows) != '0);
   end
 
   assign ded_change = ded_d != ded_q;
@@ -159,8 +265,13 @@ module sae_requant
   // a stage sees one edge per beat instead of the whole pipeline's span.
   // The multiply stages add a gate per lane below that, because a value that
   // ReLU or a zero multiplier clears skips them.
-  logic [STAGES:1] stage_en;
-  logic [STAGES:1] stage_clk;
+  logic [LANES-1:0] used      [STAGES+1];
+  logic [ STAGES:1] stage_en;
+  logic [ STAGES:1] stage_clk;
+
+  for (genvar s = 0; s <= STAGES; s++) begin : g_used
+    assign used[s] = lanes_used(tag[s].valid, tag[s].layer2);
+  end
 
   for (genvar s = 1; s <= STAGES; s++) begin : g_stage
     assign stage_en[s] = clk_en && |used[s-1];
@@ -175,48 +286,38 @@ module sae_requant
   // Live flags
   // A flag is only meaningful while its stage holds a beat, so it is loaded as
   // the beat enters and left alone afterwards.
-  logic [LANES-1:0] live;
-  logic [LANES-1:0] live3_q;
-  logic [LANES-1:0] live4_q;
-  logic [LANES-1:0] live5_q;
+  logic [LANES-1:0] live[STAGES];
 
-  always_ff @(posedge stage_clk[3] or negedge rst_n) begin
-    if (!rst_n) live3_q <= '0;
-    else if (stage_en[3]) live3_q <= live;
-  end
+  for (genvar s = 1; s < STAGES; s++) begin : g_live
+    logic [LANES-1:0] live_q;
 
-  always_ff @(posedge stage_clk[4] or negedge rst_n) begin
-    if (!rst_n) live4_q <= '0;
-    else if (stage_en[4]) live4_q <= live3_q;
-  end
+    always_ff @(posedge stage_clk[s] or negedge rst_n) begin
+      if (!rst_n) live_q <= '0;
+      else if (stage_en[s]) live_q <= live[s-1];
+    end
 
-  always_ff @(posedge stage_clk[5] or negedge rst_n) begin
-    if (!rst_n) live5_q <= '0;
-    else if (stage_en[5]) live5_q <= live4_q;
+    assign live[s] = live_q;
   end
 
   // Lanes
-  logic [LANES-1:0][ACT_W-1:0] lane_value;
+  logic [LANES-1:0][ACT_W-1:0] out_d;
+  logic [LANES-1:0][ACT_W-1:0] out_q;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    sae_bias_word_t word;
+    localparam int unsigned SLICE = l % BIAS_SLICES;
+    localparam int unsigned HALF = l / BIAS_SLICES;
 
-    assign word = sae_bias_word_t'(bias_data[l]);
+    // Word of the beat's own crossing
+    rq_word_t word;
 
-    logic unused_reserved;
-
-    assign unused_reserved = ^word.reserved;
-
-    // Wait for the bias word
-    logic [ACC_W-1:0] acc1_q;
-    logic [ACC_W-1:0] acc2_q;
-
-    always_ff @(posedge stage_clk[1]) begin
-      if (stage_en[1] && used[0][l]) acc1_q <= acc_beat.acc[l];
-    end
-
-    always_ff @(posedge stage_clk[2]) begin
-      if (stage_en[2] && used[1][l]) acc2_q <= acc1_q;
+    if (l < CFG.n_latent) begin : g_latent
+      always_comb begin
+        if (tag[0].layer2) word = row_q[L2_ROW+HALF][SLICE];
+        else if (tag[0].index) word = row_q[2+HALF][SLICE];
+        else word = row_q[HALF][SLICE];
+      end
+    end else begin : g_hidden
+      assign word = tag[0].index ? row_q[2+HALF][SLICE] : row_q[HALF][SLICE];
     end
 
     // Bias, saturation and ReLU
@@ -224,77 +325,70 @@ module sae_requant
     logic signed [BIAS_W-1:0] clipped;
     logic signed [BIAS_W-1:0] rectified;
 
-    assign biased = (BIAS_W + 1)'($signed(acc2_q)) + (BIAS_W + 1)'($signed(word.bias));
+    assign biased = (BIAS_W + 1)'($signed(acc_beat.acc[l])) + (BIAS_W + 1)'($signed(word.bias));
     assign clipped   = (biased > T_MAX) ? BIAS_W'(T_MAX)
                      : (biased < T_MIN) ? BIAS_W'(T_MIN) : BIAS_W'(biased);
     assign rectified = (word.relu && clipped < 0) ? '0 : clipped;
-    assign live[l] = used[2][l] && rectified != '0 && word.mult != '0;
+    assign live[0][l] = used[0][l] && rectified != '0 && word.mult != '0;
 
     // Multiplier operands
-    logic                      operand_en;
-    logic                      operand_clk;
-    logic signed [ BIAS_W-1:0] t_q;
-    logic        [ MULT_W-1:0] mult_q;
-    logic        [SHIFT_W-1:0] shift3_q;
+    logic        operand_en;
+    rq_operand_t operand_d;
+    rq_operand_t operand_q;
 
-    assign operand_en = clk_en && live[l];
+    assign operand_en = clk_en && live[0][l];
+    assign operand_d  = '{t: rectified, mult: word.mult, shift: word.shift};
 
-    sae_clock_gate u_operand_gate (
-        .clk (stage_clk[3]),
-        .en  (operand_en),
-        .gclk(operand_clk)
+    sae_gated_reg #(
+        .T        (rq_operand_t),
+        .HAS_RESET(1'b0)
+    ) u_operand (
+        .clk  (stage_clk[1]),
+        .rst_n(rst_n),
+        .en   (operand_en),
+        .d    (operand_d),
+        .q    (operand_q)
     );
-
-    always_ff @(posedge operand_clk) begin
-      if (operand_en) begin
-        t_q      <= rectified;
-        mult_q   <= word.mult;
-        shift3_q <= word.shift;
-      end
-    end
 
     // Multiply, two partial products then their sum
-    logic                      part_en;
-    logic                      part_clk;
-    logic signed [ PART_W-1:0] part_low_q;
-    logic signed [ PART_W-1:0] part_high_q;
-    logic        [SHIFT_W-1:0] shift4_q;
+    logic     part_en;
+    rq_part_t part_d;
+    rq_part_t part_q;
 
-    assign part_en = stage_en[4] && live3_q[l];
+    assign part_en = stage_en[2] && live[1][l];
+    assign part_d.low = PART_W'(operand_q.t) * $signed({1'b0, operand_q.mult[HALF_W-1:0]});
+    assign part_d.high = PART_W'(operand_q.t) * $signed({1'b0, operand_q.mult[MULT_W-1:HALF_W]});
+    assign part_d.shift = operand_q.shift;
 
-    sae_clock_gate u_part_gate (
-        .clk (stage_clk[4]),
-        .en  (part_en),
-        .gclk(part_clk)
+    sae_gated_reg #(
+        .T        (rq_part_t),
+        .HAS_RESET(1'b0)
+    ) u_part (
+        .clk  (stage_clk[2]),
+        .rst_n(rst_n),
+        .en   (part_en),
+        .d    (part_d),
+        .q    (part_q)
     );
 
-    always_ff @(posedge part_clk) begin
-      if (part_en) begin
-        part_low_q  <= PART_W'(t_q) * $signed({1'b0, mult_q[HALF_W-1:0]});
-        part_high_q <= PART_W'(t_q) * $signed({1'b0, mult_q[MULT_W-1:HALF_W]});
-        shift4_q    <= shift3_q;
-      end
-    end
+    logic        product_en;
+    rq_product_t product_d;
+    rq_product_t product_q;
 
-    logic                        product_en;
-    logic                        product_clk;
-    logic signed [PRODUCT_W-1:0] product_q;
-    logic        [  SHIFT_W-1:0] shift5_q;
+    assign product_en = stage_en[3] && live[2][l];
+    assign product_d.value = PRODUCT_W'(part_q.low) + (PRODUCT_W'(part_q.high) <<< HALF_W);
+    assign product_d.shift = part_q.shift;
 
-    assign product_en = stage_en[5] && live4_q[l];
-
-    sae_clock_gate u_product_gate (
-        .clk (stage_clk[5]),
-        .en  (product_en),
-        .gclk(product_clk)
+    sae_gated_reg #(
+        .T        (rq_product_t),
+        .HAS_RESET(1'b0)
+    ) u_product (
+        .clk  (stage_clk[3]),
+        .rst_n(rst_n),
+        .en   (product_en),
+        .d    (product_d),
+        .q    (product_q)
     );
-
-    always_ff @(posedge product_clk) begin
-      if (product_en) begin
-        product_q <= PRODUCT_W'(part_low_q) + (PRODUCT_W'(part_high_q) <<< HALF_W);
-        shift5_q  <= shift4_q;
-      end
-    end
 
     // Shift with round half to even, then INT8 saturation
     logic        [PRODUCT_W-1:0] below;
@@ -305,10 +399,10 @@ module sae_requant
     logic                        in_range;
     logic signed [    ACT_W-1:0] rounded;
 
-    assign below = ~({PRODUCT_W{1'b1}} << shift5_q);
-    assign floor_value = product_q >>> shift5_q;
-    assign guard = |(product_q & (below ^ (below >> 1)));
-    assign sticky = |(product_q & (below >> 1));
+    assign below = ~({PRODUCT_W{1'b1}} << product_q.shift);
+    assign floor_value = product_q.value >>> product_q.shift;
+    assign guard = |(product_q.value & (below ^ (below >> 1)));
+    assign sticky = |(product_q.value & (below >> 1));
     assign round_up = guard && (sticky || floor_value[0]);
     assign in_range    = floor_value[PRODUCT_W-1:ACT_W-1] == '0
                       || floor_value[PRODUCT_W-1:ACT_W-1] == '1;
@@ -319,13 +413,12 @@ module sae_requant
       else rounded = floor_value[ACT_W-1:0] + ACT_W'(round_up);
     end
 
-    logic [ACT_W-1:0] out_q;
+    assign out_d[l] = live[STAGES-1][l] ? rounded : '0;
+  end
 
-    always_ff @(posedge stage_clk[6]) begin
-      if (stage_en[6] && used[5][l]) out_q <= live5_q[l] ? rounded : '0;
-    end
-
-    assign lane_value[l] = out_q;
+  // Output values
+  always_ff @(posedge stage_clk[STAGES]) begin
+    if (stage_en[STAGES]) out_q <= out_d;
   end
 
   // Output beat
@@ -339,21 +432,64 @@ module sae_requant
     q_beat.seq    = tag[STAGES].seq;
     q_beat.ded    = tag[STAGES].valid && ded_q[STAGES];
     for (int l = 0; l < LANES; l++) begin
-      if (used[STAGES][l]) q_beat.value[l] = lane_value[l];
+      if (used[STAGES][l]) q_beat.value[l] = out_q[l];
     end
   end
 
-  assign upset = |tag_upset;
+  assign upset = |tag_upset || |request_upset;
+
+  logic unused_request;
+  assign unused_request = ^{bias_rd.first, bias_rd.layer2, bias_rd.seq};
 
 `ifndef SYNTHESIS
+  // Crossing and layer of the words in each row
+  typedef struct packed {
+    logic loaded;
+    logic layer2;
+    seq_t seq;
+  } rq_owner_t;
+
+  rq_owner_t [  WT_RD_LAT:0] owner_request;
+  rq_owner_t [WORD_ROWS-1:0] owner;
+
+  assign owner_request[0] = '{loaded: 1'b1, layer2: bias_rd.layer2, seq: bias_rd.seq};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_request[WT_RD_LAT:1] <= '0;
+      owner <= '0;
+    end else begin
+      owner_request[WT_RD_LAT:1] <= owner_request[WT_RD_LAT-1:0];
+      for (int w = 0; w < WORD_ROWS; w++) begin
+        if (row_en[w]) owner[w] <= owner_request[WT_RD_LAT];
+      end
+    end
+  end
+
+  // A beat reads only words loaded for its own crossing and layer
+  for (genvar w = 0; w < WORD_ROWS; w++) begin : g_owner_check
+    a_own_words :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clk_en && acc_beat.valid && beat_rows[w] |->
+        owner[w].loaded && owner[w].seq == acc_beat.seq && owner[w].layer2 == acc_beat.layer2);
+  end
+
   a_bias_ded :
-  assert property (@(posedge clk) disable iff (!rst_n) bias_ded |-> tag[2].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) bias_ded |-> request_valid[WT_RD_LAT]);
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_beat.valid |-> ##STAGES q_beat.valid);
 
   a_tree_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_en |-> unit_en);
 
   a_tree_ded :
-  assert property (@(posedge clk) disable iff (!rst_n) u_ded.en |-> pipe_en);
+  assert property (@(posedge clk) disable iff (!rst_n) u_ded.en || u_row_ded.en |-> pipe_en);
+
+  for (genvar w = 0; w < WORD_ROWS; w++) begin : g_row_check
+    a_tree_row :
+    assert property (@(posedge clk) disable iff (!rst_n) row_en[w] |-> pipe_en);
+  end
 
   for (genvar s = 1; s <= STAGES; s++) begin : g_stage_check
     a_tree_stage :
@@ -362,13 +498,13 @@ module sae_requant
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     a_tree_operand :
-    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].operand_en |-> stage_en[3]);
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].operand_en |-> stage_en[1]);
 
     a_tree_part :
-    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].part_en |-> stage_en[4]);
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].part_en |-> stage_en[2]);
 
     a_tree_product :
-    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].product_en |-> stage_en[5]);
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[l].product_en |-> stage_en[3]);
   end
 `endif
 
