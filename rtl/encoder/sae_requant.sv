@@ -121,7 +121,6 @@ module sae_requant
   logic pipe_en;
   logic pipe_clk;
   logic ded_change;
-  logic row_ded_change;
 
   // Every triplicated register of the unit sits under the pipeline gate, so
   // that gate carries the mismatch hold. Its hold flop runs on the unit clock,
@@ -137,7 +136,7 @@ module sae_requant
   sae_unit_gate u_pipe_gate (
       .clk   (unit_clk),
       .rst_n (rst_n),
-      .active(|tag_valid || |request_valid || ded_change || row_ded_change),
+      .active(|tag_valid || |request_valid || ded_change),
       .upset (|tag_upset || |request_upset),
       .en    (pipe_en),
       .gclk  (pipe_clk)
@@ -215,8 +214,11 @@ module sae_requant
   end
 
   // Weight flags of the rows
+  // A row's flag changes only as its data arrives, so the pending read keeps
+  // the pipeline gate open for it.
   rq_rows_t row_ded_d;
   rq_rows_t row_ded_q;
+  logic     row_ded_change;
 
   for (genvar w = 0; w < WORD_ROWS; w++) begin : g_row_ded
     assign row_ded_d[w] = row_en[w] ? bias_ded : row_ded_q[w];
