@@ -367,25 +367,25 @@ package sae_pkg;
 
   // Accumulators of sixteen outputs, from the array to requantization
   typedef struct packed {
-    logic             valid;
-    logic             encode;
-    logic             first;
-    logic             layer2;
-    logic             index;   // layer one: outputs 0 to 15 or 16 to 31
-    seq_t             seq;
-    logic             ded;     // an uncorrectable weight word was read
+    logic                        valid;
+    logic                        encode;
+    logic                        first;
+    logic                        layer2;
+    logic                        index;   // layer one: outputs 0 to 15 or 16 to 31
+    seq_t                        seq;
+    logic                        ded;     // an uncorrectable weight word was read
     logic [BEAT_LANES-1:0][23:0] acc;
   } sae_acc_beat_t;
 
   // Requantized outputs: hidden values (layer one) or latent values (layer two)
   typedef struct packed {
-    logic                  valid;
-    logic                  encode;
-    logic                  first;
-    logic                  layer2;
-    logic                  index;
-    seq_t                  seq;
-    logic                  ded;
+    logic                             valid;
+    logic                             encode;
+    logic                             first;
+    logic                             layer2;
+    logic                             index;
+    seq_t                             seq;
+    logic                             ded;
     logic [BEAT_LANES-1:0][ACT_W-1:0] value;
   } sae_q_beat_t;
 
