@@ -178,20 +178,14 @@ module sae_weight_array_port
     logic              wt_active;    // any weight slice read
     logic              bias_active;
     logic [SLICES-1:0] used;         // the operand asked for it
-    logic              wt_bank;
-    logic              bias_bank;
-    word_t             wt_word;
-    bias_word_t        bias_word;
+    sae_read_place_t   place;
   } read_state_t;
 
   typedef struct packed {
     logic              active;
     logic [SLICES-1:0] read;
     logic [SLICES-1:0] used;
-    logic              wt_bank;
-    logic              bias_bank;
-    word_t             wt_word;
-    bias_word_t        bias_word;
+    sae_read_place_t   place;
   } read_tag_t;
 
   read_state_t              read_state;
@@ -208,12 +202,12 @@ module sae_weight_array_port
     read_state_next.bias_active = bias_read != '0;
     read_state_next.used        = {bias_read & bias_rd.en, wt_read & wt_rd.en};
     if (wt_read != '0) begin
-      read_state_next.wt_bank = wt_bank;
-      read_state_next.wt_word = wt_rd.word;
+      read_state_next.place.wt_bank = wt_bank;
+      read_state_next.place.wt_word = wt_rd.word;
     end
     if (bias_read != '0) begin
-      read_state_next.bias_bank = bias_bank;
-      read_state_next.bias_word = bias_rd.word;
+      read_state_next.place.bias_bank = bias_bank;
+      read_state_next.place.bias_word = bias_rd.word;
     end
   end
 
@@ -247,10 +241,7 @@ module sae_weight_array_port
           active: read_state.wt_active || read_state.bias_active,
           read: read_state.used | forced,
           used: read_state.used,
-          wt_bank: read_state.wt_bank,
-          bias_bank: read_state.bias_bank,
-          wt_word: read_state.wt_word,
-          bias_word: read_state.bias_word
+          place: read_state.place
       };
 
   // ---------------------------------------------------------------------------
@@ -264,7 +255,7 @@ module sae_weight_array_port
   for (genvar s = 0; s < SLICES; s++) begin : g_decode
     logic bank;
 
-    assign bank = (s < WT_SLICES) ? read_tag.wt_bank : read_tag.bias_bank;
+    assign bank = (s < WT_SLICES) ? read_tag.place.wt_bank : read_tag.place.bias_bank;
 
     sae_secded_dec u_dec (
         .code      (rd_data[bank][s]),
@@ -312,10 +303,7 @@ module sae_weight_array_port
     logic [SLICES-1:0] uncorrectable;
     logic              wt_ded;
     logic              bias_ded;
-    logic              wt_bank;
-    logic              bias_bank;
-    word_t             wt_word;
-    bias_word_t        bias_word;
+    sae_read_place_t   place;
   } result_tag_t;
 
   result_tag_t              result_tag;
@@ -328,31 +316,28 @@ module sae_weight_array_port
 
   typedef struct packed {
     logic [SLICES-1:0] single;
-    logic              wt_bank;
-    logic              bias_bank;
-    word_t             wt_word;
-    bias_word_t        bias_word;
+    sae_read_place_t   place;
   } written_tag_t;
 
   written_tag_t written_tag;
   written_tag_t written_tag_next;
   logic         written_tag_upset;
 
-  always_comb begin
-    for (int s = 0; s < SLICES; s++) begin
-      if (s < WT_SLICES) begin
-        repeat_read[s] = (result_tag.single[s] && result_tag.wt_bank == read_tag.wt_bank &&
-                          result_tag.wt_word == read_tag.wt_word) ||
-                         (written_tag.single[s] && written_tag.wt_bank == read_tag.wt_bank &&
-                          written_tag.wt_word == read_tag.wt_word);
-      end else begin
-        repeat_read[s] = (result_tag.single[s] && result_tag.bias_bank == read_tag.bias_bank &&
-                          result_tag.bias_word == read_tag.bias_word) ||
-                         (written_tag.single[s] && written_tag.bias_bank == read_tag.bias_bank &&
-                          written_tag.bias_word == read_tag.bias_word);
-      end
-    end
-  end
+  // Slices whose word of an older tag is the word read now
+  function automatic logic [SLICES-1:0] same_word(sae_read_place_t older, sae_read_place_t now);
+    logic wt_same;
+    logic bias_same;
+    wt_same   = {older.wt_bank, older.wt_word} == {now.wt_bank, now.wt_word};
+    bias_same = {older.bias_bank, older.bias_word} == {now.bias_bank, now.bias_word};
+    return {{BIAS_SLICES{bias_same}}, {WT_SLICES{wt_same}}};
+  endfunction
+
+  logic [SLICES-1:0] result_same;
+  logic [SLICES-1:0] written_same;
+
+  assign result_same  = same_word(result_tag.place, read_tag.place);
+  assign written_same = same_word(written_tag.place, read_tag.place);
+  assign repeat_read  = (result_tag.single & result_same) | (written_tag.single & written_same);
 
   // Write-back codewords, clocked only for a new single error
   logic [SLICES-1:0] wb_load;
@@ -375,13 +360,7 @@ module sae_weight_array_port
     );
   end
 
-  assign written_tag_next = '{
-          single: result_tag.single,
-          wt_bank: result_tag.wt_bank,
-          bias_bank: result_tag.bias_bank,
-          wt_word: result_tag.wt_word,
-          bias_word: result_tag.bias_word
-      };
+  assign written_tag_next = '{single: result_tag.single, place: result_tag.place};
 
   sae_tmr_reg #(
       .T    (written_tag_t),
@@ -400,10 +379,7 @@ module sae_weight_array_port
     result_tag_next.uncorrectable = read_tag.read & err_double;
     result_tag_next.wt_ded = |(read_tag.used[WT_SLICES-1:0] & err_double[WT_SLICES-1:0]);
     result_tag_next.bias_ded  = |(read_tag.used[SLICES-1:WT_SLICES] & err_double[SLICES-1:WT_SLICES]);
-    result_tag_next.wt_bank = read_tag.wt_bank;
-    result_tag_next.bias_bank = read_tag.bias_bank;
-    result_tag_next.wt_word = read_tag.wt_word;
-    result_tag_next.bias_word = read_tag.bias_word;
+    result_tag_next.place = read_tag.place;
   end
 
   sae_tmr_reg #(
@@ -423,13 +399,13 @@ module sae_weight_array_port
 
   for (genvar b = 0; b < BANKS; b++) begin : g_wb_en
     assign wb_en[b] = {
-      (result_tag.bias_bank == 1'(b)) ? result_tag.single[SLICES-1:WT_SLICES] : '0,
-      (result_tag.wt_bank == 1'(b)) ? result_tag.single[WT_SLICES-1:0] : '0
+      (result_tag.place.bias_bank == 1'(b)) ? result_tag.single[SLICES-1:WT_SLICES] : '0,
+      (result_tag.place.wt_bank == 1'(b)) ? result_tag.single[WT_SLICES-1:0] : '0
     };
   end
 
-  assign wb_wt_word   = result_tag.wt_word;
-  assign wb_bias_word = result_tag.bias_word;
+  assign wb_wt_word   = result_tag.place.wt_word;
+  assign wb_bias_word = result_tag.place.bias_word;
 
   // ---------------------------------------------------------------------------
   // Event counts
@@ -452,10 +428,10 @@ module sae_weight_array_port
     wt_double   = INC_W'($countones(result_tag.uncorrectable[WT_SLICES-1:0]));
     bias_double = INC_W'($countones(result_tag.uncorrectable[SLICES-1:WT_SLICES]));
     for (int b = 0; b < BANKS; b++) begin
-      corr_next[b] = ((result_tag.wt_bank == 1'(b)) ? wt_corr : '0) +
-                     ((result_tag.bias_bank == 1'(b)) ? bias_corr : '0);
-      ded_next[b]  = ((result_tag.wt_bank == 1'(b)) ? wt_double : '0) +
-                     ((result_tag.bias_bank == 1'(b)) ? bias_double : '0);
+      corr_next[b] = ((result_tag.place.wt_bank == 1'(b)) ? wt_corr : '0) +
+                     ((result_tag.place.bias_bank == 1'(b)) ? bias_corr : '0);
+      ded_next[b]  = ((result_tag.place.wt_bank == 1'(b)) ? wt_double : '0) +
+                     ((result_tag.place.bias_bank == 1'(b)) ? bias_double : '0);
     end
   end
 
@@ -498,22 +474,8 @@ module sae_weight_array_port
   } != {
     result_tag.single, result_tag.uncorrectable, result_tag.wt_ded, result_tag.bias_ded
   };
-  assign result_place_new = {
-    result_tag_next.wt_bank,
-    result_tag_next.bias_bank,
-    result_tag_next.wt_word,
-    result_tag_next.bias_word
-  } != {
-    result_tag.wt_bank, result_tag.bias_bank, result_tag.wt_word, result_tag.bias_word
-  };
-  assign written_place_new = {
-    written_tag_next.wt_bank,
-    written_tag_next.bias_bank,
-    written_tag_next.wt_word,
-    written_tag_next.bias_word
-  } != {
-    written_tag.wt_bank, written_tag.bias_bank, written_tag.wt_word, written_tag.bias_word
-  };
+  assign result_place_new = result_tag_next.place != result_tag.place;
+  assign written_place_new = written_tag_next.place != written_tag.place;
 
   assign refresh_we = refresh_next != refresh;
   assign read_tag_we = read_state_next != read_state;
@@ -534,7 +496,10 @@ module sae_weight_array_port
   } trail_t;
 
   trail_t trail;
+  logic   trail_we;
   logic   trail_upset;
+
+  assign trail_we = read_tag.active || trail != '0;
 
   sae_tmr_reg #(
       .T    (trail_t),
@@ -542,7 +507,7 @@ module sae_weight_array_port
   ) u_trail (
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (read_tag.active || trail != '0),
+      .we       (trail_we),
       .d        ('{result: read_tag.active, written: trail.result}),
       .q        (trail),
       .upset    (trail_upset)
@@ -554,14 +519,19 @@ module sae_weight_array_port
                  written_tag_upset || corr_upset || ded_upset || trail_upset;
 
 `ifndef SYNTHESIS
+  // Every register load of the port, which the store's gate checks take as well
+  logic register_writes;
+
+  assign register_writes = refresh_we || read_tag_we || forced_we || result_tag_we ||
+                           written_tag_we || corr_we || ded_we || trail_we ||
+                           read_tag.used != '0 || wb_load != '0;
+
   a_wb_single_bank :
   assert property (@(posedge clk) disable iff (!rst_n) (wb_en[0] & wb_en[1]) == '0);
   a_no_read_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !array_on |-> rd_en == '0);
   a_busy_covers_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (read_tag_we || forced_we || result_tag_we || written_tag_we || corr_we || ded_we ||
-     read_tag.used != '0 || wb_load != '0) |-> busy || array_on);
+  assert property (@(posedge clk) disable iff (!rst_n) register_writes |-> busy || array_on);
 
   a_refresh_needs_array :
   assert property (@(posedge clk) disable iff (!rst_n) refresh_we |-> array_on);

@@ -212,24 +212,22 @@ module sae_weight_maintenance
     sae_word_addr_t addr;
   } history_t;
 
-  history_t             history;
-  history_t             history_next;
-  logic                 history_we;
-  logic                 history_upset;
-  codeword_t            history_code;
+  history_t       history;
+  history_t       history_next;
+  logic           history_we;
+  logic           history_upset;
+  codeword_t      history_code;
 
-  // Stage registers. A stage clears only its valid bit after an operation and
-  // loads the payload only when it differs from the one it holds. The payload
-  // compare of the issue is made per requester, so that the late grant only
-  // picks a result.
-  logic                 read_stage_valid;
-  sae_word_addr_t       read_stage_addr;
-  payload_t             read_stage_payload;
-  payload_t             read_payload;
-  payload_t             write_payload;
-  payload_t             scrub_payload;
-  logic                 issue_payload_new;
-  logic           [2:0] read_stage_upsets;
+  // Stage registers. A stage loads the payload only when it differs from the
+  // one it holds. The payload compare of the issue is made per requester, so
+  // that the late grant only picks a result.
+  logic           read_stage_valid;
+  sae_word_addr_t read_stage_addr;
+  payload_t       read_stage_payload;
+  payload_t       read_payload;
+  payload_t       write_payload;
+  payload_t       scrub_payload;
+  logic           issue_payload_new;
 
   assign read_payload = payload_of(read_req);
   assign write_payload = payload_of(write_req);
@@ -239,47 +237,26 @@ module sae_weight_maintenance
                              (write_grant && write_payload != read_stage_payload) ||
                              (scrub_grant && scrub_payload != read_stage_payload);
 
-  sae_tmr_reg #(
-      .T    (logic),
-      .RESET(1'b0)
-  ) u_read_valid (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (issue.valid || read_stage_valid),
-      .d        (issue.valid),
-      .q        (read_stage_valid),
-      .upset    (read_stage_upsets[0])
-  );
-
-  sae_tmr_reg #(
-      .T    (sae_word_addr_t),
-      .RESET(sae_word_addr_t'(0))
-  ) u_read_addr (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (issue.valid),
-      .d        (issue.req.addr),
-      .q        (read_stage_addr),
-      .upset    (read_stage_upsets[1])
-  );
-
-  sae_tmr_reg #(
-      .T    (payload_t),
-      .RESET(payload_t'(0))
-  ) u_read_payload (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (issue_payload_new),
-      .d        (payload_of(issue.req)),
-      .q        (read_stage_payload),
-      .upset    (read_stage_upsets[2])
+  sae_weight_maint_stage #(
+      .addr_t   (sae_word_addr_t),
+      .payload_t(payload_t)
+  ) u_read_stage (
+      .clk        (clk),
+      .rst_tmr_n  (rst_tmr_n),
+      .in_valid   (issue.valid),
+      .in_addr    (issue.req.addr),
+      .in_payload (payload_of(issue.req)),
+      .payload_new(issue_payload_new),
+      .valid      (read_stage_valid),
+      .addr       (read_stage_addr),
+      .payload    (read_stage_payload),
+      .upset      (read_stage_upset)
   );
 
   assign read_stage = '{
           valid: read_stage_valid,
           req: request(read_stage_addr, read_stage_payload)
       };
-  assign read_stage_upset = |read_stage_upsets;
 
   // Writes of the final stage in this cycle and the last one are not yet in
   // the word that this stage read, so take them instead
@@ -303,52 +280,30 @@ module sae_weight_maintenance
       .q    (raw_code)
   );
 
-  logic                 correct_stage_valid;
-  sae_word_addr_t       correct_stage_addr;
-  payload_t             correct_stage_payload;
-  logic           [2:0] correct_stage_upsets;
+  logic           correct_stage_valid;
+  sae_word_addr_t correct_stage_addr;
+  payload_t       correct_stage_payload;
 
-  sae_tmr_reg #(
-      .T    (logic),
-      .RESET(1'b0)
-  ) u_correct_valid (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (read_stage_valid || correct_stage_valid),
-      .d        (read_stage_valid),
-      .q        (correct_stage_valid),
-      .upset    (correct_stage_upsets[0])
-  );
-
-  sae_tmr_reg #(
-      .T    (sae_word_addr_t),
-      .RESET(sae_word_addr_t'(0))
-  ) u_correct_addr (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (read_stage_valid),
-      .d        (read_stage.req.addr),
-      .q        (correct_stage_addr),
-      .upset    (correct_stage_upsets[1])
-  );
-
-  sae_tmr_reg #(
-      .T    (payload_t),
-      .RESET(payload_t'(0))
-  ) u_correct_payload (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (read_stage_valid && payload_of(read_stage.req) != correct_stage_payload),
-      .d        (payload_of(read_stage.req)),
-      .q        (correct_stage_payload),
-      .upset    (correct_stage_upsets[2])
+  sae_weight_maint_stage #(
+      .addr_t   (sae_word_addr_t),
+      .payload_t(payload_t)
+  ) u_correct_stage (
+      .clk        (clk),
+      .rst_tmr_n  (rst_tmr_n),
+      .in_valid   (read_stage_valid),
+      .in_addr    (read_stage_addr),
+      .in_payload (read_stage_payload),
+      .payload_new(read_stage_valid && read_stage_payload != correct_stage_payload),
+      .valid      (correct_stage_valid),
+      .addr       (correct_stage_addr),
+      .payload    (correct_stage_payload),
+      .upset      (correct_stage_upset)
   );
 
   assign correct_stage = '{
           valid: correct_stage_valid,
           req: request(correct_stage_addr, correct_stage_payload)
       };
-  assign correct_stage_upset = |correct_stage_upsets;
 
   // ---------------------------------------------------------------------------
   // Correct stage
@@ -395,52 +350,31 @@ module sae_weight_maintenance
 
   // The error flags are held with the address and count only while the stage
   // is valid
-  logic              final_stage_valid;
-  final_addr_t       final_stage_addr;
-  final_addr_t       final_addr_next;
-  payload_t          final_stage_payload;
-  logic        [2:0] final_stage_upsets;
+  logic        final_stage_valid;
+  final_addr_t final_stage_addr;
+  final_addr_t final_addr_next;
+  payload_t    final_stage_payload;
 
   assign final_addr_next = '{
-          addr: correct_stage.req.addr,
+          addr: correct_stage_addr,
           single_err: final_single,
           double_err: final_double
       };
 
-  sae_tmr_reg #(
-      .T    (logic),
-      .RESET(1'b0)
-  ) u_final_valid (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (correct_stage_valid || final_stage_valid),
-      .d        (correct_stage_valid),
-      .q        (final_stage_valid),
-      .upset    (final_stage_upsets[0])
-  );
-
-  sae_tmr_reg #(
-      .T    (final_addr_t),
-      .RESET(final_addr_t'(0))
-  ) u_final_addr (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (correct_stage_valid),
-      .d        (final_addr_next),
-      .q        (final_stage_addr),
-      .upset    (final_stage_upsets[1])
-  );
-
-  sae_tmr_reg #(
-      .T    (payload_t),
-      .RESET(payload_t'(0))
-  ) u_final_payload (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (correct_stage_valid && payload_of(correct_stage.req) != final_stage_payload),
-      .d        (payload_of(correct_stage.req)),
-      .q        (final_stage_payload),
-      .upset    (final_stage_upsets[2])
+  sae_weight_maint_stage #(
+      .addr_t   (final_addr_t),
+      .payload_t(payload_t)
+  ) u_final_stage (
+      .clk        (clk),
+      .rst_tmr_n  (rst_tmr_n),
+      .in_valid   (correct_stage_valid),
+      .in_addr    (final_addr_next),
+      .in_payload (correct_stage_payload),
+      .payload_new(correct_stage_valid && correct_stage_payload != final_stage_payload),
+      .valid      (final_stage_valid),
+      .addr       (final_stage_addr),
+      .payload    (final_stage_payload),
+      .upset      (final_stage_upset)
   );
 
   assign final_stage = '{
@@ -449,7 +383,6 @@ module sae_weight_maintenance
           single_err: final_stage_valid && final_stage_addr.single_err,
           double_err: final_stage_valid && final_stage_addr.double_err
       };
-  assign final_stage_upset = |final_stage_upsets;
 
   // ---------------------------------------------------------------------------
   // Merge, re-encode and write

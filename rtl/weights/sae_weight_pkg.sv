@@ -33,6 +33,14 @@ package sae_weight_pkg;
     word_t  word;
   } sae_word_addr_t;
 
+  // Banks and words of the weight and bias reads of one array cycle
+  typedef struct packed {
+    logic       wt_bank;
+    logic       bias_bank;
+    word_t      wt_word;
+    bias_word_t bias_word;
+  } sae_read_place_t;
+
   // Bank word region decode (low 16 address bits)
   localparam int unsigned BANK_SEL_LSB = 13;
   localparam int unsigned SLICE_LSB = 7;

@@ -495,16 +495,9 @@ module sae_weight_store
   assert property (@(posedge clk) disable iff (!rst_n) scrub_grant |-> store_en);
 
   // Exact register writes below the root, each of which needs the root open
-  logic array_writes;
   logic maint_writes;
   logic counter_writes;
 
-  assign array_writes = u_array_port.refresh_we || u_array_port.read_tag_we ||
-                        u_array_port.forced_we || u_array_port.result_tag_we ||
-                        u_array_port.written_tag_we || u_array_port.corr_we ||
-                        u_array_port.ded_we || u_array_port.read_tag.active ||
-                        u_array_port.trail != '0 || u_array_port.read_tag.used != '0 ||
-                        u_array_port.wb_load != '0;
   assign maint_writes = u_maintenance.issue.valid || u_maintenance.read_stage.valid ||
                         u_maintenance.correct_stage.valid || u_maintenance.final_stage.valid ||
                         u_maintenance.staging_we || u_maintenance.history_we;
@@ -512,7 +505,7 @@ module sae_weight_store
 
   a_root_covers_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (init_en || u_swap.regs_we || array_writes || maint_writes || scrub_valid || counter_writes ||
+    (init_en || u_swap.regs_we || u_array_port.register_writes || maint_writes || scrub_valid || counter_writes ||
      csr_busy) |-> store_en);
 
   // Maintenance never issues on a bank that the array may read, so an array

@@ -4,6 +4,7 @@ rtl/weights/sae_weight_swap.sv
 rtl/weights/sae_weight_init.sv
 rtl/weights/sae_weight_array_port.sv
 rtl/weights/sae_weight_scrubber.sv
+rtl/weights/sae_weight_maint_stage.sv
 rtl/weights/sae_weight_maintenance.sv
 rtl/weights/sae_weight_counters.sv
 rtl/weights/sae_weight_csr_queue.sv
