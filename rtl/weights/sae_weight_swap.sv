@@ -1,11 +1,11 @@
 // Bank roles. Each read class of the array (layer-one weights, layer-two
-// weights, layer-one bias, layer-two bias) has its own triplicated bank bit.
-// After swap_go a class moves to the new bank at its first read of crossing
-// swap_seq or a later one, so one crossing never mixes banks. The old bank is
-// released at the 59th cycle after the cutoff that belongs to a full period,
-// because the added cycles and short periods of a schedule move also delay
-// the last reads of the crossings before swap_seq. Any class that has not
-// moved by then moves with it.
+// weights, layer-one bias, layer-two bias) has its own triplicated bank bit,
+// and after swap_go a class moves to the new bank at its first read of
+// crossing swap_seq or a later one, so one crossing never mixes banks. We
+// release the old bank at the 43rd full-period cycle after the cutoff and move
+// any class that is still on it. Only full-period cycles count, because the
+// added cycles and short periods of a schedule move delay the last old reads
+// as well.
 module sae_weight_swap
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -45,19 +45,22 @@ module sae_weight_swap
 
   localparam int unsigned QUIET_CYCLES = 2;  // array write-back lands two cycles after the read
 
-  // Draining cycles after the cutoff, full periods only
-  localparam int unsigned DRAIN_CYCLES = 59;
+  // Draining cycles after the cutoff, full periods only. The last old read is
+  // word 5 of the layer-two bias of swap_seq-1 at C+30, and we keep the 13
+  // cycles behind it that the release had before. Its write-back and the
+  // six-cycle guard below need only part of them.
+  localparam int unsigned DRAIN_CYCLES = 43;
   localparam int unsigned TIMER_W = $clog2(DRAIN_CYCLES);
 
   // Crossings before swap_seq whose first read of a class can come after
-  // swap_go, per class. A crossing's act beats start eleven cycles after its
-  // phase 9, so the oldest crossing that still starts a class after swap_go
-  // is swap_seq-1 for layer-one weights (C+11), swap_seq-2 for layer-one
-  // biases (C+17 with eight input lanes), swap_seq-3 for layer-two weights
-  // (C+19) and swap_seq-4 for layer-two biases (C+15). One window of four for
-  // every class would take the layer-one reads of swap_seq+4 for old ones,
-  // and with a move after its period they come before the release.
-  localparam logic [N_CLASSES-1:0][2:0] OLD_CROSSINGS = {3'd4, 3'd2, 3'd3, 3'd1};
+  // swap_go, which is always C+10. A crossing's period starts eleven cycles
+  // after its phase 9, with its layer-one weights from cycle 0 and bias words
+  // 0 to 3 in cycles 2 to 5. Its layer-two weights and bias follow in cycles 8
+  // and 9 of the next period. Counted from C, the oldest crossing that still
+  // starts a class after swap_go is swap_seq-1 for the layer-one weights
+  // (C+11) and bias (C+13), and swap_seq-2 for both layer-two classes (C+19).
+  // swap_seq-3 starts its layer two at C+9, still before swap_go.
+  localparam logic [N_CLASSES-1:0][2:0] OLD_CROSSINGS = {3'd2, 3'd1, 3'd2, 3'd1};
 
   // Cycles either side of the release in which reads are checked
   localparam int unsigned LATE_CYCLES = 6;
