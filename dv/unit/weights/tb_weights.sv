@@ -32,8 +32,8 @@ module tb_weights #(
   localparam int SCRUB_RESET   = 2;
 
   // Swap release and the old crossings each read class can still start after swap_go
-  localparam int DRAIN_CYCLES = 59;
-  localparam int OLD_WINDOW[4] = '{1, 3, 2, 4};
+  localparam int DRAIN_CYCLES = 43;
+  localparam int OLD_WINDOW[4] = '{1, 2, 1, 2};
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -277,10 +277,11 @@ module tb_weights #(
   // Array schedule and swap roles
   // ---------------------------------------------------------------------------
 
-  // Crossing c reads layer one in cycles F..F+7 of its period (F = start + 10c),
-  // layer two of c-2 in F+8 and F+9, layer-one bias of c-1 in F+2..F+5 and
-  // layer-two bias of c-3 in F+6 and F+7. The schedule period that carries seq c
-  // ends at phase 9 in cycle F-9, and the periods follow without gaps.
+  // Crossing c reads its layer-one weights from cycle F of its period
+  // (F = start + 10c) and its layer-one bias words 0 to 3 in F+2..F+5. Layer
+  // two of c-1 reads its weights and bias words 4 and 5 in F+8 and F+9. The
+  // schedule period that carries seq c ends at phase 9 in cycle F-11, and the
+  // periods follow without gaps.
   int   sched_start;
   int   en_density = 50;
   bit   repeat_bias = 1;
@@ -317,7 +318,7 @@ module tb_weights #(
   logic swap_new_bank;
 
   function automatic int schedule_seq(int cycle);
-    return (cycle - sched_start + 18) / 10;
+    return (cycle - sched_start + 20) / 10;
   endfunction
 
   // A class moves at its first read of a crossing outside its window of old ones
@@ -379,29 +380,29 @@ module tb_weights #(
         wt.word = 4'(ph);
         wt.first = ph == 8;
         wt.layer2 = 1;
-        wt.seq = seq_t'(c - 2);
-        wt.en = (c >= 2) ? random_en() : '0;
-        wt_crossing = c - 2;
+        wt.seq = seq_t'(c - 1);
+        wt.en = (c >= 1) ? random_en() : '0;
+        wt_crossing = c - 1;
       end
       if (ph >= 2 && ph <= 5) begin
         bias.word = 3'(ph - 2);
         bias.first = ph == 2;
         bias.layer2 = 0;
+        bias.seq = seq_t'(c);
+        bias.en = 8'(random_en());
+        bias_crossing = c;
+      end else if (ph >= 8) begin
+        bias.word = 3'(ph - 4);
+        bias.first = ph == 8;
+        bias.layer2 = 1;
         bias.seq = seq_t'(c - 1);
         bias.en = (c >= 1) ? 8'(random_en()) : '0;
         bias_crossing = c - 1;
-      end else if (ph == 6 || ph == 7) begin
-        bias.word = 3'(ph - 2);
-        bias.first = ph == 6;
-        bias.layer2 = 1;
-        bias.seq = seq_t'(c - 3);
-        bias.en = (c >= 3) ? 8'(random_en()) : '0;
-        bias_crossing = c - 3;
-      end else if (repeat_bias && (ph == 8 || ph == 9) && c >= 3) begin
+      end else if (repeat_bias && ph < 2 && c >= 2) begin
         // Stress: word 5 stays on the port, so it is read in three cycles running
         bias.word = 3'd5;
         bias.layer2 = 1;
-        bias.seq = seq_t'(c - 3);
+        bias.seq = seq_t'(c - 2);
         bias.en = 8'(random_en());
       end
     end
@@ -481,7 +482,7 @@ module tb_weights #(
     swap_go     <= 1'b0;
     swap_seq    <= seq_t'(schedule_seq(cyc));
 
-    // Release after D, the 59th full-period cycle after the cutoff
+    // Release after D, the 43rd full-period cycle after the cutoff
     if (swap_state != 0) begin
       if (drain_count == DRAIN_CYCLES) begin
         for (int k = 0; k < 4; k++) class_bank[k] = swap_new_bank;
@@ -492,7 +493,7 @@ module tb_weights #(
     end
 
     if (swap_crossing < 0) return;
-    cutoff_cyc = sched_start + 10 * swap_crossing - 9;
+    cutoff_cyc = sched_start + 10 * swap_crossing - 11;
     if (cyc == cutoff_cyc) begin
       swap_cutoff <= 1'b1;
       swap_state        = 1;
@@ -1162,7 +1163,7 @@ module tb_weights #(
     // and old-bank writes at the release and the cycle after it
     b_sh = !class_bank[0];
     swap_crossing = (cyc - sched_start) / 10 + 6;
-    cutoff = sched_start + 10 * swap_crossing - 9;
+    cutoff = sched_start + 10 * swap_crossing - 11;
     wait (cyc == cutoff - 2);
     sc_write(bank_addr(b_sh, 12, 3, 1), 32'hFEED_BEEF, 4'hF);
     wait (cyc == cutoff - 1);
