@@ -1,9 +1,10 @@
 // Encoder array of Sigtuna-AE. The sequencer issues layer one of a crossing on
-// its act beats and layer two of the crossing two periods back in cycles 8 and
-// 9 of the period, the array multiplies and accumulates, and the final sums
-// leave as acc beats. Hidden values return from requantization into a double
-// buffer in time for layer two. Everything but the period counter runs on one
-// unit clock that opens with the encoder clock enable or while work is left.
+// its act beats and its layer two in cycles 8 and 9 of the next period, and it
+// sends the bias reads of both layers for requantization. The array multiplies
+// and accumulates, and the final sums leave as acc beats. Hidden values return
+// from requantization into one buffer in time for layer two. Everything but
+// the period counter runs on one unit clock that opens with the encoder clock
+// enable or while work is left.
 module sae_encoder
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -20,6 +21,7 @@ module sae_encoder
     output sae_wt_rd_t                                wt_rd,
     input  logic          [WT_SLICES-1:0][DATA_W-1:0] wt_data,
     input  logic                                      wt_ded,
+    output sae_bias_rd_t                              bias_rd,
     output sae_acc_beat_t                             acc_beat,
     output logic                                      upset
 );
@@ -45,6 +47,7 @@ module sae_encoder
 
   // Period tracking
   logic         [CYCLE_W-1:0] cycle_next;
+  sae_pending_t               xing_now;
   sae_pending_t               xing_next;
   logic                       period_upset;
 
@@ -57,13 +60,13 @@ module sae_encoder
       .act_beat  (act_beat),
       .act_next  (act_next),
       .cycle_next(cycle_next),
+      .xing_now  (xing_now),
       .xing_next (xing_next),
       .upset     (period_upset)
   );
 
   // Hidden buffer
   logic                       hidden_read;
-  logic                       hidden_buffer;
   logic                       hidden_cycle;
   logic [ROWS-1:0]            hidden_next_low_nonzero;
   logic [ROWS-1:0]            hidden_next_high_nonzero;
@@ -79,7 +82,6 @@ module sae_encoder
       .clk_en           (clk_en),
       .hidden_beat      (hidden_beat),
       .rd_en            (hidden_read),
-      .rd_buffer        (hidden_buffer),
       .rd_cycle         (hidden_cycle),
       .next_low_nonzero (hidden_next_low_nonzero),
       .next_high_nonzero(hidden_next_high_nonzero),
@@ -105,9 +107,9 @@ module sae_encoder
       .act_beat                (act_beat),
       .act_next                (act_next),
       .cycle_next              (cycle_next),
+      .xing_now                (xing_now),
       .xing_next               (xing_next),
       .hidden_read             (hidden_read),
-      .hidden_buffer           (hidden_buffer),
       .hidden_cycle            (hidden_cycle),
       .hidden_next_low_nonzero (hidden_next_low_nonzero),
       .hidden_next_high_nonzero(hidden_next_high_nonzero),
@@ -117,6 +119,7 @@ module sae_encoder
       .hidden_high_nonzero     (hidden_high_nonzero),
       .hidden_ded              (hidden_ded),
       .wt_rd                   (wt_rd),
+      .bias_rd                 (bias_rd),
       .issue_tag               (issue_tag),
       .issue_operands          (issue_operands),
       .issue_ded               (issue_ded),
@@ -178,11 +181,70 @@ module sae_encoder
     else $fatal(1, "acc_width must match the acc beat");
   end
 
-  // A crossing's hidden values never arrive while its buffer is being read
-  a_hidden_hazard :
+  // Crossing checks
+  // The crossings after the encoder clock comes on are not defined until one
+  // has run through with the clock on, so the hidden checks wait for enough
+  // enabled cycles to cover a crossing from its act beats to its layer two.
+  localparam int unsigned SETTLE = 4 * PERIOD;
+
+  logic              period_start;
+  logic              l1_issue;
+  logic              l2_issue;
+  logic              hidden_write;
+  int unsigned       enabled_cycles;
+  logic        [7:0] owed;
+  int unsigned       owed_periods   [8];
+  seq_t        [1:0] half_seq;
+  logic        [1:0] half_written;
+
+  assign period_start = act_beat.valid && act_beat.first;
+  assign l1_issue     = wt_rd.first && !wt_rd.layer2;
+  assign l2_issue     = wt_rd.first && wt_rd.layer2;
+  assign hidden_write = clk_en && hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enabled_cycles <= 0;
+      owed           <= '0;
+      owed_periods   <= '{default: 0};
+      half_seq       <= '0;
+      half_written   <= '0;
+    end else begin
+      if (!clk_en) enabled_cycles <= 0;
+      else if (enabled_cycles < SETTLE) enabled_cycles <= enabled_cycles + 1;
+
+      for (int s = 0; s < 8; s++) begin
+        if (period_start && owed[s]) owed_periods[s] <= owed_periods[s] + 1;
+      end
+      if (l2_issue) owed[wt_rd.seq] <= 1'b0;
+      if (l1_issue) begin
+        owed[wt_rd.seq]         <= 1'b1;
+        owed_periods[wt_rd.seq] <= 0;
+      end
+
+      if (hidden_write) begin
+        half_seq[hidden_beat.index]     <= hidden_beat.seq;
+        half_written[hidden_beat.index] <= 1'b1;
+      end
+    end
+  end
+
+  // Layer two of a crossing issues in the period right after its own
+  a_layer_two_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2 && wt_rd.layer2
-    |-> hidden_beat.seq[0] != wt_rd.seq[0]);
+    l2_issue |-> owed[wt_rd.seq] && owed_periods[wt_rd.seq] == 1);
+
+  for (genvar s = 0; s < 8; s++) begin : g_owed_check
+    a_layer_two_missed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      period_start && owed[s] |-> owed_periods[s] == 0);
+  end
+
+  // Layer two reads only hidden values of its own crossing
+  a_hidden_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hidden_read && enabled_cycles == SETTLE
+    |-> half_written[hidden_cycle] && half_seq[hidden_cycle] == xing_next.seq);
 
   // Registers loaded a cycle ahead see an open unit clock
   a_read_ahead_clock :

@@ -1,9 +1,8 @@
-// Layer-two hidden buffer. We keep two buffers, chosen by the low bit of the
-// crossing seq, because across a stretched period the next crossing's hidden
-// values arrive before the layer two that still needs the current ones. A zero
-// value only clears its flag. Each layer-two half-row is read a cycle ahead,
-// its zero flags go straight to the weight read and its values wait in a
-// read register.
+// Layer-two hidden buffer. A crossing's hidden values arrive in the period
+// after its own and are read in cycles 8 and 9 of that same period, so one
+// buffer serves every crossing. A zero value only clears its flag. Each
+// layer-two half-row is read a cycle ahead, its zero flags go straight to the
+// weight read and its values wait in a read register.
 module sae_encoder_hidden
   import sae_pkg::*;
 (
@@ -14,7 +13,6 @@ module sae_encoder_hidden
     input sae_q_beat_t hidden_beat,
 
     input  logic                       rd_en,
-    input  logic                       rd_buffer,
     input  logic                       rd_cycle,
     output logic [ROWS-1:0]            next_low_nonzero,
     output logic [ROWS-1:0]            next_high_nonzero,
@@ -25,61 +23,61 @@ module sae_encoder_hidden
     output logic                       rd_ded
 );
 
-  localparam int unsigned BUFFERS = 2;
-  localparam int unsigned BEATS = N_HIDDEN / 8;
+  localparam int unsigned HALVES = N_HIDDEN / BEAT_LANES;
 
-  logic [BUFFERS-1:0][N_HIDDEN-1:0][ACT_W-1:0] value_q;
-  logic [BUFFERS-1:0][N_HIDDEN-1:0]            nonzero_q;
-  logic [BUFFERS-1:0]                          ded_q;
+  logic [N_HIDDEN-1:0][ACT_W-1:0] value_q;
+  logic [N_HIDDEN-1:0]            nonzero_q;
+  logic                           ded_q;
+  logic                           write;
 
-  logic                                        write;
-  logic                                        write_buffer;
+  assign write = clk_en && hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2;
 
-  assign write        = clk_en && hidden_beat.valid && hidden_beat.encode && !hidden_beat.layer2;
-  assign write_buffer = hidden_beat.seq[0];
+  logic unused_seq;
 
-  // Write one beat of eight values
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
-    for (genvar i = 0; i < BEATS; i++) begin : g_beat
-      logic beat_write;
-      logic beat_clk;
+  assign unused_seq = ^hidden_beat.seq;
 
-      assign beat_write = write && write_buffer == 1'(b) && hidden_beat.index == 2'(i);
+  // Write one beat of sixteen values
+  // Beat 0 holds hidden 0 to 15, which layer two takes in its first cycle.
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    logic half_write;
+    logic half_clk;
 
-      sae_clock_gate u_gate (
-          .clk (clk),
-          .en  (beat_write),
-          .gclk(beat_clk)
-      );
+    assign half_write = write && hidden_beat.index == 1'(h);
 
-      for (genvar l = 0; l < 8; l++) begin : g_lane
-        logic nonzero_keep_q;
+    sae_clock_gate u_gate (
+        .clk (clk),
+        .en  (half_write),
+        .gclk(half_clk)
+    );
 
-        always_ff @(posedge beat_clk or negedge rst_n) begin
-          if (!rst_n) nonzero_keep_q <= 1'b0;
-          else if (beat_write) nonzero_keep_q <= |hidden_beat.value[l];
-        end
+    for (genvar l = 0; l < BEAT_LANES; l++) begin : g_lane
+      logic nonzero_keep_q;
 
-        assign nonzero_q[b][8*i+l] = nonzero_keep_q;
-
-        logic [ACT_W-1:0] keep_q;
-
-        always_ff @(posedge beat_clk) begin
-          if (beat_write && |hidden_beat.value[l]) keep_q <= hidden_beat.value[l];
-        end
-
-        assign value_q[b][8*i+l] = keep_q;
+      always_ff @(posedge half_clk or negedge rst_n) begin
+        if (!rst_n) nonzero_keep_q <= 1'b0;
+        else if (half_write) nonzero_keep_q <= |hidden_beat.value[l];
       end
+
+      assign nonzero_q[BEAT_LANES*h+l] = nonzero_keep_q;
+
+      logic [ACT_W-1:0] keep_q;
+
+      always_ff @(posedge half_clk) begin
+        if (half_write && |hidden_beat.value[l]) keep_q <= hidden_beat.value[l];
+      end
+
+      assign value_q[BEAT_LANES*h+l] = keep_q;
     end
+  end
 
-    // A weight flag raised in layer one stays with the crossing into layer two,
-    // since only the latent beats reach the frame.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ded_q[b] <= 1'b0;
-      end else if (write && write_buffer == 1'(b)) begin
-        ded_q[b] <= hidden_beat.ded || (hidden_beat.first ? 1'b0 : ded_q[b]);
-      end
+  // A weight flag raised in layer one stays with the crossing into layer two,
+  // since only the latent beat reaches the frame. The second read sees the
+  // flags of both beats.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ded_q <= 1'b0;
+    end else if (write) begin
+      ded_q <= hidden_beat.ded || (hidden_beat.first ? 1'b0 : ded_q);
     end
   end
 
@@ -93,10 +91,10 @@ module sae_encoder_hidden
     localparam int unsigned LOW1 = r + 16;
     localparam int unsigned HIGH1 = r + 24;
 
-    assign low_d[r] = rd_cycle ? value_q[rd_buffer][LOW1] : value_q[rd_buffer][LOW0];
-    assign high_d[r] = rd_cycle ? value_q[rd_buffer][HIGH1] : value_q[rd_buffer][HIGH0];
-    assign next_low_nonzero[r] = rd_cycle ? nonzero_q[rd_buffer][LOW1] : nonzero_q[rd_buffer][LOW0];
-    assign next_high_nonzero[r] = rd_cycle ? nonzero_q[rd_buffer][HIGH1] : nonzero_q[rd_buffer][HIGH0];
+    assign low_d[r] = rd_cycle ? value_q[LOW1] : value_q[LOW0];
+    assign high_d[r] = rd_cycle ? value_q[HIGH1] : value_q[HIGH0];
+    assign next_low_nonzero[r] = rd_cycle ? nonzero_q[LOW1] : nonzero_q[LOW0];
+    assign next_high_nonzero[r] = rd_cycle ? nonzero_q[HIGH1] : nonzero_q[HIGH0];
   end
 
   // Read register
@@ -111,7 +109,7 @@ module sae_encoder_hidden
       .clk  (clk),
       .rst_n(rst_n),
       .en   (rd_en),
-      .d    ({next_low_nonzero, next_high_nonzero, ded_q[rd_buffer]}),
+      .d    ({next_low_nonzero, next_high_nonzero, ded_q}),
       .q    (flags_q)
   );
 
@@ -135,9 +133,10 @@ module sae_encoder_hidden
   assert property (@(posedge clk) disable iff (!rst_n)
     write |-> hidden_beat.first == (hidden_beat.index == '0));
 
-  // The buffer being read ahead is not written before its read
+  // The half being read ahead is not written in the same cycle
   a_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en && write |-> write_buffer != rd_buffer);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_en && write |-> hidden_beat.index != rd_cycle);
 `endif
 
 endmodule

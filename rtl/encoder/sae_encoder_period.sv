@@ -1,8 +1,9 @@
-// Period counter and the crossings of the last three periods. This stays on
-// the free clock because act beats arrive in every mode, and the crossings
-// must have shifted out by the time the encoder clock comes back. The
-// sequencer also gets the cycle and the due crossing of the next cycle, which
-// the next act beat decides.
+// Period counter and the crossings of this period and the one before. This
+// stays on the free clock because act beats arrive in every mode, and the
+// crossings must have shifted out by the time the encoder clock comes back.
+// The sequencer gets the cycle of the next cycle, which the next act beat
+// decides, the crossing whose layer two is due in it and the crossing of the
+// current period for the layer-one bias reads.
 module sae_encoder_period
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -17,6 +18,7 @@ module sae_encoder_period
     input sae_act_beat_t act_next,
 
     output logic         [CYCLE_W-1:0] cycle_next,
+    output sae_pending_t               xing_now,
     output sae_pending_t               xing_next,
     output logic                       upset
 );
@@ -49,12 +51,12 @@ module sae_encoder_period
       .upset    (cycle_upset)
   );
 
-  // Crossings of this period and the two before it
-  sae_pending_t xing_now_q;
-  sae_pending_t xing_prev_q;
-  sae_pending_t xing_due;
+  // Crossings of this period and the one before
+  // The empty beat starts a period too, so the crossing before it still gets
+  // its layer two, and the full period after it finds nothing pending.
   sae_pending_t xing_now_d;
-  logic [2:0] pending_upset;
+  sae_pending_t xing_prev_q;
+  logic [1:0] pending_upset;
 
   assign xing_now_d = '{valid: act_beat.encode, seq: act_beat.seq};
 
@@ -65,7 +67,7 @@ module sae_encoder_period
       .rst_tmr_n(rst_tmr_n),
       .we       (period_start),
       .d        (xing_now_d),
-      .q        (xing_now_q),
+      .q        (xing_now),
       .upset    (pending_upset[0])
   );
 
@@ -75,23 +77,13 @@ module sae_encoder_period
       .clk      (clk),
       .rst_tmr_n(rst_tmr_n),
       .we       (period_start),
-      .d        (xing_now_q),
+      .d        (xing_now),
       .q        (xing_prev_q),
       .upset    (pending_upset[1])
   );
 
-  sae_tmr_reg #(
-      .T(sae_pending_t)
-  ) u_xing_due (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (period_start),
-      .d        (xing_prev_q),
-      .q        (xing_due),
-      .upset    (pending_upset[2])
-  );
-
-  assign xing_next = period_start ? xing_prev_q : xing_due;
+  // Cycles 8 and 9 never fall on a period start
+  assign xing_next = xing_prev_q;
 
   assign upset = cycle_upset || |pending_upset;
 
@@ -112,6 +104,11 @@ module sae_encoder_period
 
   a_next_start :
   assert property (@(posedge clk) disable iff (!rst_n) next_start |=> period_start);
+
+  // A new period never cuts short the layer-two cycles of the one before
+  a_layer_two_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_start && xing_prev_q.valid |-> cycle_q > CYCLE_W'(L2_FIRST_WORD + 1));
 `endif
 
 endmodule

@@ -8,8 +8,10 @@ package sae_encoder_pkg;
   localparam int unsigned PAIR_W = PROD_W + 1;  // two rows
 
   localparam int unsigned HALF_COLS = sae_pkg::COLS / 2;
-  localparam int unsigned L1_BEATS = sae_pkg::N_HIDDEN / 8;
-  localparam int unsigned L2_BEATS = sae_pkg::MAX_LATENT / 8;
+
+  // Layer-one bias words 0 to 3 are read in cycles 2 to 5 of the period
+  localparam int unsigned L1_BIAS_CYCLE = 2;
+  localparam int unsigned L1_BIAS_WORDS = 4;
 
   // Issue to result: operand, multiply, pair sum, accumulate, result
   localparam int unsigned MAC_DEPTH = 5;
@@ -38,7 +40,7 @@ package sae_encoder_pkg;
     logic [sae_pkg::ROWS-1:0]                     high_nonzero;
   } sae_operands_t;
 
-  // A crossing waiting for its layer two
+  // Crossing of a period, and whether it runs the encoder
   typedef struct packed {
     logic          valid;
     sae_pkg::seq_t seq;

@@ -1,9 +1,9 @@
 // Schedule sequencer of the encoder array. It issues layer one on the act
-// beats of encoder crossings and layer two of the crossing two periods back in
-// cycles 8 and 9 of the period. The issue decision and the weight read of each
-// cycle are taken one cycle ahead from the next act beat and the next period
-// cycle, so the read leaves a register. The operands are registered here on
-// their way to the array.
+// beats of encoder crossings and layer two of the previous period's crossing
+// in cycles 8 and 9, and it sends the bias reads of both layers. The issue
+// decision, the weight read and the bias read of each cycle are taken one
+// cycle ahead from the next act beat and the next period cycle, so the reads
+// leave registers. The operands are registered here on their way to the array.
 module sae_encoder_seq
   import sae_pkg::*;
   import sae_encoder_pkg::*;
@@ -18,10 +18,10 @@ module sae_encoder_seq
     input sae_act_beat_t               act_beat,
     input sae_act_beat_t               act_next,
     input logic          [CYCLE_W-1:0] cycle_next,
+    input sae_pending_t                xing_now,
     input sae_pending_t                xing_next,
 
     output logic                       hidden_read,
-    output logic                       hidden_buffer,
     output logic                       hidden_cycle,
     input  logic [ROWS-1:0]            hidden_next_low_nonzero,
     input  logic [ROWS-1:0]            hidden_next_high_nonzero,
@@ -31,7 +31,8 @@ module sae_encoder_seq
     input  logic [ROWS-1:0]            hidden_high_nonzero,
     input  logic                       hidden_ded,
 
-    output sae_wt_rd_t wt_rd,
+    output sae_wt_rd_t   wt_rd,
+    output sae_bias_rd_t bias_rd,
 
     output sae_mac_tag_t  issue_tag,
     output sae_operands_t issue_operands,
@@ -45,6 +46,9 @@ module sae_encoder_seq
   localparam logic [CYCLE_W-1:0] L2_CYCLE0 = CYCLE_W'(L2_FIRST_WORD);
   localparam logic [CYCLE_W-1:0] L2_CYCLE1 = CYCLE_W'(L2_FIRST_WORD + 1);
   localparam logic [2:0] LAST_INDEX = 3'(N_BEATS - 1);
+  localparam logic [CYCLE_W-1:0] BIAS_CYCLE0 = CYCLE_W'(L1_BIAS_CYCLE);
+  localparam logic [CYCLE_W-1:0] BIAS_CYCLE_END = CYCLE_W'(L1_BIAS_CYCLE + L1_BIAS_WORDS);
+  localparam logic [2:0] L2_BIAS_WORD = 3'(L1_BIAS_WORDS);
 
   // Issue decision of the next cycle
   logic         l1_next;
@@ -70,9 +74,8 @@ module sae_encoder_seq
     end
   end
 
-  assign hidden_read   = l2_next;
-  assign hidden_buffer = xing_next.seq[0];
-  assign hidden_cycle  = cycle_next[0];
+  assign hidden_read  = l2_next;
+  assign hidden_cycle = cycle_next[0];
 
   // Weight read of the next cycle
   // The layer-two cycle number is also the word.
@@ -137,6 +140,44 @@ module sae_encoder_seq
       .d        (read_next),
       .q        (wt_rd),
       .upset    (tag_upset[1])
+  );
+
+  // Bias read of the next cycle
+  // Layer one reads its four words while its act beats arrive, and layer two
+  // reads word 4 and 5 with its own issue.
+  logic         bias_l1_next;
+  sae_bias_rd_t bias_next;
+  logic         bias_upset;
+
+  assign bias_l1_next = xing_now.valid && cycle_next >= BIAS_CYCLE0 && cycle_next < BIAS_CYCLE_END;
+
+  always_comb begin
+    bias_next = '0;
+    if (bias_l1_next) begin
+      bias_next.en    = '1;
+      bias_next.word  = 3'(cycle_next - BIAS_CYCLE0);
+      bias_next.first = cycle_next == BIAS_CYCLE0;
+      bias_next.seq   = xing_now.seq;
+    end else if (l2_next) begin
+      for (int l = 0; l < BIAS_SLICES; l++) begin
+        bias_next.en[l] = BIAS_SLICES * int'(cycle_next[0]) + l < CFG.n_latent;
+      end
+      bias_next.word   = L2_BIAS_WORD + 3'(cycle_next[0]);
+      bias_next.first  = cycle_next == L2_CYCLE0;
+      bias_next.layer2 = 1'b1;
+      bias_next.seq    = xing_next.seq;
+    end
+  end
+
+  sae_tmr_reg #(
+      .T(sae_bias_rd_t)
+  ) u_bias_read (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (bias_next != '0 || bias_rd != '0),
+      .d        (bias_next),
+      .q        (bias_rd),
+      .upset    (bias_upset)
   );
 
   logic l1_go;
@@ -221,14 +262,20 @@ module sae_encoder_seq
           high_nonzero: high_nonzero_q
       };
 
-  // Next issue, issue and operand stage in flight
-  assign busy = tag_next.valid || tag_d.valid || issue_tag.valid;
-  assign upset = |tag_upset;
+  // Next issue, issue and operand stage in flight, and bias reads
+  assign busy = tag_next.valid || tag_d.valid || issue_tag.valid || bias_next != '0 ||
+                bias_rd != '0;
+  assign upset = |tag_upset || bias_upset;
 
 `ifndef SYNTHESIS
   // Layer one never reaches the layer-two cycles
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !(l1_next && l2_next));
+
+  // Layer-two bias reads come with the layer-two issue
+  a_bias_with_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bias_rd.layer2 == (tag_d.valid && tag_d.layer2));
 
   // The read registered a cycle early matches the act beat it serves
   a_read_matches_beat :

@@ -18,12 +18,15 @@ module tb_encoder #(
   localparam sae_cfg_t CFG = sae_build(CHANNELS, LATENT);
   localparam int N = CHANNELS / 8;
 
-  // Schedule, in cycles from the first act beat of a period
-  localparam int L1_ACC = (N > 6) ? 16 : N + 4;
+  // Schedule, in cycles from the first act beat of a period. Layer two of a
+  // crossing runs in the period after its own, which may be an empty beat.
+  localparam int L1_ACC = N + 4;
+  localparam int L1_BIAS = 2;
   localparam int L2_READ = 8;
   localparam int L2_ACC = 14;
-  localparam int RQ_LAT = 6;
+  localparam int RQ_LAT = 4;
   localparam int RD_LAT = 2;
+  localparam int LANES = 16;
 
   localparam int WATCHDOG = 50000;
   localparam int MAX_ERRORS = 20;
@@ -46,11 +49,11 @@ module tb_encoder #(
 
   typedef struct {
     bit [WEIGHT_SLICES-1:0] en;
-    int                 word;
-    bit                 first;
-    bit                 layer2;
-    int                 seq;
-    int                 xid;
+    int                     word;
+    bit                     first;
+    bit                     layer2;
+    int                     seq;
+    int                     xid;
   } read_t;
 
   typedef struct {
@@ -58,14 +61,24 @@ module tb_encoder #(
     int     index;
     int     seq;
     int     xid;
-    longint acc[8];
-    int     value[8];
+    longint acc[LANES];
+    int     value[LANES];
   } beat_t;
+
+  typedef struct {
+    bit [BIAS_SLICES-1:0] en;
+    int                   word;
+    bit                   first;
+    bit                   layer2;
+    int                   seq;
+    int                   beat;    // key of the q beat that uses the word
+  } bias_read_t;
 
   class tb_xing;
     int     xid;
     int     seq;
     bit     encode;
+    bit     empty;
     int     first_cycle;
     int     act         [MAX_IN];
     longint acc1        [HIDDEN];
@@ -83,18 +96,18 @@ module tb_encoder #(
   always #1 clk = ~clk;
 
   // Devices under test
-  sae_act_beat_t                               act_beat;
-  sae_act_beat_t                               act_next;
-  sae_q_beat_t                                 q_beat;
-  sae_wt_rd_t                                  wt_rd;
-  logic          [  WEIGHT_SLICES-1:0][DATA_W-1:0] wt_data;
-  logic                                        wt_ded;
-  sae_acc_beat_t                               acc_beat;
-  sae_bias_rd_t                                bias_rd;
-  logic          [BIAS_SLICES-1:0][DATA_W-1:0] bias_data;
-  logic                                        bias_ded;
-  logic                                        encoder_upset;
-  logic                                        requant_upset;
+  sae_act_beat_t                                 act_beat;
+  sae_act_beat_t                                 act_next;
+  sae_q_beat_t                                   q_beat;
+  sae_wt_rd_t                                    wt_rd;
+  logic          [WEIGHT_SLICES-1:0][DATA_W-1:0] wt_data;
+  logic                                          wt_ded;
+  sae_acc_beat_t                                 acc_beat;
+  sae_bias_rd_t                                  bias_rd;
+  logic          [  BIAS_SLICES-1:0][DATA_W-1:0] bias_data;
+  logic                                          bias_ded;
+  logic                                          encoder_upset;
+  logic                                          requant_upset;
 
   sae_encoder #(
       .CFG(CFG)
@@ -109,6 +122,7 @@ module tb_encoder #(
       .wt_rd      (wt_rd),
       .wt_data    (wt_data),
       .wt_ded     (wt_ded),
+      .bias_rd    (bias_rd),
       .acc_beat   (acc_beat),
       .upset      (encoder_upset)
   );
@@ -129,43 +143,46 @@ module tb_encoder #(
   );
 
   // Test state
-  tb_encoder_model                               model;
+  tb_encoder_model model;
 
-  bit              [           63:0]             wt_mem        [  WEIGHT_SLICES][  WEIGHT_WORDS];
-  bit              [           63:0]             bias_mem      [BIAS_SLICES][BIAS_WORDS];
+  bit [63:0] wt_mem[WEIGHT_SLICES][WEIGHT_WORDS];
+  bit [63:0] bias_mem[BIAS_SLICES][BIAS_WORDS];
 
-  sae_act_beat_t                                 act_plan      [int];
-  read_t                                         read_plan     [int];
-  beat_t                                         acc_plan      [int];
-  beat_t                                         q_plan        [int];
-  logic            [  WEIGHT_SLICES-1:0][DATA_W-1:0] wt_plan       [int];
-  bit                                            wt_ded_plan   [int];
-  logic            [BIAS_SLICES-1:0][DATA_W-1:0] bias_plan     [int];
-  bit                                            bias_ded_plan [int];
-  bit                                            acc_ded_at    [int];
-  bit                                            bias_ded_at   [int];
-  bit                                            ded1          [int];
-  bit                                            ded2          [int];
-  bit                                            hidden_ded    [int];
+  sae_act_beat_t act_plan[int];
+  read_t read_plan[int];
+  bias_read_t bias_read_plan[int];
+  beat_t acc_plan[int];
+  beat_t q_plan[int];
+  logic [WEIGHT_SLICES-1:0][DATA_W-1:0] wt_plan[int];
+  bit wt_ded_plan[int];
+  logic [BIAS_SLICES-1:0][DATA_W-1:0] bias_plan[int];
+  bit bias_ded_plan[int];
+  bit acc_ded_at[int];
+  bit bias_ded_beat[int];
+  bit ded1[int];
+  bit ded2[int];
+  bit hidden_ded[int];
 
-  int                                            cyc;
-  int                                            errors;
-  bit                                            verdict_given = 1'b0;
-  int                                            next_xid;
-  int                                            next_seq;
-  bit                                            clk_en_value;
+  int cyc;
+  int errors;
+  bit verdict_given = 1'b0;
+  int next_xid;
+  int next_seq;
+  bit clk_en_value;
 
   // Coverage counts
-  int                                            n_reads;
-  int                                            n_skipped;
-  int                                            n_split_rows;
-  int                                            n_one_zero;
-  int                                            n_wt_ded;
-  int                                            n_bias_ded;
-  int                                            n_l2_beats;
-  int                                            n_hidden_zero;
-  int                                            n_stretched;
-  int                                            n_sat_q;
+  int n_reads;
+  int n_skipped;
+  int n_split_rows;
+  int n_one_zero;
+  int n_wt_ded;
+  int n_bias_ded;
+  int n_l2_beats;
+  int n_hidden_zero;
+  int n_stretched;
+  int n_empty;
+  int n_empty_l2;
+  int n_sat_q;
 
   function automatic void fail(string msg);
     errors++;
@@ -301,19 +318,25 @@ module tb_encoder #(
     return first_output < LATENT;
   endfunction
 
-  // Expected traffic of one crossing
+  function automatic int beat_key(int xid, bit layer2, int index);
+    return 4 * xid + (layer2 ? 2 : index);
+  endfunction
+
+  // Expected traffic of one period. An empty beat is a single act beat with
+  // encode low.
   function automatic void plan_crossing(tb_xing x, tb_xing later);
-    int    f;
-    int    f2;
-    read_t rd;
-    beat_t beat;
+    int         f;
+    int         f2;
+    read_t      rd;
+    beat_t      beat;
+    bias_read_t bias;
 
     ded1[x.xid]       = 1'b0;
     ded2[x.xid]       = 1'b0;
     hidden_ded[x.xid] = 1'b0;
     f                 = x.first_cycle;
 
-    for (int k = 0; k < N; k++) begin
+    for (int k = 0; k < (x.empty ? 1 : N); k++) begin
       sae_act_beat_t a;
       a        = '0;
       a.valid  = 1'b1;
@@ -334,21 +357,33 @@ module tb_encoder #(
       end
       read_plan[f+k] = rd;
     end
-    for (int b = 0; b < 4; b++) begin
+    for (int w = 0; w < 4; w++) begin
+      bias = '{
+          en: '1,
+          word: w,
+          first: w == 0,
+          layer2: 1'b0,
+          seq: x.seq,
+          beat: beat_key(x.xid, 1'b0, w / 2)
+      };
+      bias_read_plan[f+L1_BIAS+w] = bias;
+    end
+    for (int b = 0; b < 2; b++) begin
       beat.layer2 = 1'b0;
       beat.index  = b;
       beat.seq    = x.seq;
       beat.xid    = x.xid;
-      for (int l = 0; l < 8; l++) begin
-        beat.acc[l]   = x.acc1[8*b+l];
-        beat.value[l] = x.h[8*b+l];
+      for (int l = 0; l < LANES; l++) begin
+        beat.acc[l]   = x.acc1[LANES*b+l];
+        beat.value[l] = x.h[LANES*b+l];
       end
       acc_plan[f+L1_ACC+b]      = beat;
       q_plan[f+L1_ACC+b+RQ_LAT] = beat;
     end
 
-    // Layer two, in the period of the crossing two later
+    // Layer two, in the next period
     f2 = later.first_cycle;
+    if (later.empty) n_empty_l2++;
     for (int c = 0; c < 2; c++) begin
       rd = '{en: '0, word: 8 + c, first: c == 0, layer2: 1'b1, seq: x.seq, xid: x.xid};
       for (int r = 0; r < 8; r++) begin
@@ -362,25 +397,34 @@ module tb_encoder #(
         end
       end
       read_plan[f2+L2_READ+c] = rd;
+
+      bias = '{
+          en: '0,
+          word: 4 + c,
+          first: c == 0,
+          layer2: 1'b1,
+          seq: x.seq,
+          beat: beat_key(x.xid, 1'b1, 0)
+      };
+      for (int l = 0; l < BIAS_SLICES; l++) bias.en[l] = 8 * c + l < LATENT;
+      bias_read_plan[f2+L2_READ+c] = bias;
     end
-    for (int b = 0; b < 2; b++) begin
-      beat.layer2 = 1'b1;
-      beat.index  = b;
-      beat.seq    = x.seq;
-      beat.xid    = x.xid;
-      for (int l = 0; l < 8; l++) begin
-        beat.acc[l]   = (8 * b + l < LATENT) ? x.acc2[8*b+l] : 0;
-        beat.value[l] = (8 * b + l < LATENT) ? x.z[8*b+l] : 0;
-      end
-      acc_plan[f2+L2_ACC+b]      = beat;
-      q_plan[f2+L2_ACC+b+RQ_LAT] = beat;
+    beat.layer2 = 1'b1;
+    beat.index  = 0;
+    beat.seq    = x.seq;
+    beat.xid    = x.xid;
+    for (int l = 0; l < LANES; l++) begin
+      beat.acc[l]   = (l < LATENT) ? x.acc2[l] : 0;
+      beat.value[l] = (l < LATENT) ? x.z[l] : 0;
     end
+    acc_plan[f2+L2_ACC]      = beat;
+    q_plan[f2+L2_ACC+RQ_LAT] = beat;
   endfunction
 
   // Read port checks and the behavioural weight store
   function automatic void check_reads();
-    read_t                             rd;
-    bit                                planned;
+    read_t                                 rd;
+    bit                                    planned;
     logic  [WEIGHT_SLICES-1:0][DATA_W-1:0] data;
 
     planned = read_plan.exists(cyc);
@@ -439,7 +483,6 @@ module tb_encoder #(
 
     if (!acc_plan.exists(cyc)) begin
       if (acc_beat.valid) fail("unexpected acc beat");
-      if (bias_rd.en != '0 || bias_rd.first) fail("bias read without an acc beat");
       return;
     end
     beat = acc_plan[cyc];
@@ -465,48 +508,66 @@ module tb_encoder #(
            ));
     end
     if (acc_beat.ded != ded) fail($sformatf("acc beat ded %0b, expected %0b", acc_beat.ded, ded));
-    for (int l = 0; l < 8; l++) begin
+    for (int l = 0; l < LANES; l++) begin
       longint got;
       got = longint'($signed(acc_beat.acc[l]));
       if (got != beat.acc[l]) begin
         fail($sformatf(
              "acc layer2 %0b output %0d: %0d, expected %0d",
              beat.layer2,
-             8 * beat.index + l,
+             LANES * beat.index + l,
              got,
              beat.acc[l]
              ));
       end
     end
     if (beat.layer2) n_l2_beats++;
+  endfunction
 
-    // Bias reads and the bias slices of the store
-    for (int l = 0; l < 8; l++) begin
-      bit used;
-      used = !beat.layer2 || 8 * beat.index + l < LATENT;
-      if (bias_rd.en[l] != used) fail($sformatf("bias lane %0d enable %0b", l, bias_rd.en[l]));
-    end
-    if (int'(bias_rd.word) != (beat.layer2 ? 4 + beat.index : beat.index) || bias_rd.first != (beat.index == 0)
-        || bias_rd.layer2 != beat.layer2 || int'(bias_rd.seq) != beat.seq) begin
-      fail($sformatf("bias read fields word %0d first %0b", bias_rd.word, bias_rd.first));
-    end
-    begin
-      logic [BIAS_SLICES-1:0][DATA_W-1:0] data;
-      for (int l = 0; l < BIAS_SLICES; l++) begin
-        data[l] = (bias_rd.en[l] && int'(bias_rd.word) < BIAS_WORDS) ? bias_mem[l][bias_rd.word] : junk();
+  // Bias read checks and the bias slices of the store
+  function automatic void check_bias();
+    bias_read_t                               bias;
+    logic       [BIAS_SLICES-1:0][DATA_W-1:0] data;
+
+    if (bias_read_plan.exists(cyc)) begin
+      bias = bias_read_plan[cyc];
+      bias_read_plan.delete(cyc);
+      if (bias_rd.en != bias.en || int'(bias_rd.word) != bias.word || bias_rd.first != bias.first
+          || bias_rd.layer2 != bias.layer2 || int'(bias_rd.seq) != bias.seq) begin
+        fail($sformatf(
+             "bias read en %h word %0d first %0b layer2 %0b seq %0d, expected %h %0d %0b %0b %0d",
+             bias_rd.en,
+             bias_rd.word,
+             bias_rd.first,
+             bias_rd.layer2,
+             bias_rd.seq,
+             bias.en,
+             bias.word,
+             bias.first,
+             bias.layer2,
+             bias.seq
+             ));
       end
-      bias_plan[cyc+RD_LAT] = data;
+      if (bias_rd.en != '0 && $urandom_range(0, 99) < 5) begin
+        bias_ded_plan[cyc+RD_LAT] = 1'b1;
+        bias_ded_beat[bias.beat]  = 1'b1;
+        n_bias_ded++;
+      end
+    end else if (bias_rd.en != '0 || bias_rd.first || bias_rd.layer2) begin
+      fail($sformatf("unscheduled bias read en %h word %0d", bias_rd.en, bias_rd.word));
     end
-    if (bias_rd.en != '0 && $urandom_range(0, 99) < 5) begin
-      bias_ded_plan[cyc+RD_LAT] = 1'b1;
-      bias_ded_at[cyc]          = 1'b1;
-      n_bias_ded++;
+
+    for (int l = 0; l < BIAS_SLICES; l++) begin
+      if (bias_rd.en[l] && int'(bias_rd.word) < BIAS_WORDS) data[l] = bias_mem[l][bias_rd.word];
+      else data[l] = junk();
     end
+    bias_plan[cyc+RD_LAT] = data;
   endfunction
 
   function automatic void check_q();
     beat_t beat;
     int    at;
+    int    key;
     bit    ded;
 
     if (!q_plan.exists(cyc)) begin
@@ -516,9 +577,10 @@ module tb_encoder #(
     beat = q_plan[cyc];
     q_plan.delete(cyc);
     at  = cyc - RQ_LAT;
-    ded = (acc_ded_at.exists(at) && acc_ded_at[at]) || bias_ded_at.exists(at);
+    key = beat_key(beat.xid, beat.layer2, beat.index);
+    ded = (acc_ded_at.exists(at) && acc_ded_at[at]) || bias_ded_beat.exists(key);
     acc_ded_at.delete(at);
-    bias_ded_at.delete(at);
+    bias_ded_beat.delete(key);
     if (!beat.layer2 && ded) hidden_ded[beat.xid] = 1'b1;
 
     if (!q_beat.valid) begin
@@ -536,14 +598,14 @@ module tb_encoder #(
            ));
     end
     if (q_beat.ded != ded) fail($sformatf("q beat ded %0b, expected %0b", q_beat.ded, ded));
-    for (int l = 0; l < 8; l++) begin
+    for (int l = 0; l < LANES; l++) begin
       int got;
       got = int'($signed(q_beat.value[l]));
       if (got != beat.value[l]) begin
         fail($sformatf(
              "q layer2 %0b output %0d: %0d, expected %0d",
              beat.layer2,
-             8 * beat.index + l,
+             LANES * beat.index + l,
              got,
              beat.value[l]
              ));
@@ -584,50 +646,85 @@ module tb_encoder #(
 
     @(negedge clk);
     check_reads();
+    check_bias();
     check_acc();
     check_q();
     if (encoder_upset || requant_upset) fail("voter mismatch without an upset");
   endtask
 
+  function automatic tb_xing new_period(int first_cycle, density_e density);
+    tb_xing x;
+    x             = new();
+    x.xid         = next_xid++;
+    x.first_cycle = first_cycle;
+    x.empty       = 1'b0;
+    fill_acts(x, density);
+    x.seq    = next_seq;
+    next_seq = (next_seq + 1) % 8;
+    if (x.encode) begin
+      int zeros;
+      model.layer_one(x.act, x.acc1, x.h);
+      model.layer_two(x.h, x.acc2, x.z);
+      zeros = 0;
+      for (int j = 0; j < HIDDEN; j++) zeros += int'(x.h[j] == 0);
+      if (zeros == 1) n_one_zero++;
+    end
+    return x;
+  endfunction
+
+  // Deskew sends an empty beat on the ten-cycle grid of the last full period
+  // when no full period starts there. It carries the last full crossing's seq.
+  function automatic tb_xing empty_period(int first_cycle);
+    tb_xing x;
+    x             = new();
+    x.xid         = next_xid++;
+    x.first_cycle = first_cycle;
+    x.empty       = 1'b1;
+    fill_acts(x, ACT_BYPASS);
+    x.seq = (next_seq + 7) % 8;
+    n_empty++;
+    return x;
+  endfunction
+
+  // A session of count crossings, with one stretched gap, sometimes an empty
+  // beat between two crossings, and two trailing periods without layer one
   task automatic run_session(profile_e profile, int count);
     tb_xing xs         [$];
     int     f;
     int     stretch_at;
+    int     empty_at;
     int     last;
 
     load_model(profile);
     f          = cyc + 4;
     stretch_at = rand_int(1, count - 2);
-    for (int i = 0; i < count + 2; i++) begin
-      tb_xing   x;
+    empty_at   = ($urandom_range(0, 1) == 0) ? rand_int(1, count - 2) : -1;
+    for (int i = 0; i < count; i++) begin
       density_e density;
-      x             = new();
-      x.xid         = next_xid++;
-      x.seq         = next_seq;
-      next_seq      = (next_seq + 1) % 8;
-      x.first_cycle = f;
-      if (i >= count) density = ACT_BYPASS;
-      else if (i == 0) density = ACT_DENSE;
+      if (i == 0) density = ACT_DENSE;
       else density = density_e'($urandom_range(0, 4));
-      fill_acts(x, density);
-      if (x.encode) begin
-        int zeros;
-        model.layer_one(x.act, x.acc1, x.h);
-        model.layer_two(x.h, x.acc2, x.z);
-        zeros = 0;
-        for (int j = 0; j < HIDDEN; j++) zeros += int'(x.h[j] == 0);
-        if (zeros == 1) n_one_zero++;
-      end
-      xs.push_back(x);
-      if (i == stretch_at) begin
+      xs.push_back(new_period(f, density));
+      if (i == empty_at) begin
+        f += PERIOD;
+        xs.push_back(empty_period(f));
+        f += PERIOD + rand_int(0, 9);
+      end else if (i == stretch_at) begin
         f += PERIOD + rand_int(1, 9);
         n_stretched++;
       end else begin
         f += PERIOD;
       end
     end
-    for (int i = 0; i < count; i++) plan_crossing(xs[i], xs[i+2]);
-    for (int i = count; i < count + 2; i++) plan_crossing(xs[i], null);
+    for (int i = 0; i < 2; i++) begin
+      if ($urandom_range(0, 1) == 0) begin
+        xs.push_back(empty_period(f));
+        f += PERIOD;
+      end else begin
+        xs.push_back(new_period(f, ACT_BYPASS));
+        f += PERIOD;
+      end
+    end
+    for (int i = 0; i < xs.size(); i++) plan_crossing(xs[i], (i + 1 < xs.size()) ? xs[i+1] : null);
 
     last = f + L2_ACC + RQ_LAT + 20;
     while (cyc < last) step();
@@ -673,8 +770,10 @@ module tb_encoder #(
     run_session(PROFILE_ONE_ZERO, 16);
     run_session(PROFILE_ROUND, 24);
 
-    if (read_plan.size() != 0 || acc_plan.size() != 0 || q_plan.size() != 0)
+    if (read_plan.size() != 0 || bias_read_plan.size() != 0 || acc_plan.size() != 0 ||
+        q_plan.size() != 0)
       fail("expected traffic left over");
+    if (n_empty_l2 == 0) fail("no layer two in an empty period");
     if (n_one_zero == 0) fail("no crossing with exactly one zero hidden value");
     if (n_split_rows == 0) fail("no layer-two row with one zero half");
     if (n_wt_ded == 0 || n_bias_ded == 0) fail("no uncorrectable word injected");
@@ -685,6 +784,7 @@ module tb_encoder #(
     $display(
         "latent beats %0d saturated values %0d ties %0d weight ded %0d bias ded %0d stretched %0d",
         n_l2_beats, n_sat_q, tb_encoder_model::ties, n_wt_ded, n_bias_ded, n_stretched);
+    $display("empty beats %0d layer twos in an empty period %0d", n_empty, n_empty_l2);
     verdict_given = 1'b1;
     if (errors == 0) begin
       $display("RESULT: PASS");
