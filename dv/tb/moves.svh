@@ -84,6 +84,15 @@
     fast_command(2);
     wait_aligned();
     wait_crossings(15);
+
+    // Lanes out of the window count ALIGN_ERR in every crossing, and the
+    // specification gives no cycle for that count. The senders stop, so that
+    // every lane drops to hunt and the counters stand still when they are read.
+    if (distance > 40) begin
+      latency_armed = 0;
+      lanes.active = 0;
+      wait_crossings(20);
+    end
     read_counters();
   endtask
 
