@@ -430,32 +430,65 @@
     return window;
   endfunction
 
+  // Groups of a datapath run: the units, or the name prefixes given as
+  // +sites=a,b,... so that a run can aim at a few registers of one unit
+  function automatic void upset_datapath_groups(ref string groups[$]);
+    string sites;
+    int start = 0;
+    groups.delete();
+    if (!$value$plusargs("sites=%s", sites)) begin
+      foreach (upset_datapath_units[d]) groups.push_back(upset_datapath_units[d]);
+      return;
+    end
+    for (int i = 0; i <= sites.len(); i++) begin
+      if (i == sites.len() || sites[i] == ",") begin
+        if (i > start) groups.push_back(sites.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // Unit of a group, whose root gate decides when a flip can land
+  function automatic string upset_group_unit(string group);
+    int u;
+    if (!upset_starts(group, "u_dut.")) return group;
+    u = upset_unit(group);
+    return u < 0 ? "other" : upset_unit_names[u].substr(2, upset_unit_names[u].len() - 1);
+  endfunction
+
   task automatic test_upset_datapath();
     int flips;
     int first_cycle;
     int by_unit[string][$];
+    string groups[$];
     if (!$value$plusargs("flips=%d", flips)) flips = 140;
     if (!upset_load_targets()) return;
+    upset_datapath_groups(groups);
     foreach (upset_index["datapath"][i]) begin
       int index = upset_index["datapath"][i];
-      int u = upset_unit(sae_upset_name(index));
-      string unit = u < 0 ? "other" : upset_unit_names[u].substr(2, upset_unit_names[u].len() - 1);
-      by_unit[unit].push_back(index);
+      string name = sae_upset_name(index);
+      foreach (groups[g]) begin
+        if (upset_starts(name, groups[g]) || upset_group_unit(name) == groups[g]) begin
+          by_unit[groups[g]].push_back(index);
+          break;
+        end
+      end
     end
-    foreach (upset_datapath_units[d]) begin
-      sae_checks::check(by_unit.exists(upset_datapath_units[d]), {"no datapath targets in ", upset_datapath_units[d]});
-      upset_datapath_flips[upset_datapath_units[d]] = 0;
-      upset_spoiled_frames[upset_datapath_units[d]] = 0;
+    foreach (groups[g]) begin
+      sae_checks::check(by_unit.exists(groups[g]), {"no datapath targets in ", groups[g]});
+      upset_datapath_flips[groups[g]] = 0;
+      upset_spoiled_frames[groups[g]] = 0;
     end
     bring_up(30);
     first_cycle = cycle;
     for (int k = 0; k < flips; k++) begin
-      string unit = upset_datapath_units[k % 7];
+      string unit = groups[k % groups.size()];
       int index;
       int bit_index;
       bit took;
-      // bypass flops only carry data in a bypass mode, the array only in encoder mode
-      if (k % 21 == 0) config_write(32'h0008, 32'((k / 21) % 3));
+      // bypass flops only carry data in a bypass mode, the array only in encoder mode,
+      // and the runs aimed at given registers stay in encoder mode
+      if (k % 21 == 0 && !$test$plusargs("sites=")) config_write(32'h0008, 32'((k / 21) % 3));
       if (k % 35 == 0) config_write(32'h000C, 32'($urandom_range(4, 2)));
       lanes.pattern.kind = $urandom_range(4, 0);
       lanes.pattern.occupancy = $urandom_range(1, 0) != 0 ? 100 : 30;
@@ -468,8 +501,8 @@
       // hold check of a gated register would then compare it with the value from
       // before the flip, long after the assertion window. So we flip only while
       // the unit's root is open, and skip the flip if it stays shut.
-      for (int w = 0; w < 1000 && !upset_root_open(unit); w++) wait_cycles(1);
-      if (!upset_root_open(unit)) begin
+      for (int w = 0; w < 1000 && !upset_root_open(upset_group_unit(unit)); w++) wait_cycles(1);
+      if (!upset_root_open(upset_group_unit(unit))) begin
         upset_datapath_skipped[unit]++;
         continue;
       end
