@@ -1246,9 +1246,11 @@ on the new text, so M27, drawn on ``counter_upset || csr_upset``, now changes
 the first ``||`` of ``pacing_upset || counter_upset || csr_upset``. A row
 leaves the table only when it does not build or its line is gone, which means
 deleted or rewritten so that no operator applies. M25 left this way, because
-its mode check was taken out of the formatter line.
+its mode check was taken out of the formatter line, and so did M21 and M29,
+because the bias read moved from requantization to the encoder and the array
+port's repeat-read loop went with its second tag compare.
 
-The table now holds 33 drawn rows (18 control, 15 data) and three rows
+The table now holds 31 drawn rows (18 control, 13 data) and three rows
 written by hand. ``make mutants`` in ``.ci/run`` on f8e4abe caught 34 of the
 36 rows and waived M02 and M29. The four rows changed or returned in that
 state failed their tests as follows:

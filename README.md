@@ -171,7 +171,7 @@ and `formatter`, `weight_maintenance`, `weight_csr`, `sae_deskew` and
 - The weight store's root is open nearly all the time in bypass modes with `SCRUB` at its reset value of 2, because the scrubber reads a word every `SCRUB` cycles through it.
 - The energy bus into the deskew register files switches to zero on every zero word, because the lane beat carries no zero flag.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
-- Two mutants (M02, M29) are waived as equivalent by reasoning, because no eqy or mcy proof has been made.
+- Mutant M02 is waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - Mutants M36 and M37 were drawn from one file each (`sae_weight_swap.sv`, `sae_calib.sv`) rather than across their unit, because the draw that added them was given those files.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
 - The testbench's lane senders keep the crossings they have built across a restart, so only the runs that clear them (`top.swap_window*`, `top.swap_move`) may restart the lanes at another first BX.
