@@ -409,6 +409,12 @@
     return upset_starts(name, "u_dut.u_bypass.g_level[") || upset_starts(name, "u_dut.u_bypass.u_sort8.");
   endfunction
 
+  // Registers under a stage or write gate whose hold check samples only at that
+  // gate's next edge, which in encoder mode comes with the next crossing
+  function automatic bit upset_under_stage_gate(string name);
+    return upset_starts(name, "u_dut.u_requant.") || upset_starts(name, "u_dut.u_encoder.u_hidden.");
+  endfunction
+
   // Whether the clock gate above a datapath unit's flops opens at the next edge
   function automatic bit upset_root_open(string unit);
     case (unit)
@@ -517,7 +523,9 @@
       $assertoff;
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
-      wait_cycles(upset_in_tree(sae_upset_name(index)) ? upset_tree_window() : 2);
+      if (upset_in_tree(sae_upset_name(index))) wait_cycles(upset_tree_window());
+      else if (upset_under_stage_gate(sae_upset_name(index))) wait_cycles(2 * PERIOD_CYCLES);
+      else wait_cycles(2);
       $asserton;
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
       if (trace_axi) $display("[%0t] flip %s bit %0d", $time, sae_upset_name(index), bit_index);

@@ -445,6 +445,19 @@ module sae_requant
 
 `ifndef SYNTHESIS
   // Crossing and layer of the words in each row
+  // The crossings after the encoder clock comes on are not defined until one
+  // has run through with the clock on, so the check waits for enough enabled
+  // cycles to cover a crossing from its first bias read to its layer two.
+  localparam int unsigned SETTLE = 4 * PERIOD;
+
+  int unsigned enabled_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enabled_cycles <= 0;
+    else if (!clk_en) enabled_cycles <= 0;
+    else if (enabled_cycles < SETTLE) enabled_cycles <= enabled_cycles + 1;
+  end
+
   typedef struct packed {
     logic loaded;
     logic layer2;
@@ -472,7 +485,7 @@ module sae_requant
   for (genvar w = 0; w < WORD_ROWS; w++) begin : g_owner_check
     a_own_words :
     assert property (@(posedge clk) disable iff (!rst_n)
-      clk_en && acc_beat.valid && beat_rows[w] |->
+      clk_en && enabled_cycles == SETTLE && acc_beat.valid && beat_rows[w] |->
         owner[w].loaded && owner[w].seq == acc_beat.seq && owner[w].layer2 == acc_beat.layer2);
   end
 
