@@ -524,7 +524,7 @@
       upset_flip_now(index, bit_index, took);
       upset_datapath_flip_cycle = cycle;
       if (upset_in_tree(sae_upset_name(index))) wait_cycles(upset_tree_window());
-      else if (upset_under_stage_gate(sae_upset_name(index))) wait_cycles(2 * PERIOD_CYCLES);
+      else if (upset_under_stage_gate(sae_upset_name(index))) wait_crossings(2);
       else wait_cycles(2);
       $asserton;
       sae_checks::check(took, $sformatf("flip of %s bit %0d did not read back", sae_upset_name(index), bit_index));
