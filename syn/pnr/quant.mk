@@ -6,3 +6,12 @@ export DESIGN_NICKNAME = quant
 
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
+
+# OpenROAD's timing engine crashes in its CRPR search on this unit, in clock
+# tree synthesis and in the final report, so every stage runs without CRPR
+# (see no_crpr.tcl). The platform sets PLATFORM_TCL after us.
+override export PLATFORM_TCL = $(SAE_ROOT)/syn/pnr/no_crpr.tcl
+
+# Without CRPR the latency balancer still stops in the same search, and with
+# no macros it has no insertion delay to balance, so we leave it out.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
