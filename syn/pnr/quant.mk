@@ -12,6 +12,6 @@ export PLACE_DENSITY = 0.60
 # (see no_crpr.tcl). The platform sets PLATFORM_TCL after us.
 override export PLATFORM_TCL = $(SAE_ROOT)/syn/pnr/no_crpr.tcl
 
-# Without CRPR the latency balancer still stops in the same search, and with
-# no macros it has no insertion delay to balance, so we leave it out.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# The clock latency balancer stays on. Without it the gated bypass register's
+# tree is about 200 ps deeper than the ungated flop that the port delays are
+# measured from, and hold repair after clock tree synthesis gives up.
