@@ -5,7 +5,7 @@ front-end ASIC, written in SystemVerilog for ASAP7 at 400 MHz. In every bunch
 crossing (ten clock cycles) it takes 64 channel energies on eight 16-bit input
 lanes, calibrates and quantizes them, runs a 64-32-16 INT8 encoder on a
 time-multiplexed 256-MAC array, scores the latent and sends one CRC-protected
-frame, 76 cycles after the crossing's last input word. Weights are held in two
+frame, 62 cycles after the crossing's last input word. Weights are held in two
 SECDED banks, control state and configuration are triplicated, and slow control
 is an AXI4-Lite target with ordered responses.
 
@@ -38,14 +38,16 @@ documents under `doc/`. Software takes the register map from `sw/sae_regs.h`.
   flagged frames (`top.moves_*`, `top.clears*`).
 - Calibration, deskew and quantization with a shared exponent, in the 64, 48
   and 32-channel builds.
-- An 8 x 32 MAC array with operand gating and requantization (round half to
-  even) in both layers, in the 16, 12 and 8-value latent builds.
+- An 8 x 32 MAC array with operand gating, layer two of each crossing in the
+  next period with bias words read ahead, and four-stage requantization (round
+  half to even) of sixteen outputs per cycle, in the 16, 12 and 8-value latent
+  builds.
 - Weight store with two SECDED banks, corrected reads with write-back,
   scrubbing in every mode, staged repair of uncorrectable words and a bank
   swap at the orbit wrap (`top.swap_*`, `top.weights_*`).
 - Trigger with a score, two thresholds, a data-independent prescaler and rate
   counters, plus zero-suppression and top-12 bypass formats.
-- Output frames on two to four lanes with CRC at a fixed latency of 76 cycles.
+- Output frames on two to four lanes with CRC at a fixed latency of 62 cycles.
 - AXI4-Lite decoder with ordered responses and DECERR in queue position, proved
   at queue depth 2 by `make formal` and checked by bound SVA in simulation.
 - Triplicated control state and configuration with voter refresh, three reset
@@ -161,7 +163,6 @@ and `formatter`, `weight_maintenance`, `weight_csr`, `sae_deskew` and
 - `quant` has no sign-off figures on the current RTL, because OpenROAD crashes in its timing engine on this layout (in clock tree synthesis on several threads, and in the final report on one thread too) after routing with 0 DRC, so its last full figures are from f76a3d2.
 - The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
 - The layouts of `clock_ctrl`, `trigger`, `sort8`, `top_merge` and `link_rx` ran on RTL whose logic has changed since, and those of `axil_decoder`, `zero_sup` and `encoder_out` with 500 ps on every port or an older table, because their turn in the one-at-a-time layout queue has not come, so these, and `encoder_column`, `encoder_seq` and `secded_dec` with the earlier table of the same netlist, have not been checked against the current budgets.
-- Layer two of a crossing runs in the period two after its layer one, not in the next period as the requirements describe, because the hidden values are not requantized in time for the next slot, so the array is still busy ten of ten cycles and the latency stays 76 cycles.
 - The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
