@@ -20,7 +20,7 @@ module tb_output;
   localparam int unsigned START = 12;
   localparam int unsigned INFO_DELAY = 12;
   localparam int unsigned BEAT_DELAY = 9;
-  localparam int unsigned ENC_DELAY = 52;
+  localparam int unsigned ENC_DELAY = 39;
   localparam logic [15:0] THRESHOLD = 16'd1000;
   localparam int unsigned WATCHDOG = 200000;
 

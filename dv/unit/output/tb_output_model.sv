@@ -18,7 +18,7 @@ package tb_output_model;
   localparam int unsigned LATENT = `SAE_TB_LATENT;
 
   // Frame and trigger timing
-  localparam int unsigned LATENCY   = 76;
+  localparam int unsigned LATENCY   = 62;
   localparam int unsigned ORBIT_LEN = 3564;
 
   // Field widths of the frame
