@@ -185,7 +185,10 @@ and layer two of N moves with that period. The encoder result normally
 arrives a few cycles before the formatter reads the records, and the formatter
 also takes a result that arrives in the read cycle or in the cycle after it,
 straight from the trigger unit. This late path absorbs the nine added cycles
-(``top.moves_9`` moves back by nine cycles).
+(``top.moves_9`` moves back by nine cycles), and L = 62 is the smallest
+latency for which it does. With L = 61 in the RTL, the model and the
+testbench, ``top.moves_1`` and ``top.moves_9`` send frames and trigger bits
+without the encoder result of the crossing before the move.
 
 A move to an earlier schedule can leave twenty or more cycles between full
 periods, and short periods have no layer one and no layer-two slot. When the
