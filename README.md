@@ -103,9 +103,8 @@ outside CI.
 ## Measured results
 
 Each figure is from the most recent run of its target, on the commit named
-beside it. The netlist of f8f9593 is the netlist of db05a1e apart from source
-positions, and the RTL of f8f9593 and later differs from that of dc5a49b only
-in an assertion and in its Verible formatting.
+beside it. Rows on commits before 6262199 were measured with layer two two periods
+after layer one and L = 76.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -127,11 +126,11 @@ in an assertion and in its Verible formatting.
 | Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | f8e4abe |
 | Mutants | 34 of 36 caught, 2 waived as equivalent (33 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | f8e4abe |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
-| Cells and area, 64/16 | 706,751 cells, 107,421 um2 | none | `make synth` | f8f9593 |
-| Worst setup slack at WC, ideal clock, no wires | +705.5 ps to flops, 0 ps to latches (time borrowing), +789.6 ps at the clock-gating checks | no negative slack | `make synth` | f8f9593 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | f8f9593 |
-| Redundant copies kept | every copy of 414 triplicated registers (21,828 flops), 2,248 gates (6,744 latches) and both banks (52,992 flops) | every copy | `make synth` | f8f9593 |
-| Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (281 entries on 15,035 bits, calibration and deskew included); every listed port keeps 208.6 ps on each side and each of 418,648 paths through a unit 83.3 ps beyond its delay | none over | `make synth` (its WC timing and report steps, rerun on the netlist) | da49e98, netlist of f8f9593 |
+| Cells and area, 64/16 | 745,336 cells, 111,969 um2 | none | `make synth` | 6262199 |
+| Worst setup slack at WC, ideal clock, no wires | +721.2 ps to flops, 0 ps to latches (time borrowing), +674.3 ps at the clock-gating checks | no negative slack | `make synth` | 6262199 |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 6262199 |
+| Redundant copies kept | every copy of 412 triplicated registers (21,780 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 6262199 |
+| Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (266 entries on 15,603 bits); every listed port keeps 233.0 ps on each side and each of 418,592 paths through a unit 92.4 ps beyond its delay | none over | `make synth` (its WC timing and report steps, rerun on the netlist) | 6262199 and its derived table |
 | Unit layouts | 20 units and parts routed with 0 DRC; with the current port budgets `csr_slave`, `link_lane`, `weight_counters`, `encoder_hidden`, `regfile` and `link_align` pass (smallest WC slack +16.8 ps at an enable latch of `csr_slave` and +21.3 ps at a flop of `regfile`), and `timing` and `requant` pass with the table before calibration and deskew joined, whose entries for them are the same or looser (WC +336.8 ps and +124.9 ps on their paths straight through the unit); `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | 5e6a87e to 2a2f034 (same RTL and settings) for the six, e8ca857 for `timing` and `requant`, b25b4a7 for the three, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
 | Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
