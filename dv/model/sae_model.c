@@ -643,7 +643,7 @@ static void lane_frame_done(sae_model_t *m, int l)
   /* The deskew takes every intact frame of a locked lane; the BX sequence only steers the lock */
   int intact = good;
   good = good && bx == lane->expect_bx;
-  lane->expect_bx = (lane->expect_bx + 1) % SAE_ORBIT_LEN;
+  lane->expect_bx = ((intact ? bx : lane->expect_bx) + 1) % SAE_ORBIT_LEN;
   if (intact && lane->header_locked) {
       lane->good_cycle = m->cycle;
       lane->good_bx = bx;

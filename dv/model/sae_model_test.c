@@ -141,6 +141,39 @@ static void test_link(int channels, int latent)
   sae_model_free(m);
 }
 
+/* The sender's BX jumps on locked lanes with intact frames. The jump frame is
+   bad, and the next one follows the new reference, so no lane loses its lock. */
+static void test_bx_jump(void)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  uint32_t data, mask;
+
+  sae_model_write(m, 0x1004, 2, 0xF);
+  for (long cycle = 0; cycle < 6000; cycle++) {
+    uint16_t words[8] = {0};
+    sae_ports_t out;
+    long sent = cycle - 3;
+    unsigned first_bx = sent < 4000 ? 3400 : 1000;
+    unsigned bx = (unsigned)((first_bx + sent / 10) % SAE_ORBIT_LEN);
+    int index = (int)(sent % 10);
+    for (int l = 0; l < 8 && sent >= 0; l++) {
+      uint16_t crc = 0xFFFF;
+      crc = sae_crc16_word(crc, (uint16_t)(0xA000 | bx));
+      for (int i = 0; i < 8; i++)
+        crc = sae_crc16_word(crc, (uint16_t)(bx * 7 + l * 8 + i));
+      words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 7 + l * 8 + index - 1) : crc;
+    }
+    sae_model_cycle(m, words, 0xFF, 0, 0, &out);
+  }
+  sae_model_read(m, 0x1008, &data, &mask);
+  expect((data & 0xFF) == 0xFF, "lanes stay locked over a BX jump");
+  for (int l = 0; l < 8; l++) {
+    sae_model_read(m, 0x1108 + 0x20 * (uint32_t)l, &data, &mask);
+    expect(data == 0, "no lock loss over a BX jump");
+  }
+  sae_model_free(m);
+}
+
 /* A resync after lane 0, the latest lane, is disabled or enabled moves the schedule by distance */
 static void test_move(int channels, int distance, int earlier, int shorts, int first_full)
 {
@@ -445,6 +478,7 @@ int main(void)
   test_link(64, 16);
   test_link(32, 8);
   test_link(48, 12);
+  test_bx_jump();
   test_move(64, 1, 1, 1, 10);
   test_move(64, 9, 1, 2, 12);
   test_move(48, 10, 1, 2, 11);
