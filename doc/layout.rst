@@ -361,19 +361,19 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - ``ca24303``
      - no
    * - ``quant``
-     - 3,853
-     - 695
-     - 52.1 %
-     - +544.9
-     - +639.4
-     - +64.8
-     - +33.8
+     - 4,398
+     - 786
+     - 53.2 %
+     - 0.0 (1)
+     - 0.0
+     - +45.0
+     - +29.7
      - 0
      - 0
-     - 2.0
+     - 3.6
      - pass
-     - ``f76a3d2``
-     - yes
+     - ``4c897c4``
+     - no
    * - ``link_align``
      - 4,041
      - 659
@@ -571,8 +571,15 @@ borrowing of a clock-gate latch, signal 6 and then 11). The third repeated
 that stage on one thread, routed with 0 DRC violations (global routing gave
 0.0 ps setup, a borrowing latch, and +34.4 ps hold with estimated
 parasitics), and then crashed in the final report on an assertion in the
-timing graph, on several threads and again on one. The table therefore keeps
-the run of f76a3d2.
+timing graph, on several threads and again on one. ``quant`` therefore
+runs without CRPR, like ``calib`` (``no_crpr.tcl``). A first run on 4c897c4
+that also left out the clock latency balancer stopped in hold repair after
+clock tree synthesis (1,191 buffers, worst -181 ps at the bypass register),
+because the gated tree of that register was then about 200 ps deeper than the
+ungated flop that the port delays are measured from. The second run kept the
+balancer and passed in 23 minutes on two threads. It used the budget table of
+f8f9593's netlist, and its entries have not been compared with those of the
+table derived from 6262199.
 
 The first run of ``timing`` with this table stopped in global routing, where
 OpenROAD aborted on an assertion in the multi-threaded timing search (a

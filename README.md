@@ -159,7 +159,7 @@ and `formatter`, `weight_maintenance`, `weight_csr`, `sae_deskew` and
 - `formatter` has no completed layout after two attempts (the first stopped by the out-of-memory killer at 8.4 GB on a full machine, the second for time with its first routing pass at 80% and 5,859 violations after 47 minutes at 10.2 GB), because its 26,968 cells need more routing time than a shared session gave it.
 - `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each takes some two hours alone on the machine and the only run among them (`weight_csr` on e8ca857, down to 5,235 routing violations in its second pass) was stopped before it finished.
 - `sae_calib` misses WC setup by 54.7 ps in `make pnr` (39,414 cells, 0 DRC, BC hold +12.3 ps, settings of f693692), in its first attempt, which ran without CRPR and without the clock latency balancer because OpenROAD's timing engine stops in its CRPR search under latch borrowing, so its figures are more pessimistic than a full analysis.
-- `quant` has no sign-off figures on the current RTL, because OpenROAD crashes in its timing engine on this layout (in clock tree synthesis on several threads, and in the final report on one thread too) after routing with 0 DRC, so its last full figures are from f76a3d2.
+- `quant` passes `make pnr` only without CRPR (settings of 4c897c4, 4,398 cells, 0 DRC, WC setup 0.0 ps at a borrowing latch, BC hold +29.7 ps), because OpenROAD's timing engine crashes in its CRPR search on this unit, and that run used the budget table before the one derived from 6262199.
 - The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
 - The layouts of `clock_ctrl`, `trigger`, `sort8`, `top_merge` and `link_rx` ran on RTL whose logic has changed since, and those of `axil_decoder`, `zero_sup` and `encoder_out` with 500 ps on every port or an older table, because their turn in the one-at-a-time layout queue has not come, so these, and `encoder_column`, `encoder_seq` and `secded_dec` with the earlier table of the same netlist, have not been checked against the current budgets.
 - The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
