@@ -714,11 +714,20 @@ Datapath upsets
 ``top.upset_datapath`` flips one datapath flop every 30 crossings, taking the
 seven units in turn and changing the mode every 21 flips so that the array
 and the bypass both carry data. The scoreboard excuses the first frame (or
-trigger port word) that differs within 150 cycles of a flip, as the
+trigger port word) that differs within L + 74 = 136 cycles of a flip, as the
 specification allows for the crossing that held the flop, and compares every
 other frame and trigger word as usual. A second differing frame after one
 flip, or any difference outside a frame, fails the run. The run prints the
 flips and the excused frames per unit.
+
+``top.upset_readahead`` runs the same scenario in encoder mode with 60 flips
+aimed by ``+sites`` at the registers that hold one crossing's data between
+layer one and layer two: the bias read-ahead rows and their weight flags, the
+requantization stages and the hidden buffer, ten flips per group. A flip
+under a requantization stage
+gate or a hidden-buffer write gate is sampled by the register's hold check
+only at that gate's next edge, so the assertions stay off for two crossings
+after it.
 
 A flop is flipped only while the root gate of its unit is open, and the flip
 is skipped when the root stays shut for 1,000 cycles. A flop under a shut
