@@ -724,10 +724,9 @@ flips and the excused frames per unit.
 aimed by ``+sites`` at the registers that hold one crossing's data between
 layer one and layer two: the bias read-ahead rows and their weight flags, the
 requantization stages and the hidden buffer, ten flips per group. A flip
-under a requantization stage
-gate or a hidden-buffer write gate is sampled by the register's hold check
-only at that gate's next edge, so the assertions stay off for two crossings
-after it.
+under a requantization stage gate or a hidden-buffer write gate is sampled by
+the register's hold check only at that gate's next edge, so the assertions
+stay off for two crossings after it.
 
 A flop is flipped only while the root gate of its unit is open, and the flip
 is skipped when the root stays shut for 1,000 cycles. A flop under a shut
