@@ -1743,11 +1743,10 @@ still does not follow the work at 5%:
 Results
 ~~~~~~~
 
-``make power`` last ran on the netlist of ``make synth`` on db05a1e, whose
-RTL predates the move of layer two into the next period and the four-stage
-requantization of sixteen lanes. It has not been run on the current RTL.
-Every window matched the model in every compared cycle of its replay and every pin was annotated. Both
-ratios meet their targets. Before this RTL, the gate tree of 9e267c1 gave
+``make power`` last ran on the netlist of ``make synth`` on 6262199, with
+layer two in the next period and the four-stage requantization of sixteen
+lanes. Every window matched the model in every compared cycle of its replay and every pin was annotated. Both
+ratios meet their targets. Before the current gate tree, that of 9e267c1 gave
 49.5% at 5% occupancy (26.28 mW against 53.12 mW) and 21.9% in zero
 suppression. ``make gate`` last ran on 785a0ea with the netlist of db05a1e
 (``NETLIST=`` that netlist) and passed both replays: 1,000 cycles from X with
@@ -1762,29 +1761,30 @@ of the same recording passed as well.
      - Result
      - Target
    * - ``make power``, encoder at full occupancy (64.0 of 64 channels)
-     - 51.16 mW
+     - 50.93 mW
      -
    * - ``make power``, encoder at 5% occupancy (3.2 of 64 channels)
-     - 22.76 mW
+     - 22.52 mW
      -
    * - ``make power``, zero suppression at full occupancy
-     - 10.76 mW
+     - 10.64 mW
      -
    * - ``make power``, 5% over full occupancy
-     - 44.5%, met
+     - 44.2%, met
      - At most 45%
    * - ``make power``, zero suppression over encoder
-     - 21.0%, met
+     - 20.9%, met
      - At most 30%
 
 The figures take the clock as ideal, so clock buffers and wires are left
 out, and they will rise after clock-tree synthesis. The 5% window met its
-target by 0.5 points, so a clock tree that adds the same power to both
+target by 0.8 points, so a clock tree that adds the same power to both
 windows can take it over 45%.
 
-Clock pins of flops draw 11.40 mW at full occupancy, 6.25 mW at 5% and
-3.98 mW in zero suppression, latch clock pins 0.86, 0.82 and 0.66 mW, and
-the clock-network cells (gate ANDs) 1.69, 1.03 and 0.64 mW. Against 9e267c1
+Clock pins of flops draw 11.19 mW at full occupancy, 6.04 mW at 5% and
+3.95 mW in zero suppression, latch clock pins 0.86, 0.82 and 0.66 mW, and
+the clock-network cells (gate ANDs) 1.68, 1.01 and 0.64 mW. The table below
+is from the run on db05a1e. There, against 9e267c1
 the encoder at 5% fell from 10.90 mW to 8.99 mW (0.37 of its full power,
 against a work ratio of about 0.21), the weight store from 5.99 mW to
 5.32 mW (0.33, against 0.22 for the words read) and requantization from

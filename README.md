@@ -103,39 +103,40 @@ outside CI.
 ## Measured results
 
 Each figure is from the most recent run of its target, on the commit named
-beside it. Rows on commits before 6262199 were measured with layer two two periods
-after layer one and L = 76.
+beside it. The rows on 785a0ea, 8537ee8, dc5a49b, db05a1e and e897f84 were
+measured on the RTL that ran layer two two periods after layer one, with
+L = 76.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 85 of 85 pass | all pass | `make test` | f8e4abe |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | f8e4abe |
+| Top-level runs | 89 of 89 pass | all pass | `make test` | 8181f07 |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 8181f07 |
 | Bit-exact frames, 64/16 | 20,379 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 785a0ea |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 8537ee8 |
-| Latency | 76 cycles on every full frame over 100,567 crossings with upsets | at most 80, constant | `make test-full` (`top.upset_full`) | 785a0ea |
-| Schedule moves | earlier and later by 1, 9, 10, 25 and 39 cycles in every mode, one frame per crossing | one frame per crossing | `make test` (`top.moves_*`) | 8537ee8 |
-| Bank swaps with moves and clock changes in the drain window | 164 swap rounds in `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 8537ee8 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 8181f07 |
+| Latency | 62 cycles in all 138,765 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | 8181f07 |
+| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | 8181f07 |
+| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 8181f07 |
 | Upset campaign, long | 200 flips over 100,567 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 785a0ea |
 | Longer and further-seed runs | 127 of 129 pass; `top.upset_seed2` and `top.upset_seed3` failed the scenario's own check that every mode and lane count was written, and pass after the scenario fix | all pass | `make test-full`, then those two runs | 785a0ea, then 8537ee8 |
-| Upset runs, every flop class | 17 upset runs pass | only the crossing in flight may differ | `make test` (`top.upset*`) | 8537ee8 |
-| Line coverage of `rtl/` | 99.8% (838 of 840) | 90% | `make coverage` | f8e4abe |
-| Branch coverage of `rtl/` | 97.1% (811 of 835) | 90% | `make coverage` | f8e4abe |
-| Cover points | 39 of 39 hit | every point | `make coverage` | f8e4abe |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | f8e4abe |
-| Verible formatting | 52 of 52 files of `rtl/` match, logic unchanged (same Yosys elaboration of the three builds) | every file | `make format` | f8f9593 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached within 14 cycles | proved | `make formal` | f8e4abe |
-| Mutants | 34 of 36 caught, 2 waived as equivalent (33 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | f8e4abe |
+| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 8181f07 |
+| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 8181f07 |
+| Branch coverage of `rtl/` | 97.5% (804 of 825) | 90% | `make coverage` | 8181f07 |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 8181f07 |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 8181f07 |
+| Verible formatting | 53 of 53 files of `rtl/` match | every file | `make format` | 8181f07 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 8181f07 |
+| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 8181f07 |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
 | Cells and area, 64/16 | 745,336 cells, 111,969 um2 | none | `make synth` | 6262199 |
 | Worst setup slack at WC, ideal clock, no wires | +721.2 ps to flops, 0 ps to latches (time borrowing), +674.3 ps at the clock-gating checks | no negative slack | `make synth` | 6262199 |
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 6262199 |
 | Redundant copies kept | every copy of 412 triplicated registers (21,780 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 6262199 |
 | Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (266 entries on 15,603 bits); every listed port keeps 233.0 ps on each side and each of 418,592 paths through a unit 92.4 ps beyond its delay | none over | `make synth` (its WC timing and report steps, rerun on the netlist) | 6262199 and its derived table |
-| Unit layouts | 20 units and parts routed with 0 DRC; with the current port budgets `csr_slave`, `link_lane`, `weight_counters`, `encoder_hidden`, `regfile` and `link_align` pass (smallest WC slack +16.8 ps at an enable latch of `csr_slave` and +21.3 ps at a flop of `regfile`), and `timing` and `requant` pass with the table before calibration and deskew joined, whose entries for them are the same or looser (WC +336.8 ps and +124.9 ps on their paths straight through the unit); `encoder_column`, `encoder_seq` and `secded_dec` passed with the earlier table of the same netlist | every unit, no negative slack at WC or BC | `make pnr` | 5e6a87e to 2a2f034 (same RTL and settings) for the six, e8ca857 for `timing` and `requant`, b25b4a7 for the three, older commits for the rest (see the layout document) |
+| Unit layouts | 20 units and parts routed with 0 DRC; with the budget table of f8f9593's netlist `csr_slave`, `link_lane`, `weight_counters`, `encoder_hidden`, `regfile`, `link_align` and `quant` pass (smallest WC slack +16.8 ps at an enable latch of `csr_slave` and +21.3 ps at a flop of `regfile`), and `timing` and `requant` pass with the table before it; none has run with the table derived from 6262199, and `requant`, `encoder_hidden`, `encoder_seq` and `encoder_out` ran on the RTL before layer two moved to the next period | every unit, no negative slack at WC or BC | `make pnr` | 5e6a87e to 2a2f034 for the six, 4c897c4 for `quant`, e8ca857 for `timing` and `requant`, older commits for the rest (see the layout document) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
-| Power at 5% occupancy | 44.5% of full occupancy (22.76 mW against 51.16 mW), ideal clock | at most 45% | `make power` | db05a1e |
-| Power in zero suppression | 21.0% of encoder mode (10.76 mW), ideal clock | at most 30% | `make power` | db05a1e |
-| `make ci` duration | 45.1 minutes in `.ci/run` on 8 cores (lint 69 s, elab 66 s, test 1,880 s, formal 89 s, mutants 597 s, coverage 5 s), beside a unit layout, a synthesis and `make test-full` | half an hour on 8 cores | `make ci` | 8537ee8 |
+| Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | 6262199 |
+| Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | 6262199 |
+| `make ci` duration | 16.8 minutes in `.ci/run` on 8 cores (lint 33 s, elab 30 s, test 664 s, formal 37 s, mutants 236 s, coverage 2 s), beside a two-thread `make power` | half an hour on 8 cores | `make ci` | 8181f07 |
 | `make ci` duration on two cores | 79.7 minutes in `.ci/run` pinned to two cores with `taskset` (lint 57 s, elab 49 s, test 3,478 s, formal 84 s, mutants 1,107 s, coverage 5 s), with no other work on the machine except a six-minute single-thread timing run at its start | none | `make ci` | e897f84 |
 
 ## Release state
@@ -154,7 +155,7 @@ and `formatter`, `weight_maintenance`, `weight_csr`, `sae_deskew` and
 
 ## Known issues
 
-- The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.5 points, so clock-tree power that is the same in both windows can take it over 45%.
+- The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.8 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter` has no completed layout after two attempts (the first stopped by the out-of-memory killer at 8.4 GB on a full machine, the second for time with its first routing pass at 80% and 5,859 violations after 47 minutes at 10.2 GB), because its 26,968 cells need more routing time than a shared session gave it.
 - `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each takes some two hours alone on the machine and the only run among them (`weight_csr` on e8ca857, down to 5,235 routing violations in its second pass) was stopped before it finished.
