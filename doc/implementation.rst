@@ -297,21 +297,17 @@ counted, because the uniform values let the two layouts claim 1,500 ps of the
 same period and only the far-side check holds each of them to its share. Like
 the rest of ``make synth``, the times assume an ideal clock and no wires.
 
-The table in the repository was derived from the netlist of f8f9593, with
+The table in the repository was derived from the netlist of 6262199, with
 the calibration unit and the deskew buffer among the laid-out units, and has
-281 entries on 15,035 bits of module ports. It has not been derived again
-since the acc and requantized beats widened to sixteen lanes. On that netlist it passes by
-construction, and derived again from a ``units.rpt`` timed with the table
-itself it comes out unchanged. Every listed port keeps at least
-208.6 ps on each side (the
-link from ``sae_encoder_out`` ``acc_beat`` at B = 2,120 ps into
-``sae_requant`` at B = 380 ps), and the 418,648 pairs of port bits with a
-path straight through a unit in 66 instances keep at least 83.3 ps inside
-beyond their delay (``sae_weight_csr`` from ``read_maint_ok`` to
-``maint_read_valid``). With 500 ps on every port, ten
-buses fail the port check on the same netlist, among them the sequencer's
-``hidden_next_*_nonzero`` inputs (up to 156 ps over) and the link between the
-timing unit's ``sched`` and the link receiver.
+266 entries on 15,603 bits of module ports. On that netlist it passes by
+construction. Every listed port keeps at least 233.0 ps on each side (the
+``read_maint_ok`` input of ``sae_weight_csr`` at B = 820 ps), and the 418,592
+pairs of port bits with a path straight through a unit in 65 instances keep
+at least 92.4 ps inside beyond their delay (``sae_weight_csr`` from
+``read_maint_ok`` to ``maint_read_valid``). With the table of the netlist
+before it, five buses of the new netlist fail the port check, among them the
+sixteen-lane ``acc_beat`` of ``sae_encoder_out`` (1,166.6 ps over) and the
+encoder's new ``bias_rd`` output (906.2 ps over), which had no entry.
 
 The check can be run on an existing netlist without a new synthesis. From the
 repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
@@ -331,42 +327,39 @@ is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 Results
 ~~~~~~~
 
-The last ``make synth`` ran on f8f9593 in 89 minutes on 8 cores shared with
-a unit layout and test runs. Its netlist is that of db05a1e apart from source
-positions, and the figures below are the same for both. That RTL predates the
-move of layer two into the next period, with its four requantization stages
-of sixteen lanes, single hidden buffer and bias read-ahead, and ``make synth``
-has not been run on the current RTL. Every netlist check
-passed, setup and hold met at both corners with an ideal clock and no wires,
-and the port budget check, paths straight through a unit included, passes
-with the table derived from this netlist (above).
+The last ``make synth`` ran on 6262199 in 32 minutes on two threads, beside
+test runs and a unit layout. Every netlist check passed, setup and hold met
+at both corners with an ideal clock and no wires, and the port budget check,
+paths straight through a unit included, passes with the table derived from
+this netlist (above). The WC timing and report steps were then run again on
+the netlist with that table.
 
-.. list-table:: ``make synth`` on f8f9593
+.. list-table:: ``make synth`` on 6262199
    :header-rows: 1
 
    * - Result
      - Figure
    * - Cells
-     - 706,751
+     - 745,336
    * - Area
-     - 107,421 um2
+     - 111,969 um2
    * - Flops, latches
-     - 124,698 flops, 6,744 latches (all in clock gates)
+     - 127,147 flops, 6,801 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +705.5 ps to flops, 0 ps to latches (met by borrowing), +789.6 ps at
-       the gating checks, +1,671.9 ps to outputs
+     - +721.2 ps to flops, 0 ps to latches (met by borrowing), +674.3 ps at
+       the gating checks, +1,651.5 ps to outputs
    * - Worst hold slack
      - +32.3 ps at BC, +35.3 ps at WC
    * - Worst setup slack at BC
-     - +374.7 ps
+     - +388.6 ps
    * - Redundant copies found
-     - all 21,828 register copies (414 ``sae_tmr_reg``, 7,276 bits), 3 x 2
+     - all 21,780 register copies (412 ``sae_tmr_reg``, 7,260 bits), 3 x 2
        synchronizer flops, 52,992 weight-store flops, 3 latches in each of
-       2,248 ``sae_clock_gate`` instances
+       2,267 ``sae_clock_gate`` instances
    * - Unit port bits over budget
      - 0 with the table derived from this netlist
 
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, f8f9593)
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, 6262199)
    :header-rows: 1
 
    * - Unit
@@ -381,37 +374,37 @@ with the table derived from this netlist (above).
      - 0
    * - ``u_axil_decoder``
      - 5,297
-     - 912
+     - 908
      - 1,290
      - 42
    * - ``u_bypass``
-     - 57,907
-     - 8,029
+     - 57,944
+     - 8,033
      - 8,827
      - 93
    * - ``u_calib``
-     - 39,617
-     - 5,961
+     - 39,463
+     - 5,928
      - 6,864
      - 540
    * - ``u_clock_ctrl``
-     - 6,712
-     - 1,156
+     - 6,716
+     - 1,155
      - 1,558
      - 63
    * - ``u_deskew``
-     - 48,323
-     - 8,333
-     - 12,936
+     - 47,909
+     - 8,323
+     - 12,933
      - 1,998
    * - ``u_encoder``
-     - 179,835
-     - 21,458
-     - 5,908
-     - 585
+     - 176,611
+     - 20,910
+     - 5,045
+     - 561
    * - ``u_formatter``
-     - 26,968
-     - 5,202
+     - 26,965
+     - 5,199
      - 9,049
      - 159
    * - ``u_link_rx``
@@ -420,35 +413,35 @@ with the table derived from this netlist (above).
      - 5,665
      - 135
    * - ``u_quant``
-     - 4,376
-     - 662
+     - 4,421
+     - 665
      - 759
      - 114
    * - ``u_requant``
-     - 33,826
-     - 4,071
-     - 1,913
-     - 117
+     - 72,512
+     - 8,842
+     - 5,071
+     - 204
    * - ``u_timing``
      - 3,813
      - 583
      - 694
      - 30
    * - ``u_trigger``
-     - 7,502
-     - 1,073
-     - 1,123
-     - 54
+     - 10,413
+     - 1,425
+     - 1,280
+     - 48
    * - ``u_weight_store``
-     - 266,439
-     - 45,628
+     - 267,136
+     - 45,647
      - 68,106
      - 2,814
    * - total
-     - 706,751
-     - 107,421
-     - 124,698
-     - 6,744
+     - 745,336
+     - 111,969
+     - 127,147
+     - 6,801
 
 Limitations
 ~~~~~~~~~~~

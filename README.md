@@ -163,7 +163,7 @@ and `formatter`, `weight_maintenance`, `weight_csr`, `sae_deskew` and
 - `quant` passes `make pnr` only without CRPR (settings of 4c897c4, 4,398 cells, 0 DRC, WC setup 0.0 ps at a borrowing latch, BC hold +29.7 ps), because OpenROAD's timing engine crashes in its CRPR search on this unit, and that run used the budget table before the one derived from 6262199.
 - The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
 - The layouts of `clock_ctrl`, `trigger`, `sort8`, `top_merge` and `link_rx` ran on RTL whose logic has changed since, and those of `axil_decoder`, `zero_sup` and `encoder_out` with 500 ps on every port or an older table, because their turn in the one-at-a-time layout queue has not come, so these, and `encoder_column`, `encoder_seq` and `secded_dec` with the earlier table of the same netlist, have not been checked against the current budgets.
-- The block is 706,751 cells (`make synth`, f8f9593), three times the planned 200,000 to 250,000, because the weight store and the encoder take 446,000 of them.
+- The block is 745,336 cells (`make synth`, 6262199), three times the planned 200,000 to 250,000, because the weight store, the encoder and requantization take 516,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
