@@ -238,7 +238,7 @@ and plusargs, and ``dv/tb/c_files.txt`` lists the C files of the build.
 environment makes the model print lock changes, fast commands, alignments,
 schedule moves and the calibrated energies of every crossing.
 
-``make test`` in ``.ci/run`` on 8537ee8 passed all 85 top-level runs and all
+``make test`` in ``.ci/run`` on 8181f07 passed all 89 top-level runs and all
 18 unit testbench runs.
 ``make test-full`` last ran on 785a0ea, whose RTL equals that of f8f9593 apart
 from formatting, and passed 127 of its 129 runs. ``top.full_bitexact``

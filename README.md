@@ -142,16 +142,14 @@ L = 76.
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements, with layer two one period later than they describe (see the
-known issues), and no known data corruption or hang. On this RTL it passes
-`make ci`, `make test-full` (with the two upset seeds rerun after a
-testbench fix), `make synth`, `make gate`, `make power` and `make onnx`
-(the last three on the same netlist or model). A release still needs every
-unit layout run on this RTL with its port budgets (eight units and parts
-are, `quant` has no final report because OpenROAD crashes on it, three ran
-with the earlier table of the same netlist, eight on older RTL or budgets,
-and `formatter`, `weight_maintenance`, `weight_csr`, `sae_deskew` and
-`sae_calib` have none) and agreement on when layer two runs.
+requirements, with layer two in the next period, and no known data
+corruption or hang. On this RTL it passes `make ci`, `make synth` and
+`make power`. A release still needs `make test-full`, `make gate` and
+`make onnx` on this RTL (they last ran with layer two two periods later),
+and every unit layout run on it with the budget table of its netlist (none
+has, `requant` and the encoder parts ran on older RTL, and `formatter`,
+`weight_maintenance`, `weight_csr` and `sae_deskew` have no completed
+layout).
 
 ## Known issues
 
