@@ -67,7 +67,7 @@ latency of the new schedule.
 ``dv/model/sae_model_test.c`` is a small self-test of the model (CRC check
 value, every single and double SECDED error, rounding, lock, alignment and
 latency on lanes with fixed delays, the moves of the specification's
-table, earlier by 1, 9, 10, 25 and 39 cycles and later by 1 and 9, the
+table, earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9, the
 release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
 encoder mode and with the encoder clock off, and ``PRESCALE`` lowered from 7
 to every smaller value at every count). ``make model-test`` builds and runs
@@ -341,7 +341,7 @@ values it has not yet written first, and on 8537ee8 both runs and
        while its row partner, hidden value 11, stays at 57, once with every
        other hidden value nonzero and once with most rows zero in both halves
    * - ``moves_<d>`` on 64/16, 48/12 and 32/8
-     - One lane placed d cycles after all others (d = 1, 9, 10, 25, 49). In
+     - One lane placed d cycles after all others (d = 1, 9, 10, 25, 39, 49). In
        every mode and at two, three and four output lanes, the lane is
        disabled and a resync moves the read point d cycles earlier, then it
        is enabled and a resync moves it d cycles later. The same pair follows
@@ -587,9 +587,11 @@ unprotected state cannot go without upsets unnoticed. The register inside a
 
 The upset build of ``make test`` runs the script before it compiles. The
 counts below are those it printed for the 64/16 build in ``make test`` on
-db05a1e.
+db05a1e, before layer two moved to the next period. The counts of the current
+RTL were not recorded. For comparison, ``make synth`` on 6262199 keeps 412
+triplicated registers and 2,267 gates.
 
-.. list-table:: Targets of the 64/16 build
+.. list-table:: Targets of the 64/16 build (db05a1e)
    :header-rows: 1
 
    * - Class
@@ -739,9 +741,9 @@ A flipped ``valid`` or ``last`` flag in the top-12 sort and merge tree
 crossing reaches the root, because the triplicated booking and the tree then
 disagree on when the list is ready. That is the crossing in flight, which the
 specification lets differ, so after a tree flip the assertions stay off for
-the whole 150-cycle window instead of two edges. ``top.upset_bypass_tree``
-puts 20 flips (40 in ``top.upset_bypass_tree_long``) into the tree in top-12
-mode, every other one into a flag.
+the whole window of L + 74 = 136 cycles instead of two edges.
+``top.upset_bypass_tree`` puts 20 flips (40 in ``top.upset_bypass_tree_long``)
+into the tree in top-12 mode, every other one into a flag.
 
 Unprotected flops outside the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -964,8 +966,11 @@ takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
 shorter campaign ends before its swap and fails its own check that a swap
 happened under traffic.
 
-Every upset run of ``make test`` passed in ``make test`` on db05a1e, and the
-table gives their figures from that run, on seed 1 in the 64/16 build.
+All 18 upset runs of ``make test``, ``top.upset_readahead`` among them, pass
+in ``make test`` on 8181f07. The table gives the figures of an older run,
+``make test`` on db05a1e before layer two moved to the next period, on seed 1
+in the 64/16 build. ``top.upset_readahead`` was added after that run and has
+no row.
 ``top.upset_full`` and ``top.upset_stream_full`` last ran in
 ``make test-full`` on 785a0ea.
 
@@ -1044,7 +1049,8 @@ table gives their figures from that run, on seed 1 in the 64/16 build.
        rose by exactly 368 per round, ``DED`` stayed at 0, no frame differed
      - db05a1e
 
-The register sweeps and the low-occupancy runs passed as well:
+The register sweeps and the low-occupancy runs gave these figures in the
+same run on db05a1e:
 
 .. list-table:: Register sweeps and sparse runs
    :header-rows: 1
@@ -1141,7 +1147,7 @@ with a piece of its source text and the reason, for example the default of a
 matches its line fails the check, so the list cannot drift when the RTL moves.
 No unit is excluded as a whole.
 
-The cover points of the test plan are SVA cover properties in
+The cover points are SVA cover properties in
 ``dv/coverage/sae_cov_points.sv``. They are bound into the design, so the RTL
 carries none of them, and every build compiles them. A point bound into a
 unit also counts when that unit's own testbench hits it. Every point must be
@@ -1197,23 +1203,23 @@ write, need an upset in a stored word. The top-level runs cannot make one
 through the ports, and only the weight store testbench makes one (it forces
 flipped codewords into the bank registers).
 
-``make coverage`` in ``.ci/run`` on 8537ee8 counted 99.8% of lines (838 of
-840) and 97.1% of branches (811 of 835) with two exclusions, and hit all 39
-cover points. The totals differ from those of db05a1e (836 lines and 831
-branches), which had the same logic before the Verible formatting of f8f9593.
+``make coverage`` in ``make ci`` on 8181f07 counted 99.6% of lines (832 of
+835) and 97.5% of branches (804 of 825) with two exclusions, and hit all 39
+cover points.
 
 Mutants
 -------
 
 A mutant is a one-line fault in a copy of the RTL, and
 ``dv/mutants/mutants.tsv`` lists each one with its old and new text and the
-test that must catch it. We drew 30 rows across the units, half of them in
-control logic. ``scripts/mutants.py draw`` picks the lines of one unit with
-``shuf`` from a fixed seed, taking as many control lines as the command asks
-for, and takes each fault from a fixed list of operators. The operators are
-tried in order and the first match on the line is changed, for example ``==``
-to ``!=`` or the first ``||`` to ``&&``. The table is committed before its
-rows run, and a later draw only adds rows.
+test that must catch it. The first draw took 30 rows across the units, half
+of them in control logic, and two later draws added two rows each in place of
+rows whose lines had gone. ``scripts/mutants.py draw`` picks the lines of one
+unit with ``shuf`` from a fixed seed, taking as many control lines as the
+command asks for, and takes each fault from a fixed list of operators. The
+operators are tried in order and the first match on the line is changed, for
+example ``==`` to ``!=`` or the first ``||`` to ``&&``. The table is
+committed before its rows run, and a later draw only adds rows.
 
 ``make mutants`` applies every row to its own copy under ``build/mutants``
 and runs the row's test in the quick build. A row counts as caught only when
@@ -1259,9 +1265,9 @@ because the bias read moved from requantization to the encoder and the array
 port's repeat-read loop went with its second tag compare.
 
 The table now holds 31 drawn rows (18 control, 13 data) and three rows
-written by hand. ``make mutants`` in ``.ci/run`` on f8e4abe caught 34 of the
-36 rows and waived M02 and M29. The four rows changed or returned in that
-state failed their tests as follows:
+written by hand. ``make mutants`` in ``make ci`` on 8181f07 caught 33 of the
+34 rows and waived M02 as equivalent. On f8e4abe the four rows that had just
+been changed or returned failed their tests as follows:
 
 .. list-table::
    :header-rows: 1
@@ -1294,7 +1300,7 @@ design:
   the count. A fast command other than bank-swap, or a request that is due,
   at the end of the period also blocks the cutoff.
 * A resync or link-reset drops a request that has not been applied yet.
-* Earlier moves are run end to end only at 1, 9, 10, 25 and 49 cycles.
+* Earlier moves are run end to end only at 1, 9, 10, 25, 39 and 49 cycles.
 * The specification leaves the payload of a crossing undefined when the
   encoder clock started or stopped while it was held. ``swap_window_clock``
   compares the crossings read out while ``CLK_EN`` bit 2 was clear in their
