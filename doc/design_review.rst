@@ -1,14 +1,18 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan and worked concrete cases through it. Every fault
-they could show is listed here with the fix that went into the design and the
-test or run that covers it. A second review of the plan added cases R2-1 to
-R2-6, and a review of the clock-gate tree added PG-1 to PG-5. Case SW-1 came
-from a top-level run that failed on the design's own assertions. A review of
-the move of layer two into the next period added LT-1 to LT-3. In these cases
-T is phase 9 of the crossing that the case names, and C is the swap cutoff.
+Each row below is a failing case, worked through with concrete values
+against the requirements, with the fix that went into the design and the run
+that covers it. Cases DR-1 to DR-10 and R2-1 to R2-6 were worked through
+before design work, PG-1 to PG-5 concern the clock-gate tree, and LT-1 to
+LT-3 the move of layer two into the next period.
+Case SW-1 came from a top-level run that failed on the design's own
+assertions. In these cases T is phase 9 of the crossing that the case names,
+and C is the swap cutoff.
+
+Every simulation run named in the last column passes in ``make test`` on
+8181f07, except ``top.upset_full``, which runs only in ``make test-full`` and
+last ran on 785a0ea.
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +44,7 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
      - High
      - Captures are taken only from the requested bank and move to the
        maintenance pipeline when that bank stops being read.
-     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog. ``top.weights_read_swap_wrap`` and ``top.weights_read_bypass``: bursts of active-bank reads up to the swap cutoff and across a change to a bypass mode, against the model, with the AXI watchdog. ``top.weights_read_swap`` runs the same reads with a schedule move before each swap. All three pass in ``make test`` on db05a1e.
+     - ``unit.weights``: active-bank reads just before a swap and just before the array is gated, with a cycle watchdog. ``top.weights_read_swap_wrap`` and ``top.weights_read_bypass``: bursts of active-bank reads up to the swap cutoff and across a change to a bypass mode, against the model, with the AXI watchdog. ``top.weights_read_swap`` runs the same reads with a schedule move before each swap.
    * - DR-4
      - A slow active-bank read followed by a fast shadow-bank read comes back
        in the wrong order, and the decoder swaps their data.
@@ -80,10 +84,10 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
      - High
      - Weight words are sliced per operand, and large register groups are
        gated by activity.
-     - ``make power`` on the netlist of db05a1e: 44.5% of full occupancy
-       at 5% occupancy (22.76 mW against 51.16 mW), which meets the target of
+     - ``make power`` on the netlist of 6262199: 44.2% of full occupancy
+       at 5% occupancy (22.52 mW against 50.93 mW), which meets the target of
        at most 45%. The clock is ideal, and clock-tree power that is the same
-       in both windows can use up the margin of 0.5 points.
+       in both windows can use up the margin of 0.8 points.
    * - DR-10
      - Merging eight sorted channels into a running top 12 in one cycle needs
        about 5 ns.
@@ -91,8 +95,8 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
      - A pipelined sort per group of eight and a pipelined merge tree, with no
        feedback loop.
      - ``unit.output_*``: top-12 against a model, with ties and equal
-       energies. ``make synth`` on db05a1e times the whole block, the bypass
-       unit included, with a worst setup slack of +705.5 ps to flops at WC on
+       energies. ``make synth`` on 6262199 times the whole block, the bypass
+       unit included, with a worst setup slack of +721.2 ps to flops at WC on
        an ideal clock and without wires. The layouts of ``sort8`` (7d7dc27,
        +1083.4 ps at WC) and ``top_merge`` (83199f4, +963.0 ps) ran on older
        RTL with 500 ps on every port. The RTL of both has changed since, and
@@ -119,8 +123,9 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
        no crossing is skipped and the full crossings keep the latency. Deskew
        slots follow a counter that advances with every period, short ones
        included.
-     - ``top.moves_1``, ``top.moves_9``, ``top.moves_10``, ``top.moves_25`` and
-       ``top.moves_49`` in 64/16, 48/12 and 32/8 against the model: moves
+     - ``top.moves_1``, ``top.moves_9``, ``top.moves_10``, ``top.moves_25``,
+       ``top.moves_39`` and ``top.moves_49`` in 64/16, 48/12 and 32/8 against
+       the model: moves
        earlier by those distances and back, in every mode and output lane
        count. ``unit.control``: the short periods of moves earlier by 1 to 9,
        10, 25, 39, 40, 49 and 50 cycles, cycle by cycle.
@@ -177,7 +182,7 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
      - Maintenance stops issuing on the active bank in the cycle the encoder
        clock enable rises, before any encoder read, and an operation in flight
        on that bank is dropped at its last stage.
-     - ``a_maint_not_on_array_bank`` in the weight store. ``top.upset_mode_return``: flipped active-bank words under scrub across returns to encoder mode, frames against the model and the correction counter exact.
+     - ``a_maint_not_on_array_bank`` in the weight store, checked in ``unit.weights`` and every top-level run. ``top.upset_mode_return``: flipped active-bank words under scrub across returns to encoder mode, frames against the model and the correction counter exact.
    * - PG-5
      - The tree alone saves only the gates' own latch power, about 2 to 3 mW
        in both windows, and the 5% window stays near 61% of full.
@@ -185,7 +190,7 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
      - Hold wide write buses and read addresses still outside their cycles,
        cut the weight store's floor in every mode, and measure occupancy as
        the array sees it.
-     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. On the netlist of db05a1e the 5% window has 3.2 of 64 channels nonzero and draws 44.5% of full occupancy, with the encoder at 0.37 and the weight store at 0.33 of their full power (ideal clock).
+     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. On the netlist of 6262199 the 5% window has 3.2 of 64 channels nonzero and draws 44.2% of full occupancy (ideal clock). On the older netlist of db05a1e it drew 44.5%, with the encoder at 0.37 and the weight store at 0.33 of their full power.
    * - SW-1
      - Nine added cycles follow a swap cutoff. The last reads of the old
        crossings move to about C+54, and the fixed release at C+59 falls
@@ -216,7 +221,7 @@ T is phase 9 of the crossing that the case names, and C is the swap cutoff.
      - Bias words are read ahead and held per crossing, and requantization has
        four stages of sixteen lanes and takes hidden values 0 to 15 first, so
        they are ready at T+27 and 16 to 31 at T+28.
-     - The encoder assertion that layer two of each crossing issues in the next full period or on the empty beat and reads only its own crossing's hidden values. ``make synth``, which fails on negative setup slack, on the new stages. ``top.bitexact``, ``top.bitexact_48_12``, ``top.bitexact_32_8``, ``top.bitexact_64_12``, ``top.bitexact_64_8`` and ``unit.encoder_64_16``, ``unit.encoder_48_12`` and ``unit.encoder_32_8``, bit-exact against the model.
+     - The encoder assertion that layer two of each crossing issues in the next full period or on the empty beat and reads only its own crossing's hidden values, checked in ``unit.encoder_*`` and every top-level run. ``make synth`` on 6262199, which fails on negative setup slack, on the new stages. ``top.bitexact``, ``top.bitexact_48_12``, ``top.bitexact_32_8``, ``top.bitexact_64_12``, ``top.bitexact_64_8`` and ``unit.encoder_64_16``, ``unit.encoder_48_12`` and ``unit.encoder_32_8``, bit-exact against the model.
    * - LT-2
      - A resync moves the schedule 49 cycles earlier after the full period of
        crossing P. Short periods and added cycles fill T+1 to T+21, and the
