@@ -1296,8 +1296,7 @@ the frame assembly in the formatter. An upset in one of them can spoil only
 the crossing whose data that flop holds at the time of the upset. That
 crossing's header has already arrived, at most four periods before its own
 period, and its frame has not yet left completely. Its frame therefore ends at
-most 136 cycles after the upset (four periods of early arrival, nine cycles of
-a moved schedule and L).
+most L + 74 = 136 cycles after the upset.
 
 For the spoiled crossing, any word of its frame, its trigger port word and its
 contribution to ``CNT_HI`` and ``CNT_LO`` may differ. Every other crossing's
