@@ -186,9 +186,10 @@ arrives a few cycles before the formatter reads the records, and the formatter
 also takes a result that arrives in the read cycle or in the cycle after it,
 straight from the trigger unit. This late path absorbs the nine added cycles
 (``top.moves_9`` moves back by nine cycles), and L = 62 is the smallest
-latency for which it does. With L = 61 in the RTL, the model and the
-testbench, ``top.moves_1`` and ``top.moves_9`` send frames and trigger bits
-without the encoder result of the crossing before the move.
+latency for which it does. We ran ``top.moves_1`` and ``top.moves_9`` with
+``make test`` on a copy with L = 61 in the RTL, the model and the testbench,
+and no commit of that copy was kept. Both sent frames and trigger bits without the
+encoder result of the crossing before the move.
 
 A move to an earlier schedule can leave twenty or more cycles between full
 periods, and short periods have no layer one and no layer-two slot. When the
@@ -422,18 +423,18 @@ mode the shadow bank's read gates see the clock only for scrub reads. A deskew w
 with a nonzero energy, and a zero energy only sets the zero flag of its slot.
 
 Triplicated registers of three bits or more (364 of the 400 in the default
-build) sit behind one gate that clocks all three copies and opens on
-``we || mismatch``. A quiet register draws no
-clock, and a copy that disagrees is rewritten in the next cycle as before.
-Registers of one or two bits keep a load-enable mux on the free clock. A gate
-brings three latches and an AND gate that are clocked in every cycle, which
-does not pay for the three or six flops it would stop. Note that 29 of the
-gated registers have ``we`` tied high (the link lanes' position, stage and
-lock state, among others), so their gates never shut. Where part of a
-register stays the same for a whole frame, it is split off and written only
-when it changes. The slot and BX of each calibration stage are an example:
-they load once per frame, while the word index and flags load with every
-word.
+build of db05a1e) sit behind one gate that clocks all three copies and opens
+on ``we || mismatch``. A quiet register draws no clock, and a copy that
+disagrees is rewritten in the next cycle as before. Registers of one or two
+bits keep a load-enable mux on the free clock. A gate brings three latches and
+an AND gate that are clocked in every cycle, which does not pay for the three
+or six flops it would stop. Note that 29 triplicated registers have ``we``
+tied high (the link lanes' position, stage and lock state, among others). A
+gate on them could never shut, so they are built without one (``GATED = 0``).
+Where part of a register stays the same for a whole frame, it is split off and
+written only when it changes. The slot and BX of each calibration stage are an
+example: they load once per frame, while the word index and flags load with
+every word.
 
 The third level is activity in the datapath. Each pipeline group has its own
 gate that opens when its stage holds a valid value, in most places only a
