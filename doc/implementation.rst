@@ -145,8 +145,8 @@ The laid-out units are the modules named by ``DESIGN_NAME`` in
 ``syn/pnr/*.mk``, the parts of the large units included. Every instance of
 them in ``sae_top`` is checked, 255 in the default build. Among them are the
 32 encoder columns, 148 register files (80 in the weight store, 64 in the
-deskew buffer and 4 in the formatter), the 42 SECDED decoders of the array
-port and the eight link lanes.
+deskew buffer and 4 in the formatter), 42 SECDED decoders (40 in the array
+port and 2 in the maintenance pipeline) and the eight link lanes.
 
 A unit has ports in the netlist only if synthesis keeps it as a module.
 ``syn/keep.tcl`` sets ``keep_hierarchy`` on two groups of modules:
@@ -462,6 +462,6 @@ and the formatter. A clock gate on a constant enable could never shut, and
 synthesis removed its latches, so these registers are built without a gate
 (``GATED = 0`` of ``sae_tmr_reg``).
 
-The block is about three times the 200,000 to 250,000 cells of the plan,
-mostly in the weight store and the encoder array, so layout takes the design
-unit by unit.
+The block is about three times the 200,000 to 250,000 cells of the early size
+estimate, mostly in the weight store and the encoder array, so layout takes
+the design unit by unit.
