@@ -730,11 +730,13 @@ under a requantization stage gate or a hidden-buffer write gate is sampled by
 the register's hold check only at that gate's next edge, so the assertions
 stay off for two crossings after it.
 
-A flop is flipped only while the root gate of its unit is open, and the flip
-is skipped when the root stays shut for 1,000 cycles. A flop under a shut
-root keeps its flip until the unit runs again, and the hold check of a gated
-register would then report it long after the assertion window. Second-level
-gates (the array tree, the deskew words) are not waited for.
+A flop is flipped only while the root gate of its unit is open, and in the
+bypass unit's top-12 tree and zero suppression also the second-level gate
+above them (``u_gate_top``, ``u_gate_zero_sup``). The flip is skipped when
+the gate stays shut for 1,000 cycles. A flop under a shut gate keeps its
+flip until the gate opens again, and the hold check of a gated register
+would then report it long after the assertion window. The other
+second-level gates (the array tree, the deskew words) are not waited for.
 
 A flipped ``valid`` or ``last`` flag in the top-12 sort and merge tree
 (``u_sort8`` and ``g_level[*].u_merge``) makes ``a_top_ready`` fire when the

@@ -428,6 +428,15 @@
     endcase
   endfunction
 
+  // Whether the flop's own clock ticks at the next edge. The bypass tree and
+  // zero suppression sit under second-level gates below the root.
+  function automatic bit upset_site_open(string unit, string name);
+    if (!upset_root_open(unit)) return 1'b0;
+    if (upset_in_tree(name)) return u_dut.u_bypass.u_gate_top.en;
+    if (upset_starts(name, "u_dut.u_bypass.u_zero_sup.")) return u_dut.u_bypass.u_gate_zero_sup.en;
+    return 1'b1;
+  endfunction
+
   // Cycles with assertions off after a tree flip. A diagnostic run can set 2 and
   // +verilator+error+limit+ to watch a_top_ready fire and the frames go on.
   function automatic int upset_tree_window();
@@ -503,12 +512,13 @@
       bit_index = $urandom_range(sae_upset_width(index) - 1, 0);
       wait_cycles($urandom_range(9, 0));
 
-      // A flop under a shut root keeps its flip until the unit runs again, and the
+      // A flop under a shut gate keeps its flip until the gate opens again, and the
       // hold check of a gated register would then compare it with the value from
       // before the flip, long after the assertion window. So we flip only while
-      // the unit's root is open, and skip the flip if it stays shut.
-      for (int w = 0; w < 1000 && !upset_root_open(upset_group_unit(unit)); w++) wait_cycles(1);
-      if (!upset_root_open(upset_group_unit(unit))) begin
+      // the flop's clock runs, and skip the flip if its gate stays shut.
+      for (int w = 0; w < 1000 && !upset_site_open(upset_group_unit(unit), sae_upset_name(index)); w++)
+        wait_cycles(1);
+      if (!upset_site_open(upset_group_unit(unit), sae_upset_name(index))) begin
         upset_datapath_skipped[unit]++;
         continue;
       end

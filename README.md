@@ -163,7 +163,7 @@ layout).
 - The layouts of `clock_ctrl`, `trigger`, `sort8`, `top_merge` and `link_rx` ran on RTL whose logic has changed since, and those of `axil_decoder`, `zero_sup` and `encoder_out` with 500 ps on every port or an older table, because their turn in the one-at-a-time layout queue has not come, so these, and `encoder_column`, `encoder_seq` and `secded_dec` with the earlier table of the same netlist, have not been checked against the current budgets.
 - The block is 745,336 cells (`make synth`, 6262199), three times the planned 200,000 to 250,000, because the weight store, the encoder and requantization take 516,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
-- `top.upset_datapath` flips a datapath flop only while its unit's root gate is open, because a flip under a shut root is reported late by the gated hold checks, so 22 of its 70 flips are skipped (db70fa0).
+- `top.upset_datapath` flips a datapath flop only while its unit's root gate (and in the bypass tree and zero suppression the gate below it) is open, because a flip under a shut gate is reported late by the gated hold checks, so 23 of its 70 flips are skipped.
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
 - The netlist started from X gives X frames in encoder mode, because synthesis folds the accumulator clear into the adder as `acc_q | ~acc_q`, so `make gate` compares from a seeded start and `make gate-rtl` shows the RTL does not depend on power-up state.
 - `sae_unit_gate` keeps a root open one cycle after a copy mismatch, because the checks of `sae_tmr_reg` sample on the gated clock.
