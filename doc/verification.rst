@@ -238,17 +238,22 @@ and plusargs, and ``dv/tb/c_files.txt`` lists the C files of the build.
 environment makes the model print lock changes, fast commands, alignments,
 schedule moves and the calibrated energies of every crossing.
 
-``make test`` in ``.ci/run`` on 8181f07 passed all 89 top-level runs and all
-18 unit testbench runs.
-``make test-full`` last ran on 785a0ea, whose RTL equals that of f8f9593 apart
-from formatting, and passed 127 of its 129 runs. ``top.full_bitexact``
-compared 20,379 frames without a difference, with the latency of that RTL,
-76 cycles, on all 20,101 full frames. ``top.upset_seed2`` and
-``top.upset_seed3`` failed the
-upset scenario's own check that the random run-time changes wrote every mode
-and lane count, with no differing output cycle. The scenario now writes
-values it has not yet written first, and on 8537ee8 both runs and
-``top.upset`` pass.
+``make test-full`` on cdfb5c3 passed all 134 runs: the 89 top-level and 18
+unit testbench runs of ``make test`` and the 27 runs that only
+``make test-full`` starts. The 89 top-level runs of ``make test`` made 127,752
+latency checks between them, all at 62 cycles. ``top.full_bitexact``
+compared 20,380 frames, none of them short, without a differing output cycle,
+and made 20,103 latency checks on its full frames.
+
+``make test-full`` on 0f5298b, with the same RTL, passed 133 of the 134 runs.
+``top.upset_datapath_long`` stopped on the hold assertion ``a_held`` of a
+``sae_gated_reg`` in the bypass top-12 merge tree
+(``u_bypass.g_level[2].u_merge.g_stage[0].u_stage``) about 480 cycles after
+its bit 81 was flipped. The flip had landed while the bypass root gate was
+open but the tree's second-level gate (``u_gate_top``) was shut, so the
+register saw no clock edge inside the assertion window. Since cdfb5c3 the
+testbench flips a tree or zero-suppression flop only while that gate opens
+too (see `Datapath upsets`_), and the run passes.
 
 .. list-table::
    :header-rows: 1
@@ -1318,9 +1323,8 @@ design:
 
 ``make test`` runs seed 1 only. ``make test-full`` adds seeds 2 to 12 of
 ``top.bitexact``, seeds 2 to 4 of ``top.first_cycle`` and ``top.reset_mid``,
-and seeds 2 and 3 of ``top.upset``. On 785a0ea all of them passed except the
-two ``top.upset`` seeds, which pass on 8537ee8 as said above. The
-upset runs use their own build and run only in the 64/16 build. After a
+and seeds 2 and 3 of ``top.upset``. All 19 passed on cdfb5c3. The upset
+runs use their own build and run only in the 64/16 build. After a
 reset-synchronizer flip the upset counters are re-read as a new baseline
 instead of being checked for an exact count.
 
