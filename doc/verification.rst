@@ -973,13 +973,9 @@ takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
 shorter campaign ends before its swap and fails its own check that a swap
 happened under traffic.
 
-All 18 upset runs of ``make test``, ``top.upset_readahead`` among them, pass
-in ``make test`` on 8181f07. The table gives the figures of an older run,
-``make test`` on db05a1e before layer two moved to the next period, on seed 1
-in the 64/16 build. ``top.upset_readahead`` was added after that run and has
-no row.
-``top.upset_full`` and ``top.upset_stream_full`` last ran in
-``make test-full`` on 785a0ea.
+All 27 upset runs passed in ``make test-full`` on cdfb5c3, the 18 of
+``make test`` and nine that only ``make test-full`` starts. The table below
+is from that run (seed 1, 64/16 build).
 
 .. list-table:: Upset runs
    :header-rows: 1
@@ -989,75 +985,117 @@ no row.
      - Result
      - Commit
    * - ``top.upset_full`` (``make test-full``)
-     - 200 over 100,567 crossings: weight 29 (13 into bank 0, 16 into
+     - 200 over 100,565 crossings: weight 29 (13 into bank 0, 16 into
        bank 1), configuration 43, control 45, reset synchronizer 38, gate
        latch 45
-     - 100,907 frames and 0 differing output cycles, 26 bank swaps under
-       traffic, correction and upset counters reconciled at 202 checkpoints
-     - 785a0ea
+     - 100,907 frames and 0 differing output cycles, 100,628 latency checks,
+       26 bank swaps under traffic, correction and upset counters reconciled
+       at 202 checkpoints
+     - cdfb5c3
    * - ``top.upset_datapath``
-     - 70 drawn, 22 skipped under a shut root, and bypass 6, encoder 4,
-       requantization 4, trigger 4 among those that landed
-     - 6 frames excused, no other difference among 4,048 frames
-     - db05a1e
+     - 70 drawn, 23 skipped under a shut gate (bypass 5, encoder 6,
+       requantization 6, trigger 6). Of the 47 that landed, deskew,
+       formatter and quantizer took 10 each, bypass 5, and encoder,
+       requantization and trigger 4 each
+     - 8 frames excused (bypass 3, formatter 4, quantizer 1), no other
+       difference among 4,033 frames
+     - cdfb5c3
+   * - ``top.upset_datapath_long`` (``make test-full``)
+     - 140 drawn, 45 skipped under a shut gate (bypass 9, encoder 12,
+       requantization 12, trigger 12). Of the 95 that landed, deskew,
+       formatter and quantizer took 20 each, bypass 11, and encoder,
+       requantization and trigger 8 each
+     - 14 frames excused (bypass 5, deskew 2, formatter 4, quantizer 3), no
+       other difference among 7,596 frames
+     - cdfb5c3
+   * - ``top.upset_readahead``
+     - 60 in encoder mode, 10 into each site group: ``g_row``,
+       ``u_row_ded``, ``g_lane``, ``g_live`` and ``out`` of requantization,
+       and the encoder's hidden buffer
+     - 11 frames excused (``u_row_ded`` 7, ``g_live`` 3, ``g_row`` 1), no
+       other difference among 2,128 frames
+     - cdfb5c3
    * - ``top.upset_stream``
-     - 30 (calibration 10, link 10, port 10)
-     - 12 frames excused (calibration 3, link 9, port 0), no other
-       difference among 1,089 frames, 9 link flips counted as one CRC error
+     - 30 (calibration 10, link 10, port 10) over 703 crossings
+     - 10 frames excused (calibration 2, link 7, port 1), no other
+       difference among 1,045 frames, 6 link flips counted as one CRC error
        of their own lane, no other link counter moved
-     - db05a1e
+     - cdfb5c3
    * - ``top.upset_stream_full`` (``make test-full``)
-     - 600 (calibration 200, link 200, port 200) over 13,479 crossings
-     - 195 frames excused (calibration 47, link 146, port 2), no other
-       difference among 13,820 frames, 107 link flips counted as CRC errors
-     - 785a0ea
+     - 600 (calibration 200, link 200, port 200) over 12,619 crossings
+     - 195 frames excused (calibration 45, link 148, port 2), no other
+       difference among 12,961 frames, 107 link flips counted as CRC errors
+     - cdfb5c3
    * - ``top.upset_writeback``
-     - 12 rounds
+     - 12 rounds, all 12 write-back flips landed before their write, then
+       12 idle flips
      - 24 corrections counted as expected, ``DED`` unchanged, active bank
        equal to the model
-     - db05a1e
+     - cdfb5c3
+   * - ``top.upset_writeback_long`` (``make test-full``)
+     - 24 rounds, 23 write-back flips landed before their write and one word
+       was corrected elsewhere first, then 24 idle flips
+     - 47 corrections counted as expected, ``DED`` unchanged, active bank
+       equal to the model
+     - cdfb5c3
    * - ``top.upset_maint``
      - 92 in 3 maintenance codewords
-     - Every answer and both banks equal to the model, 18 corrections,
-       ``DED`` unchanged
-     - db05a1e
+     - Every answer and both banks equal to the model, ``CORR0`` up by 18
+       and ``CORR1`` by 0, ``DED`` unchanged
+     - cdfb5c3
+   * - ``top.upset_maint_long`` (``make test-full``)
+     - 186 in 3 maintenance codewords
+     - Every answer and both banks equal to the model, ``CORR0`` up by 35
+       and ``CORR1`` by 0, ``DED`` unchanged
+     - cdfb5c3
    * - ``top.upset_hold``
-     - 126, one into each of the 126 targets, 54 into a loaded response and
-       72 while the responses waited elsewhere
+     - 126, one into each of the 126 targets (all register copies), 54 into
+       a loaded response and 72 while the responses waited elsewhere
      - 0 responses changed, every read-back equal to the model
-     - db05a1e
+     - cdfb5c3
    * - ``top.upset_bypass_tree``
-     - 20 into the top-12 tree
-     - 4 frames excused, no other difference among 981 frames
-     - db05a1e
+     - 20 into the top-12 tree over 589 crossings
+     - 3 frames excused, no other difference among 951 frames
+     - cdfb5c3
+   * - ``top.upset_bypass_tree_long`` (``make test-full``)
+     - 40 into the top-12 tree over 1,127 crossings
+     - 9 frames excused, no other difference among 1,490 frames
+     - cdfb5c3
    * - ``top.upset_idle_config``
      - 24, two into each of 12 registers
      - Every flipped copy repaired within two cycles and through the idle
        stretch, each flip counted once in its own unit only, every frame and
        read-back after the units woke equal to the model
-     - db05a1e
+     - cdfb5c3
    * - ``top.upset_idle_units``
      - 60 (calibration 12, global 12, trigger 10, link 6, weight store 4,
        and 2 each in the decoder, bypass, deskew, encoder, formatter,
        quantizer, requantization and timing units)
      - Each repaired within two cycles and counted once in its own unit,
-       22 read-backs equal to the model, 250 frames without a difference
-     - db05a1e
+       22 read-backs equal to the model, 246 frames without a difference
+     - cdfb5c3
+   * - ``top.upset_idle_units_long`` (``make test-full``)
+     - 292 (link 93, calibration 46, weight store 41, trigger 18, global 17,
+       deskew 15, decoder 14, timing 14, encoder 12, quantizer 7,
+       formatter 6, requantization 6, bypass 3)
+     - Each repaired within two cycles and counted once in its own unit,
+       26 read-backs equal to the model, 1,281 frames without a difference
+     - cdfb5c3
    * - ``top.upset_scrub_bypass``
-     - 32, 16 per bank, over 600 bypass crossings with ``SCRUB`` at 2
+     - 32, 16 per bank, over 599 bypass crossings with ``SCRUB`` at 2
      - ``CORR0`` and ``CORR1`` rose by exactly 16 each within the limits
        above, ``DED`` stayed at 0, every flipped word read back as the model
        has it
-     - db05a1e
+     - cdfb5c3
    * - ``top.upset_mode_return``
      - 4 rounds of 368 words of bank 1
-     - In every round the scrubber read 7 to 9 flipped words and the array
-       wrote back 352 to 361, with 8 words read by both in all. ``CORR1``
+     - In each round the scrubber read 6 to 10 flipped words and the array
+       wrote back 351 to 353, with 7 words read by both in all. ``CORR1``
        rose by exactly 368 per round, ``DED`` stayed at 0, no frame differed
-     - db05a1e
+     - cdfb5c3
 
 The register sweeps and the low-occupancy runs gave these figures in the
-same run on db05a1e:
+same run:
 
 .. list-table:: Register sweeps and sparse runs
    :header-rows: 1
@@ -1066,22 +1104,24 @@ same run on db05a1e:
      - Result
      - Commit
    * - ``top.registers_modes``
-     - 12 clock-enable settings over the three modes, 3,232 writes and 3,528
-       reads, every response and read equal to the model, 1,814 frames
+     - 12 steps over the three modes, 3,232 writes and 3,528 reads of 227
+       addresses, every response and read equal to the model, 1,815 frames
        without a difference
-     - db05a1e
+     - cdfb5c3
    * - ``top.registers_modes_32_8``
-     - The same 12 settings, 2,284 writes and 2,592 reads, 1,374 frames
-       without a difference
-     - db05a1e
+     - The same 12 steps, 2,284 writes and 2,592 reads of 140 addresses,
+       1,369 frames without a difference
+     - cdfb5c3
    * - ``top.sparse``
-     - 3,267 nonzero activations among 76,800 (4.3%), 86 empty crossings,
-       at most 22 all-zero operand cycles in a row
-     - db05a1e
+     - 3,267 nonzero activations among 76,800 (4.3%) in 1,200 crossings,
+       86 empty crossings, 6,832 of 9,600 layer-one operand cycles all zero
+       and at most 22 of them in a row, 1,664 frames without a difference
+     - cdfb5c3
    * - ``top.sparse_32_8``
-     - 1,705 nonzero activations among 38,400 (4.4%), at most 22 all-zero
-       operand cycles in a row
-     - db05a1e
+     - 1,705 nonzero activations among 38,400 (4.4%) in 1,200 crossings,
+       241 empty crossings, 3,330 of 4,800 layer-one operand cycles all zero
+       and at most 22 of them in a row, 1,534 frames without a difference
+     - cdfb5c3
 
 Network check
 -------------
