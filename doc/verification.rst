@@ -1167,8 +1167,11 @@ separate step. Biases cover the full 24-bit range and multipliers the full
 16-bit range, and most sets scale typical sums into the 8-bit range so that
 about half of the latent values are neither zero nor saturated.
 
-``make onnx`` installs the packages and runs the check. On dc5a49b it
-compared 10,000 inputs without a difference.
+``make onnx`` installs the packages and runs the check. On cdfb5c3 it
+compared 10,000 inputs without a difference. Between 12% and 73% of the
+latent values were neither zero nor saturated in nine of the ten sets,
+while set 4 (32/8) printed 0%, so almost all of its latent values were zero
+or saturated.
 
 Coverage
 --------
