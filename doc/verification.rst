@@ -1488,10 +1488,11 @@ Runs
 ~~~~
 
 ``make gate`` records ``top.bitexact`` with 100 crossings of mixed traffic
-(``GATE_CROSSINGS`` sets the count) and replays it twice, at the same time
-when ``GATE_PARALLEL`` allows. The replay from X stops after 1,000 cycles
-(``GATE_X_CYCLES``), well after the internal reset releases. The replay from
-the seeded start runs to the end. Both must pass.
+(``GATE_CROSSINGS`` sets the count) and replays it twice on the netlist, at
+the same time when ``GATE_PARALLEL`` allows, then once on the RTL from X as
+``make gate-rtl`` does (see `Netlist from X`_). The netlist replay from X
+stops after 1,000 cycles (``GATE_X_CYCLES``), well after the internal reset
+releases. The other two run to the end. All three must pass.
 
 ``make power`` runs the power scenario of ``tb_top`` (``+test=power``) three
 times with the same seed and replays the runs from the seeded start. Each run
@@ -1798,16 +1799,20 @@ still does not follow the work at 5%:
 Results
 ~~~~~~~
 
+``make gate`` on cdfb5c3 replayed the netlist of ``make synth`` on 0f5298b,
+which is byte-identical to that of 6262199, and passed all three replays of
+``top.bitexact`` over 100 crossings. The netlist ran 1,000 cycles from X with
+every output known after reset (36 s) and 4,883 cycles bit-exact from the
+seeded start (519 s), and the RTL from X matched the model over the same
+4,883 cycles (108 s). The replays ran one after the other
+(``GATE_PARALLEL=1``) and took 773 s in all.
+
 ``make power`` last ran on the netlist of ``make synth`` on 6262199, with
 layer two in the next period and the four-stage requantization of sixteen
 lanes. Every window matched the model in every compared cycle of its replay and every pin was annotated. Both
 ratios meet their targets. Before the current gate tree, that of 9e267c1 gave
 49.5% at 5% occupancy (26.28 mW against 53.12 mW) and 21.9% in zero
-suppression. ``make gate`` last ran on 785a0ea with the netlist of db05a1e
-(``NETLIST=`` that netlist) and passed both replays: 1,000 cycles from X with
-every output known after reset, and ``top.bitexact`` over 100 crossings
-(4,883 cycles) bit-exact from the seeded start. The ``make gate-rtl`` replay
-of the same recording passed as well.
+suppression.
 
 .. list-table::
    :header-rows: 1
