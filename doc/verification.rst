@@ -590,13 +590,12 @@ holds them, and a flop that falls in no class stops the script, so that new
 unprotected state cannot go without upsets unnoticed. The register inside a
 ``sae_gated_reg`` counts as state of the module around it.
 
-The upset build of ``make test`` runs the script before it compiles. The
-counts below are those it printed for the 64/16 build in ``make test`` on
-db05a1e, before layer two moved to the next period. The counts of the current
-RTL were not recorded. For comparison, ``make synth`` on 6262199 keeps 412
-triplicated registers and 2,267 gates.
+The upset build runs the script before it compiles, and every upset run
+prints the counts. The counts below are those of the 64/16 build in
+``make test-full`` on cdfb5c3. For comparison, ``make synth`` on 6262199 keeps
+412 triplicated registers and 2,267 gates.
 
-.. list-table:: Targets of the 64/16 build (db05a1e)
+.. list-table:: Targets of the 64/16 build (cdfb5c3)
    :header-rows: 1
 
    * - Class
@@ -612,19 +611,19 @@ triplicated registers and 2,267 gates.
      - One copy of any other ``sae_tmr_reg``: timing, alignment, lane lock,
        decoder holding registers and queues, tags, swap, refresh and scrub
        state, maintenance pipeline, init engine, counters
-     - 819 copies of 273 registers
+     - 813 copies of 271 registers
    * - reset
      - ``stage1`` or ``stage2`` of one of the three ``sae_reset_sync``
      - 6 flops
    * - gate
      - One of the three enable latches of any ``sae_clock_gate``, or the
        hold flop of a ``sae_unit_gate`` in a unit without a class of its own
-     - 6,747 targets: 6,744 latches of 2,248 gates and 3 hold flops
+     - 6,804 targets
    * - datapath
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
        deskew and formatter register files
-     - 1,404 variables, where each ``sae_gated_reg`` counts as one
+     - 1,259 variables, where each ``sae_gated_reg`` counts as one
    * - calib
      - A pedestal, gain or product stage of one calibration lane, or the hold
        flop of one of the unit's two gates
