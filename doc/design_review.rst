@@ -97,10 +97,9 @@ last ran on 785a0ea.
      - ``unit.output_*``: top-12 against a model, with ties and equal
        energies. ``make synth`` on 6262199 times the whole block, the bypass
        unit included, with a worst setup slack of +721.2 ps to flops at WC on
-       an ideal clock and without wires. The layouts of ``sort8`` (7d7dc27,
-       +1083.4 ps at WC) and ``top_merge`` (83199f4, +963.0 ps) ran on older
-       RTL with 500 ps on every port. The RTL of both has changed since, and
-       neither has been laid out on this RTL.
+       an ideal clock and without wires. ``make pnr`` of ``sort8`` on 0f5298b
+       keeps +231.9 ps at WC and of ``top_merge`` on cdfb5c3 +110.0 ps,
+       with the budget table of the 6262199 netlist.
    * - R2-1
      - One upset in the single reset synchronizer clears all three copies of
        every triplicated register and erases both banks.

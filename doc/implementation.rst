@@ -257,13 +257,15 @@ one net and both limits cannot hold, the net's two ends meet in the middle of
 them. At the end the script lists as short every pair whose budgets leave
 less than T inside, every matched net whose driver is still late, and every
 budget outside the times that fit its own port. The ready handshake of the timing unit's
-register child is an example: ``wr_rsp_ready`` arrives at 679.4 ps, the unit
+register child is an example, with the figures of the table derived from an
+earlier netlist: ``wr_rsp_ready`` arrives at 679.4 ps, the unit
 adds 41.3 ps before ``wr_req_ready``, and the decoder needs 500.8 ps after
 that, so S is 1,278.5 ps. The input's limit is 1,100 ps and the output's
 920 ps. The decoder's ``child_wr_rsp_ready`` that drives the input runs
 straight through the decoder too, so the net's two ends meet in the middle
 at 1,140 ps, and the pair gets 1,140 ps and 920 ps in place of 1,320 ps and
-1,140 ps, which leaves 440 ps inside.
+1,140 ps, which leaves 440 ps inside. The current table gives the pair
+1,170 ps and 850 ps, which leaves 480 ps.
 
 Note that a port over budget is not a failing path in the block. The path may
 still have slack in ``make synth``, but no layout covers it, because the unit
@@ -332,7 +334,11 @@ test runs and a unit layout. Every netlist check passed, setup and hold met
 at both corners with an ideal clock and no wires, and the port budget check,
 paths straight through a unit included, passes with the table derived from
 this netlist (above). The WC timing and report steps were then run again on
-the netlist with that table.
+the netlist with that table. ``make synth`` on 0f5298b, with the same
+``rtl/`` apart from an assertion and the derived table in place, took
+44 minutes on two threads beside three unit layouts and test runs, wrote a
+netlist byte for byte the same as that of 6262199, and passed every check of
+its summary, the budget check included, with the figures below.
 
 .. list-table:: ``make synth`` on 6262199
    :header-rows: 1

@@ -23,8 +23,9 @@ A subset is chosen with ``PNR_UNITS``, for example::
 The flow runs on two threads unless ``PNR_CORES`` says otherwise, and its work
 folder is ``build/pnr/<unit>`` unless ``PNR_WORK`` names another one. Each
 unit starts from an empty work folder. ``FLOW_HOME`` must point at the
-``flow`` folder of OpenROAD-flow-scripts. Run one layout at a time, because a
-unit of 26,000 cells (``link_rx``) already peaks at 10.1 GB.
+``flow`` folder of OpenROAD-flow-scripts. Units of under about 10,000 cells can run three at
+a time in separate work folders, but a unit of 26,000 cells (``link_rx``)
+already peaks at 10.1 GB, so the large ones run alone.
 
 A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
@@ -135,11 +136,9 @@ formatter.
 ``sae_secded_dec`` is purely combinational. Its layout has no clock tree,
 and the SDC clock becomes a virtual clock, so only the paths from the
 codeword inputs to the outputs are timed. With the budget table the inputs
-keep 500 ps and the outputs are listed with 1,090 ps to 1,170 ps, so the
-decoder gets 830 ps (to ``err_double``) to 910 ps (to ``err_single``) of the
-period. With these budgets ``make pnr PNR_UNITS=secded_dec`` on 293a0e4 met
-setup at WC with 70.4 ps of slack, on the path from ``code[59]`` to
-``err_double`` (760 ps in the decoder).
+keep 500 ps and the outputs are listed with 1,040 ps (``err_double``) to
+1,080 ps (``data``), so the decoder gets 920 ps to 960 ps of the period, and
+its layout on 0f5298b keeps +181.4 ps at WC (table below).
 
 .. list-table::
    :header-rows: 1
@@ -226,24 +225,16 @@ setup at WC with 70.4 ps of slack, on the path from ``code[59]`` to
 Results
 -------
 
-The table gives the latest ``make pnr`` run of every laid-out unit. Slack is
-in picoseconds, area in square micrometres and peak memory in GB. Cells are
-the synthesized count, and utilization is the cell area over the core area
-after placement and timing repair. The commit is that of the RTL and the
-settings in the run, and the last column says whether the logic of the
-module or of a module inside it has changed in ``rtl/`` since that commit.
-The Verible formatting of f8f9593 is not counted, because the Yosys
-elaboration of every build is the same before and after it once source
-positions are left out. The runs on da49e98 and later use the current
-``syn/budgets.tcl``, which gives paths straight through a unit their own
-share and counts the calibration unit and the deskew buffer among the
-laid-out units. The runs on e8ca857 used the table before these two joined,
-whose entries for ``timing`` and ``requant`` are the same as now except the
-``wr_rsp_ready`` input of ``timing``, which had 1,140 ps outside then and has
-1,130 ps now, so those runs were held to the stricter budget. The runs on
-b25b4a7 used the earlier table derived from the same
-netlist of db05a1e, and ``encoder_out`` used that of 9e267c1. Every other run
-had 500 ps on every port. Figures that the run did not record are left empty.
+The table gives the latest ``make pnr`` run of every unit laid out on the
+current RTL, which is the same in ``rtl/`` from 8181f07 on. Each run used the
+commit named in it, and the budget
+table derived from the netlist of 6262199 (the same netlist as that of
+``make synth`` on 0f5298b). Slack is in picoseconds, area in square
+micrometres, peak memory in GB and the run time in minutes on two threads,
+with two other layouts and test runs beside it. Cells are the
+synthesized count, and utilization is the cell area over the core area after
+placement and timing repair. Every signal net of every unit in the table is
+routed.
 
 .. list-table:: Latest ``make pnr`` run of each unit
    :header-rows: 1
@@ -257,343 +248,377 @@ had 500 ps on every port. Figures that the run did not record are left empty.
      - WC hold
      - BC hold
      - DRC
-     - Unrouted
      - Peak memory
+     - Minutes
      - Result
      - Commit
-     - RTL changed since
    * - ``csr_slave``
      - 485
      - 91
      - 52.0 %
-     - +16.8
-     - +75.5
-     - +42.0
-     - +45.7
+     - +7.5
+     - +65.6
+     - +43.5
+     - +45.8
      - 0
-     - 0
-     - 1.5
+     - 1.1
+     - 3
      - pass
-     - ``5e6a87e``
-     - no
+     - ``0f5298b``
    * - ``secded_dec``
      - 523
      - 76
      - 53.3 %
-     - +153.6
-     - +562.0
-     - +139.4
-     - +93.7
+     - +181.4
+     - +588.2
+     - +139.0
+     - +93.6
      - 0
-     - 0
-     - 1.2
+     - 1.0
+     - 2
      - pass
-     - ``b25b4a7``
-     - no
+     - ``0f5298b``
    * - ``encoder_seq``
-     - 1,464
-     - 290
-     - 58.5 %
+     - 1,637
+     - 328
+     - 57.7 %
      - 0.0 (1)
      - 0.0
-     - +34.3
-     - +37.4
+     - +52.6
+     - +43.7
      - 0
-     - 0
-     - 2.0
+     - 1.6
+     - 8
      - pass
-     - ``b25b4a7``
-     - no
-   * - ``link_lane``
-     - 1,791
-     - 308
-     - 51.7 %
-     - +483.2
-     - +664.1
-     - +36.9
-     - +39.0
-     - 0
-     - 0
-     - 2.4
-     - pass
-     - ``301a018``
-     - no
+     - ``0f5298b``
    * - ``weight_counters``
      - 1,761
-     - 336
-     - 52.1 %
+     - 337
+     - 52.2 %
      - 0.0 (1)
      - 0.0
-     - +48.3
-     - +44.9
+     - +47.7
+     - +43.5
      - 0
-     - 0
-     - 2.4
+     - 1.6
+     - 6
      - pass
-     - ``5467155``
-     - no
+     - ``0f5298b``
+   * - ``link_lane``
+     - 1,791
+     - 309
+     - 51.8 %
+     - +489.3
+     - +673.1
+     - +25.7
+     - +34.0
+     - 0
+     - 1.4
+     - 6
+     - pass
+     - ``0f5298b``
    * - ``encoder_hidden``
-     - 3,286
-     - 549
+     - 1,820
+     - 331
+     - 52.2 %
+     - +111.1
+     - +144.1
+     - +76.5
+     - +37.3
+     - 0
+     - 1.6
+     - 9
+     - pass
+     - ``0f5298b``
+   * - ``regfile``
+     - 3,186
+     - 702
      - 48.8 %
      - 0.0 (1)
      - 0.0
-     - +64.6
-     - +37.3
-     - 0
-     - 0
-     - 3.1
-     - pass
-     - ``5467155``
-     - no
-   * - ``regfile``
-     - 3,186
-     - 700
-     - 48.7 %
-     - 0.0 (1)
-     - 0.0
-     - +48.8
-     - +49.7
-     - 0
+     - +50.5
+     - +50.1
      - 0
      - 3.4
+     - 44
      - pass
-     - ``ca24303``
-     - no
+     - ``0f5298b``
+   * - ``link_align``
+     - 4,041
+     - 661
+     - 50.2 %
+     - 0.0 (1)
+     - +48.4
+     - +43.7
+     - +50.9
+     - 0
+     - 3.5
+     - 15
+     - pass
+     - ``0f5298b``
+   * - ``timing``
+     - 4,160
+     - 692
+     - 50.3 %
+     - 0.0 (1)
+     - 0.0
+     - +40.7
+     - +42.0
+     - 0
+     - 3.6
+     - 21
+     - pass
+     - ``0f5298b``
    * - ``quant``
      - 4,398
      - 786
-     - 53.2 %
+     - 53.1 %
      - 0.0 (1)
      - 0.0
-     - +45.0
-     - +29.7
+     - +43.4
+     - +30.7
      - 0
-     - 0
-     - 3.6
-     - pass
-     - ``4c897c4``
-     - no
-   * - ``link_align``
-     - 4,041
-     - 659
-     - 50.2 %
-     - 0.0 (1)
-     - +48.6
-     - +46.9
-     - +50.7
-     - 0
-     - 0
-     - 4.3
-     - pass
-     - ``2a2f034``
-     - no
-   * - ``timing``
-     - 4,160
-     - 690
-     - 50.2 %
-     - 0.0 (1)
-     - 0.0
-     - +40.6
-     - +42.2
-     - 0
-     - 0
-     - 2.9
-     - pass
-     - ``e8ca857``
-     - no
+     - 2.3
+     - 24
+     - pass (2)
+     - ``0f5298b``
    * - ``axil_decoder``
      - 5,377
-     - 1,083
-     - 53.6 %
-     - +340.8
-     - +562.0
-     - +38.0
-     - +37.2
+     - 1,084
+     - 53.7 %
+     - 0.0 (1)
+     - 0.0
+     - +43.8
+     - +47.1
      - 0
-     - 0
-     - 2.6
+     - 3.7
+     - 29
      - pass
-     - ``632dbf9``
-     - no
+     - ``0f5298b``
    * - ``zero_sup``
      - 5,441
-     - 817
-     - 48.9 %
-     - +1378.8
-     - +1684.7
-     - +31.5
-     - +39.3
+     - 814
+     - 48.7 %
+     - +977.6
+     - +1356.2
+     - +33.2
+     - +41.1
      - 0
-     - 0
-     - 3.4
+     - 2.3
+     - 21
      - pass
-     - ``7d7dc27``
-     - no
+     - ``0f5298b``
    * - ``encoder_column``
      - 5,815
-     - 661
+     - 660
      - 45.9 %
-     - +117.1
-     - +170.0
-     - +53.9
-     - +48.1
+     - +108.9
+     - +165.1
+     - +59.2
+     - +50.1
      - 0
+     - 2.1
+     - 10
+     - pass
+     - ``0f5298b``
+   * - ``encoder_out``
+     - 5,896
+     - 953
+     - 51.5 %
+     - +268.7
+     - +356.2
+     - +35.7
+     - +39.8
      - 0
      - 2.8
+     - 17
      - pass
-     - ``b25b4a7``
-     - no
-   * - ``clock_ctrl``
-     - 6,937
-     - 1,282
-     - 50.7 %
-     - +242.2
-     - +514.8
-     - +48.3
-     - +38.6
+     - ``0f5298b``
+   * - ``sort8``
+     - 6,917
+     - 1,074
+     - 48.5 %
+     - +231.9
+     - +312.4
+     - +44.8
+     - +42.3
      - 0
+     - 2.8
+     - 32
+     - pass
+     - ``0f5298b``
+   * - ``clock_ctrl``
+     - 7,133
+     - 1,348
+     - 51.2 %
+     - 0.0 (1)
+     - 0.0
+     - +42.4
+     - +43.1
+     - 0
+     - 3.3
+     - 25
+     - pass
+     - ``0f5298b``
+   * - ``trigger``
+     - 10,300
+     - 1,553
+     - 49.0 %
+     - 0.0 (1)
+     - 0.0
+     - +45.8
+     - +36.9
      - 0
      - 3.6
-     - pass
-     - ``6fd05bf``
-     - yes
-   * - ``sort8``
-     - 6,977
-     - 1,036
-     - 46.7 %
-     - +1083.4
-     - +1525.3
-     - +41.7
-     - +40.7
-     - 0
-     - 0
-     - 2.8
-     - pass
-     - ``7d7dc27``
-     - yes
-   * - ``trigger``
-     - 7,398
-     - 1,146
-     - 48.9 %
-     - +176.0
-     - +494.4
-     - +46.1
-     - +38.2
-     - 0
-     - 0
-     - 3.4
-     - pass
-     - ``ced70a5``
-     - yes
-   * - ``encoder_out``
-     - 8,471
-     -
-     - 49.5 %
-     - +180.8
-     - +406.9
-     -
-     - +41.0
-     - 0
-     -
-     - 3.7
-     - pass
-     - ``288bd03``
-     - no
+     - 36
+     - pass (2)
+     - ``2a0d945``
    * - ``top_merge``
-     - 13,907
-     - 1,930
-     - 46.3 %
-     - +963.0
-     - +1478.8
-     - +36.5
-     - +39.1
-     - 0
+     - 13,628
+     - 1,953
+     - 46.9 %
+     - +110.0
+     - +160.7
+     - +41.4
+     - +40.8
      - 0
      - 4.6
+     - 44
      - pass
-     - ``83199f4``
-     - yes
+     - ``cdfb5c3``
+
+(1) The worst setup path ends at the enable latch of a clock gate, which
+borrows time from the gating check behind it and so reports 0.0 ps. The
+corner report gives only the worst path, so we read the other checks out of
+the final database of each of these runs with OpenROAD, with propagated
+clocks and the extracted parasitics, in a step outside ``make pnr``. Every
+one keeps positive slack:
+
+.. list-table:: Worst setup slack behind the borrowing latches, WC / BC (ps)
+   :header-rows: 1
+
+   * - Unit
+     - To flops
+     - Gating checks
+     - To outputs
+   * - ``encoder_seq``
+     - +850.3 / +939.4
+     - +868.3 / +1123.9
+     - +354.3 / +476.1
+   * - ``weight_counters``
+     - +373.7 / +592.4
+     - +357.9 / +572.7
+     - +510.0 / +854.9
+   * - ``regfile``
+     - +29.2 / +354.3
+     - +460.7 / +600.0
+     - +480.8 / +562.0
+   * - ``link_align``
+     - +451.1 / +1040.7
+     - +776.1 / +1109.7
+     - +327.5 / +448.8
+   * - ``timing``
+     - +322.6 / +1065.6
+     - +283.0 / +1067.8
+     - +376.9 / +433.4
+   * - ``quant``
+     - +722.7 / +983.6
+     - +609.8 / +916.0
+     - +620.8 / +837.9
+   * - ``axil_decoder``
+     - +266.0 / +520.9
+     - +200.1 / +486.5
+     - +385.6 / +509.3
+   * - ``clock_ctrl``
+     - +396.7 / +721.4
+     - +209.6 / +622.8
+     - +350.8 / +422.4
+   * - ``trigger``
+     - +394.5 / +958.7
+     - +638.2 / +984.3
+     - +321.9 / +380.9
+
+The closest is the read-data flop of ``regfile`` on the path from ``rd_en``,
+which has 1,800 ps outside the unit. The path straight through the register
+child of ``timing`` from ``wr_rsp_ready`` to ``wr_req_ready``, which missed
+by 56.0 ps before such paths had a budget of their own, is that unit's worst
+output path and keeps +376.9 ps at WC (103.1 ps inside the unit, between
+budgets of 1,170 ps and 850 ps). The same pair keeps +364.9 ps in
+``clock_ctrl`` and +321.9 ps in ``trigger``.
+
+(2) The second attempt on this RTL (see below).
+
+``quant``, ``trigger`` and ``requant`` run every stage without CRPR
+(``no_crpr.tcl``), with the clock latency balancer kept, because OpenROAD's
+timing engine stops in its CRPR search (``sta::CheckCrpr::findCrpr``) under
+the borrowing of a clock-gate latch. The analysis is then more pessimistic,
+never less. On ``quant`` this happened in several runs of earlier commits, and
+a run on 4c897c4 that also left out the balancer stopped in hold repair after
+clock tree synthesis (worst -181 ps at the gated bypass register, whose tree
+was then about 200 ps deeper than the ungated reference flop). The first run
+of ``trigger`` on 0f5298b and the first of ``requant`` on cdfb5c3 stopped in
+clock tree synthesis in the same search, on two threads and again on one,
+and the second run of ``trigger``, without CRPR, passed.
+``clock_ctrl`` stopped there too, and in the final report, and passed when
+the script repeated each stage on one thread.
+
+The units below have no layout on the current RTL with the current budget
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Last run
+     - State
+   * - ``requant``
+     - 74,960
+     - second attempt on 7c42b8c, without CRPR, stopped by the
+       out-of-memory killer in detailed routing at 13.3 GB on four threads,
+       beside a power run, after global routing with no setup or hold
+       violation (0.0 ps at a borrowing latch)
+     - two attempts made; with sixteen lanes the unit has more than doubled
+       since its last layout (33,372 cells on e8ca857) and is over the
+       flow's practical 40,000 cells, so it needs the machine alone or a cut
+       into parts
    * - ``link_rx``
      - 26,186
-     - 4,921
-     - 51.2 %
-     - +213.2
-     - +477.8
-     - +26.8
-     - +27.5
-     - 0
-     - 0
-     - 10.1
-     - pass
-     - ``632dbf9``
-     - yes
-   * - ``requant``
-     - 33,372
-     - 4,158
-     - 46.7 %
-     - 0.0 (1)
-     - +112.5
-     - +24.5
-     - +33.1
-     - 0
-     - 0
-     - 9.8
-     - pass
-     - ``e8ca857``
-     - no
+     - pass on 632dbf9 with 500 ps on every port (WC setup +213.2 ps, BC
+       hold +27.5 ps, 10.1 GB), before a one-line change of
+       ``sae_link_rx.sv``
+     - not run again, because its last layout took 172 minutes on four
+       threads
+   * - ``calib``
+     - 39,414
+     - miss on f693692, WC setup -54.7 ps, BC hold +12.3 ps, 0 DRC, without
+       CRPR and without the latency balancer, with the budget table of that
+       time
+     - first attempt; the RTL of ``sae_calib`` has not changed since, only
+       the package
+   * - ``deskew``
+     - 47,909
+     - none completed
+     - needs the machine alone for some two hours
+   * - ``formatter``
+     - 26,965
+     - two attempts on older RTL stopped, the first by the out-of-memory
+       killer at 8.4 GB on a full machine, the second for time at 80% of
+       its first routing pass with 5,859 violations after 47 minutes
+     - needs the machine alone
+   * - ``weight_csr``
+     - 3,119 ports
+     - stopped on e8ca857 after 72 minutes, at 5,235 routing violations in
+       the second pass (9,117 after the first, at 12.8 GB)
+     - needs the machine alone for some two hours
+   * - ``weight_maintenance``
+     - 6,034 ports
+     - none completed
+     - needs the machine alone for some two hours
 
-(1) The worst setup slack of ``timing`` and ``encoder_seq`` is at the enable
-latches of a clock gate, which borrow time from the gating check. In
-``encoder_seq`` the gating check after the latch of ``u_flags`` keeps
-+84.1 ps. In ``timing`` the latches of the ``u_events`` clock gate borrow,
-and the gating check after them keeps +305.2 ps at WC. The worst path to a
-flop keeps +346.2 ps, and the path straight through the register child from
-``wr_rsp_ready`` to ``wr_req_ready``, which failed by 56.0 ps with the
-earlier table, keeps +336.8 ps. In ``requant`` the operand gate latches of
-the lanes borrow, the gating checks keep +409.3 ps and the flops +374.5 ps,
-and the path straight through from ``acc_beat`` to ``bias_rd`` keeps
-+124.9 ps. In ``weight_counters`` the enable latches of the correction
-counters' gates borrow, and the flops keep +321.6 ps and the gating checks
-+367.0 ps. In ``encoder_hidden`` the latches of the read gate borrow, and the
-flops keep +741.1 ps, the outputs +554.0 ps and the gating checks +779.3 ps.
-In ``regfile`` the latches of the read-data gate borrow, the gating checks
-keep +429.6 ps and the outputs +470.2 ps, and the read-data flops keep only
-+21.3 ps on the path from ``rd_en``, which now has 1,800 ps outside the
-unit. In ``link_align`` the latches of the result gate borrow, and the
-flops keep +433.0 ps, the outputs +318.9 ps and the gating checks +777.7 ps. These figures were read from the final database with
-``report_checks``, since the corner report gives only the worst slack.
-
-Three runs of ``quant`` on ca24303, 2a2f034 and f15bd31 (the same RTL and
-settings) gave no sign-off figures. The first two crashed in OpenROAD's timing engine at the
-end of clock tree synthesis (in ``sta::CheckCrpr::findCrpr`` under the latch
-borrowing of a clock-gate latch, signal 6 and then 11). The third repeated
-that stage on one thread, routed with 0 DRC violations (global routing gave
-0.0 ps setup, a borrowing latch, and +34.4 ps hold with estimated
-parasitics), and then crashed in the final report on an assertion in the
-timing graph, on several threads and again on one. ``quant`` therefore
-runs without CRPR, like ``calib`` (``no_crpr.tcl``). A first run on 4c897c4
-that also left out the clock latency balancer stopped in hold repair after
-clock tree synthesis (1,191 buffers, worst -181 ps at the bypass register),
-because the gated tree of that register was then about 200 ps deeper than the
-ungated flop that the port delays are measured from. The second run kept the
-balancer and passed in 23 minutes on two threads. It used the budget table of
-f8f9593's netlist, and its entries have not been compared with those of the
-table derived from 6262199.
-
-The first run of ``timing`` with this table stopped in global routing, where
-OpenROAD aborted on an assertion in the multi-threaded timing search (a
-fault of the tool), and the run repeated on the same settings passed.
-
-``requant`` took 100 minutes on 5 threads, 66 of them in detailed
-routing. ``weight_maintenance``, ``weight_csr``, ``formatter``, ``calib`` and
-``deskew`` have settings files but no completed layout. The run of
-``weight_csr`` on e8ca857 reached detailed routing after 32 minutes, ended its
-first pass with 9,117 violations (4,908 of them M2 end-of-line keep-outs) at
-12.8 GB, and had come down to 5,235 in the second pass when it was stopped
-with its session, 72 minutes after its start. In the synthesis of
-f8f9593 the formatter came to 26,968 cells, and its two attempts stopped as
-described above.
+Cell counts without a run of their own are those of ``make synth`` on
+0f5298b (``weight_csr`` and ``weight_maintenance`` are given by their
+ports, which set their die).
 
 Units laid out by their parts
 -----------------------------
