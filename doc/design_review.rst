@@ -10,9 +10,8 @@ Case SW-1 came from a top-level run that failed on the design's own
 assertions. In these cases T is phase 9 of the crossing that the case names,
 and C is the swap cutoff.
 
-Every simulation run named in the last column passes in ``make test`` on
-8181f07, except ``top.upset_full``, which runs only in ``make test-full`` and
-last ran on 785a0ea.
+Every simulation run named in the last column passes in ``make test-full``
+on cdfb5c3 and, except ``top.upset_full``, in ``make test`` on 7c42b8c.
 
 .. list-table::
    :header-rows: 1

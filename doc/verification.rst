@@ -1252,7 +1252,7 @@ write, need an upset in a stored word. The top-level runs cannot make one
 through the ports, and only the weight store testbench makes one (it forces
 flipped codewords into the bank registers).
 
-``make coverage`` in ``make ci`` on 8181f07 counted 99.6% of lines (832 of
+``make coverage`` in ``make ci`` on 7c42b8c counted 99.6% of lines (832 of
 835) and 97.5% of branches (804 of 825) with two exclusions, and hit all 39
 cover points.
 
@@ -1314,7 +1314,7 @@ because the bias read moved from requantization to the encoder and the array
 port's repeat-read loop went with its second tag compare.
 
 The table now holds 31 drawn rows (18 control, 13 data) and three rows
-written by hand. ``make mutants`` in ``make ci`` on 8181f07 caught 33 of the
+written by hand. ``make mutants`` in ``make ci`` on 7c42b8c caught 33 of the
 34 rows and waived M02 as equivalent. On f8e4abe the four rows that had just
 been changed or returned failed their tests as follows:
 
