@@ -102,66 +102,70 @@ outside CI.
 
 ## Measured results
 
-Each figure is from the most recent run of its target, on the commit named
-beside it. The rows on 785a0ea, 8537ee8, dc5a49b, db05a1e and e897f84 were
-measured on the RTL that ran layer two two periods after layer one, with
-L = 76.
+The figures below are from the sign-off runs on the current RTL, which is
+the same in `rtl/` from 8181f07 on. `make test-full`, `make gate` and
+`make onnx` ran on cdfb5c3, `make ci` on 7c42b8c, and `make synth` on
+0f5298b, whose `rtl/` and synthesis settings equal those of cdfb5c3 and
+whose netlist is byte-identical to that of 6262199. `make power` last
+finished on 6262199, on that same netlist. The unit layouts ran on the
+commits named in their row.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 89 of 89 pass | all pass | `make test` | 8181f07 |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 8181f07 |
-| Bit-exact frames, 64/16 | 20,379 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 785a0ea |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 8181f07 |
-| Latency | 62 cycles in all 138,765 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | 8181f07 |
-| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | 8181f07 |
-| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 8181f07 |
-| Upset campaign, long | 200 flips over 100,567 crossings, 0 differing output cycles, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 785a0ea |
-| Longer and further-seed runs | 127 of 129 pass; `top.upset_seed2` and `top.upset_seed3` failed the scenario's own check that every mode and lane count was written, and pass after the scenario fix | all pass | `make test-full`, then those two runs | 785a0ea, then 8537ee8 |
-| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 8181f07 |
-| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 8181f07 |
-| Branch coverage of `rtl/` | 97.5% (804 of 825) | 90% | `make coverage` | 8181f07 |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 8181f07 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 8181f07 |
-| Verible formatting | 53 of 53 files of `rtl/` match | every file | `make format` | 8181f07 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 8181f07 |
-| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 8181f07 |
-| Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | dc5a49b |
-| Cells and area, 64/16 | 745,336 cells, 111,969 um2 | none | `make synth` | 6262199 |
-| Worst setup slack at WC, ideal clock, no wires | +721.2 ps to flops, 0 ps to latches (time borrowing), +674.3 ps at the clock-gating checks | no negative slack | `make synth` | 6262199 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 6262199 |
-| Redundant copies kept | every copy of 412 triplicated registers (21,780 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 6262199 |
-| Unit port budgets | 0 ports over budget and 0 short paths through a unit with the table derived from this netlist (266 entries on 15,603 bits); every listed port keeps 233.0 ps on each side and each of 418,592 paths through a unit 92.4 ps beyond its delay | none over | `make synth` (its WC timing and report steps, rerun on the netlist) | 6262199 and its derived table |
-| Unit layouts | 20 units and parts routed with 0 DRC; with the budget table of f8f9593's netlist `csr_slave`, `link_lane`, `weight_counters`, `encoder_hidden`, `regfile`, `link_align` and `quant` pass (smallest WC slack +16.8 ps at an enable latch of `csr_slave` and +21.3 ps at a flop of `regfile`), and `timing` and `requant` pass with the table before it; none has run with the table derived from 6262199, and `requant`, `encoder_hidden`, `encoder_seq` and `encoder_out` ran on the RTL before layer two moved to the next period | every unit, no negative slack at WC or BC | `make pnr` | 5e6a87e to 2a2f034 for the six, 4c897c4 for `quant`, e8ca857 for `timing` and `requant`, older commits for the rest (see the layout document) |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset | bit-exact | `make gate` | 785a0ea, netlist of db05a1e |
-| Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | 6262199 |
-| Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | 6262199 |
-| `make ci` duration | 16.8 minutes in `.ci/run` on 8 cores (lint 33 s, elab 30 s, test 664 s, formal 37 s, mutants 236 s, coverage 2 s), beside a two-thread `make power` | half an hour on 8 cores | `make ci` | 8181f07 |
-| `make ci` duration on two cores | 79.7 minutes in `.ci/run` pinned to two cores with `taskset` (lint 57 s, elab 49 s, test 3,478 s, formal 84 s, mutants 1,107 s, coverage 5 s), with no other work on the machine except a six-minute single-thread timing run at its start | none | `make ci` | e897f84 |
+| Top-level runs | 89 of 89 pass | all pass | `make test` | 7c42b8c |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 7c42b8c |
+| Longer and further-seed runs | 134 of 134 pass (`make test` and the 27 `full:` runs) | all pass | `make test-full` | cdfb5c3 |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | cdfb5c3 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | cdfb5c3 |
+| Latency | 62 cycles in all 127,752 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | cdfb5c3 |
+| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | cdfb5c3 |
+| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | cdfb5c3 |
+| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | cdfb5c3 |
+| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | cdfb5c3 |
+| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 7c42b8c |
+| Branch coverage of `rtl/` | 97.5% (804 of 825) | 90% | `make coverage` | 7c42b8c |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 7c42b8c |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 7c42b8c |
+| Verible formatting | 53 of 53 files of `rtl/` match | every file | `make format` | 7c42b8c |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 7c42b8c |
+| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 7c42b8c |
+| Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | cdfb5c3 |
+| Cells and area, 64/16 | 745,336 cells, 111,969 um2 | none | `make synth` | 0f5298b |
+| Worst setup slack at WC, ideal clock, no wires | +721.2 ps to flops, 0 ps to latches (time borrowing), +674.3 ps at the clock-gating checks | no negative slack | `make synth` | 0f5298b |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 0f5298b |
+| Redundant copies kept | every copy of 412 triplicated registers (21,780 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 0f5298b |
+| Unit port budgets | 0 ports over budget, 0 late nets between units and 0 short paths through a unit with the table derived from this netlist (266 entries on 15,603 bits); every listed port keeps 233.0 ps on each side and each of 418,592 paths through a unit 92.4 ps beyond its delay | none over | `make synth` | 0f5298b |
+| Unit layouts | 18 of the 25 units and parts pass on this RTL with the budget table of its netlist, with 0 DRC, every net routed and no negative slack (smallest WC setup +7.5 ps at `csr_slave` and smallest hold +25.7 ps; nine units end their worst path at a borrowing enable latch and keep at least +29.2 ps to flops and +200.1 ps at the gating checks behind it); `requant` has no completed layout after two attempts, and `link_rx`, `sae_calib`, `sae_deskew`, `formatter`, `weight_csr` and `weight_maintenance` have none on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 0f5298b, 2a0d945 (`trigger`), cdfb5c3 (`top_merge`) |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | cdfb5c3 |
+| Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | 6262199 (same netlist) |
+| Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | 6262199 (same netlist) |
+| `make ci` duration | 19.3 minutes in `.ci/run` on 8 cores (lint 36 s, elab 31 s, test 753 s, formal 36 s, mutants 299 s, coverage 1 s), beside two unit layouts and a `make power` run | half an hour on 8 cores | `make ci` | 7c42b8c |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements, with layer two in the next period, and no known data
-corruption or hang. On this RTL it passes `make ci`, `make synth` and
-`make power`. A release still needs `make test-full`, `make gate` and
-`make onnx` on this RTL (they last ran with layer two two periods later),
-and every unit layout run on it with the budget table of its netlist (none
-has, `requant` and the encoder parts ran on older RTL, and `formatter`,
-`weight_maintenance`, `weight_csr` and `sae_deskew` have no completed
-layout).
+requirements and no known data corruption or hang, and on it `make ci`,
+`make test-full`, `make synth` with its budget check, `make gate` and
+`make onnx` pass (above). `make power` passed on the same netlist with the
+testbench of 6262199 but has not finished on this commit. What keeps the
+state from the name is the unit layouts. `requant` (two attempts, the second
+stopped by the out-of-memory killer), `link_rx`, `sae_calib` (whose one
+attempt missed WC setup by 54.7 ps), `sae_deskew`, `formatter`, `weight_csr`
+and `weight_maintenance` have no passing layout on this RTL with the budget
+table of its netlist (see the layout document).
 
 ## Known issues
 
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.8 points, so clock-tree power that is the same in both windows can take it over 45%.
+- `make power` has not finished on cdfb5c3, because its first run there was stopped to leave memory for a layout and the second was still running when these figures were recorded, so the power figures are those of 6262199 on the same netlist.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
-- `formatter` has no completed layout after two attempts (the first stopped by the out-of-memory killer at 8.4 GB on a full machine, the second for time with its first routing pass at 80% and 5,859 violations after 47 minutes at 10.2 GB), because its 26,968 cells need more routing time than a shared session gave it.
-- `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each takes some two hours alone on the machine and the only run among them (`weight_csr` on e8ca857, down to 5,235 routing violations in its second pass) was stopped before it finished.
-- `sae_calib` misses WC setup by 54.7 ps in `make pnr` (39,414 cells, 0 DRC, BC hold +12.3 ps, settings of f693692), in its first attempt, which ran without CRPR and without the clock latency balancer because OpenROAD's timing engine stops in its CRPR search under latch borrowing, so its figures are more pessimistic than a full analysis.
-- `quant` passes `make pnr` only without CRPR (settings of 4c897c4, 4,398 cells, 0 DRC, WC setup 0.0 ps at a borrowing latch, BC hold +29.7 ps), because OpenROAD's timing engine crashes in its CRPR search on this unit, and that run used the budget table before the one derived from 6262199.
+- `formatter`, `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layouts on this RTL have not yet reached them (earlier attempts on older RTL are in the layout document).
+- `sae_calib` misses WC setup by 54.7 ps in `make pnr` (39,414 cells, 0 DRC, BC hold +12.3 ps, f693692), in its first attempt, which ran with the budget table of that time, without CRPR and without the clock latency balancer, so its figures are more pessimistic than a full analysis. Its logic has not changed since.
+- `quant`, `trigger` and `requant` are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
 - The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
-- The layouts of `clock_ctrl`, `trigger`, `sort8`, `top_merge` and `link_rx` ran on RTL whose logic has changed since, and those of `axil_decoder`, `zero_sup` and `encoder_out` with 500 ps on every port or an older table, because their turn in the one-at-a-time layout queue has not come, so these, and `encoder_column`, `encoder_seq` and `secded_dec` with the earlier table of the same netlist, have not been checked against the current budgets.
-- The block is 745,336 cells (`make synth`, 6262199), three times the planned 200,000 to 250,000, because the weight store, the encoder and requantization take 516,000 of them.
+- `requant` has no completed layout after two attempts on this RTL (the first stopped in OpenROAD's CRPR search, the second, without CRPR, by the out-of-memory killer at 13.3 GB in detailed routing beside a power run, after global routing without violations), because at 74,960 cells it is over the flow's practical 40,000 cells and needs the machine alone or a cut into parts.
+- `link_rx` has not been laid out on this RTL, because its last layout (632dbf9, before a one-line change) took 172 minutes on four threads.
+- The block is 745,336 cells (`make synth`, 0f5298b), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 516,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate (and in the bypass tree and zero suppression the gate below it) is open, because a flip under a shut gate is reported late by the gated hold checks, so 23 of its 70 flips are skipped.
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
@@ -170,6 +174,7 @@ layout).
 - The weight store's root is open nearly all the time in bypass modes with `SCRUB` at its reset value of 2, because the scrubber reads a word every `SCRUB` cycles through it.
 - The energy bus into the deskew register files switches to zero on every zero word, because the lane beat carries no zero flag.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
+- In `make onnx` the 1,000 inputs of set 4 (32 channels, latent 8) give no latent value that is both nonzero and unsaturated, so that set checks the network only at its limits, because its bias words are drawn over the whole field range rather than matched to the sums (as in sets 0 and 8), and this draw scales every output to zero or saturation; the other nine sets give 12% to 73%.
 - Mutant M02 is waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - Mutants M36 and M37 were drawn from one file each (`sae_weight_swap.sv`, `sae_calib.sv`) rather than across their unit, because the draw that added them was given those files.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
