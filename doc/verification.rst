@@ -1806,7 +1806,7 @@ seeded start (519 s), and the RTL from X matched the model over the same
 4,883 cycles (108 s). The replays ran one after the other
 (``GATE_PARALLEL=1``) and took 773 s in all.
 
-``make power`` last ran on the netlist of ``make synth`` on 6262199, with
+``make power`` last ran on cdfb5c3, with the netlist of ``make synth`` on 0f5298b, which is byte for byte that of 6262199, and gave the same figures as the run on 6262199. Before that it ran on the netlist of ``make synth`` on 6262199, with
 layer two in the next period and the four-stage requantization of sixteen
 lanes. Every window matched the model in every compared cycle of its replay and every pin was annotated. Both
 ratios meet their targets. Before the current gate tree, that of 9e267c1 gave

@@ -103,11 +103,10 @@ outside CI.
 ## Measured results
 
 The figures below are from the sign-off runs on the current RTL, which is
-the same in `rtl/` from 8181f07 on. `make test-full`, `make gate` and
-`make onnx` ran on cdfb5c3, `make ci` on 7c42b8c, and `make synth` on
-0f5298b, whose `rtl/` and synthesis settings equal those of cdfb5c3 and
-whose netlist is byte-identical to that of 6262199. `make power` last
-finished on 6262199, on that same netlist. The unit layouts ran on the
+the same in `rtl/` from 8181f07 on. `make test-full`, `make gate`,
+`make power` and `make onnx` ran on cdfb5c3, `make ci` on 7c42b8c, and
+`make synth` on 0f5298b, whose `rtl/` and synthesis settings equal those of
+cdfb5c3 and whose netlist is byte-identical to that of 6262199. The unit layouts ran on the
 commits named in their row.
 
 | Result | Figure | Target | Make target | Commit |
@@ -137,18 +136,17 @@ commits named in their row.
 | Unit port budgets | 0 ports over budget, 0 late nets between units and 0 short paths through a unit with the table derived from this netlist (266 entries on 15,603 bits); every listed port keeps 233.0 ps on each side and each of 418,592 paths through a unit 92.4 ps beyond its delay | none over | `make synth` | 0f5298b |
 | Unit layouts | 18 of the 25 units and parts pass on this RTL with the budget table of its netlist, with 0 DRC, every net routed and no negative slack (smallest WC setup +7.5 ps at `csr_slave` and smallest hold +25.7 ps; nine units end their worst path at a borrowing enable latch and keep at least +29.2 ps to flops and +200.1 ps at the gating checks behind it); `requant` has no completed layout after two attempts, and `link_rx`, `sae_calib`, `sae_deskew`, `formatter`, `weight_csr` and `weight_maintenance` have none on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 0f5298b, 2a0d945 (`trigger`), cdfb5c3 (`top_merge`) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | cdfb5c3 |
-| Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | 6262199 (same netlist) |
-| Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | 6262199 (same netlist) |
+| Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | cdfb5c3 |
+| Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | cdfb5c3 |
 | `make ci` duration | 19.3 minutes in `.ci/run` on 8 cores (lint 36 s, elab 31 s, test 753 s, formal 36 s, mutants 299 s, coverage 1 s), beside two unit layouts and a `make power` run | half an hour on 8 cores | `make ci` | 7c42b8c |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and on it `make ci`,
-`make test-full`, `make synth` with its budget check, `make gate` and
-`make onnx` pass (above). `make power` passed on the same netlist with the
-testbench of 6262199 but has not finished on this commit. What keeps the
-state from the name is the unit layouts. `requant` (two attempts, the second
+`make test-full`, `make synth` with its budget check, `make gate`,
+`make power` and `make onnx` pass (above). What keeps the state from the
+name is the unit layouts. `requant` (two attempts, the second
 stopped by the out-of-memory killer), `link_rx`, `sae_calib` (whose one
 attempt missed WC setup by 54.7 ps), `sae_deskew`, `formatter`, `weight_csr`
 and `weight_maintenance` have no passing layout on this RTL with the budget
@@ -157,7 +155,6 @@ table of its netlist (see the layout document).
 ## Known issues
 
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.8 points, so clock-tree power that is the same in both windows can take it over 45%.
-- `make power` has not finished on cdfb5c3, because its first run there was stopped to leave memory for a layout and the second was still running when these figures were recorded, so the power figures are those of 6262199 on the same netlist.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - `formatter`, `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layouts on this RTL have not yet reached them (earlier attempts on older RTL are in the layout document).
 - `sae_calib` misses WC setup by 54.7 ps in `make pnr` (39,414 cells, 0 DRC, BC hold +12.3 ps, f693692), in its first attempt, which ran with the budget table of that time, without CRPR and without the clock latency balancer, so its figures are more pessimistic than a full analysis. Its logic has not changed since.
