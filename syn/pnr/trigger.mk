@@ -7,8 +7,6 @@ export DESIGN_NICKNAME = trigger
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
-# OpenROAD's timing engine stops in its CRPR search under latch borrowing on
-# this unit in clock tree synthesis, on several threads and on one, so every
-# stage runs without CRPR (see no_crpr.tcl). The platform sets PLATFORM_TCL
-# after us. The clock latency balancer stays on, as for quant.
+# Without CRPR, like quant and for the same crash in clock tree synthesis
+# (see no_crpr.tcl), with the latency balancer kept
 override export PLATFORM_TCL = $(SAE_ROOT)/syn/pnr/no_crpr.tcl
