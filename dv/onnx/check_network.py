@@ -23,6 +23,9 @@ BIG_COLUMNS = 521
 BIAS_COLUMNS = BIG_COLUMNS + 1
 MAX_SHIFT = 16
 
+# 5% is still 400 values in a latent-8 set, and well below the 12% of the weakest set
+MIN_INSIDE = 0.05
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 MODEL_DIR = os.path.join(HERE, "..", "model")
 
@@ -162,6 +165,7 @@ def main():
     builds = [(64, 16), (64, 12), (64, 8), (48, 12), (32, 8)]
     failures = 0
     compared = 0
+    limits_only = []
     per_set = args.inputs // args.sets
 
     with tempfile.TemporaryDirectory() as build_dir:
@@ -179,7 +183,7 @@ def main():
             w2 = rng.integers(-128, 128, size=(MAX_LATENT, HIDDEN)).astype(np.int8)
             if index % 3 == 1:
                 w1 = (w1 // 16).astype(np.int8)
-            matched = index % 4 != 0
+            matched = index % 8 != 0
             bias1 = np.array(random_bias_words(rng, HIDDEN, matched), dtype=np.uint64)
             bias2 = np.array(random_bias_words(rng, MAX_LATENT, matched), dtype=np.uint64)
 
@@ -208,12 +212,19 @@ def main():
                     if failures <= 5:
                         print(f"set {index} input {n}: model {latent_c[:latent].tolist()} "
                               f"onnxruntime {latent_ort[n].tolist()}")
+            share = inside / (per_set * latent)
             print(f"set {index}: {channels} channels, latent {latent}, {per_set} inputs, "
-                  f"{inside / (per_set * latent):.0%} of latent values nonzero and unsaturated")
+                  f"{share:.0%} of latent values nonzero and unsaturated")
+            if share < MIN_INSIDE:
+                limits_only.append(index)
 
     print(f"{compared - failures} passed, {failures} failed")
-    print("RESULT: PASS" if failures == 0 and compared > 0 else "RESULT: FAIL")
-    return 0 if failures == 0 and compared > 0 else 1
+    for index in limits_only:
+        print(f"set {index} checks only the limits: fewer than {MIN_INSIDE:.0%} of its latent values "
+              f"are nonzero and unsaturated")
+    passed = failures == 0 and compared > 0 and not limits_only
+    print("RESULT: PASS" if passed else "RESULT: FAIL")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
