@@ -1162,15 +1162,56 @@ same bound makes the 24-bit saturation invisible: for M of at least 1 and R
 of at most 16, a sum clipped at 2^23 already saturates the 8-bit result, and
 for M = 0 the result is 0 either way. The test weights are therefore drawn
 with shifts of 0 to 16 only, and the 24-bit saturation is not exercised as a
-separate step. Biases cover the full 24-bit range and multipliers the full
-16-bit range, and most sets scale typical sums into the 8-bit range so that
-about half of the latent values are neither zero nor saturated.
+separate step. Sets 0 and 8 draw their bias words over the whole field
+ranges, so the biases cover the full 24-bit range and the multipliers the full
+16-bit range. The other sets draw words that scale typical sums into the 8-bit
+range.
 
-``make onnx`` installs the packages and runs the check. On cdfb5c3 it
-compared 10,000 inputs without a difference. Between 12% and 73% of the
-latent values were neither zero nor saturated in nine of the ten sets,
-while set 4 (32/8) printed 0%, so almost all of its latent values were zero
-or saturated.
+A set whose latent values are all zero or saturated would check the network
+only at its limits. The script therefore counts the latent values of each set
+that are neither zero nor saturated, and a set with fewer than 5% of them
+fails the run with a message that names it. In a set of 1,000 inputs at
+latent 8 that is 400 values.
+
+``make onnx`` installs the packages and runs the check. On 6998e0e it
+compared 10,000 inputs without a difference, and the sets gave these shares:
+
+.. list-table:: Latent values neither zero nor saturated (6998e0e)
+   :header-rows: 1
+
+   * - Set
+     - Build
+     - Share
+   * - 0
+     - 64/16
+     - 47%
+   * - 1
+     - 64/12
+     - 73%
+   * - 2
+     - 64/8
+     - 42%
+   * - 3
+     - 48/12
+     - 56%
+   * - 4
+     - 32/8
+     - 50%
+   * - 5
+     - 64/16
+     - 70%
+   * - 6
+     - 64/12
+     - 54%
+   * - 7
+     - 64/8
+     - 65%
+   * - 8
+     - 48/12
+     - 12%
+   * - 9
+     - 32/8
+     - 70%
 
 Coverage
 --------
