@@ -53,6 +53,28 @@
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
   endfunction
 
+  // Whether name begins with site, where a * in site stands for any run of characters
+  function automatic bit upset_site_match(string name, string site);
+    string part;
+    int at = 0;
+    int start = 0;
+    int last;
+    int found;
+    for (int i = 0; i <= site.len(); i++) begin
+      if (i == site.len() || site[i] == "*") begin
+        part = site.substr(start, i - 1);
+        last = start == 0 ? 0 : name.len() - part.len();
+        found = -1;
+        for (int k = at; k <= last && found < 0; k++)
+          if (name.substr(k, k + part.len() - 1) == part) found = k;
+        if (found < 0) return 0;
+        at = found + part.len();
+        start = i + 1;
+      end
+    end
+    return at < name.len();
+  endfunction
+
   function automatic int upset_unit(string name);
     foreach (upset_unit_names[u])
       if (upset_starts(name, {"u_dut.", upset_unit_names[u], "."})) return u;
@@ -447,6 +469,7 @@
 
   // Groups of a datapath run: the units, or the name prefixes given as
   // +sites=a,b,... so that a run can aim at a few registers of one unit
+  // (a * in a prefix stands for a lane index, for example)
   function automatic void upset_datapath_groups(ref string groups[$]);
     string sites;
     int start = 0;
@@ -483,7 +506,7 @@
       int index = upset_index["datapath"][i];
       string name = sae_upset_name(index);
       foreach (groups[g]) begin
-        if (upset_starts(name, groups[g]) || upset_group_unit(name) == groups[g]) begin
+        if (upset_site_match(name, groups[g]) || upset_group_unit(name) == groups[g]) begin
           by_unit[groups[g]].push_back(index);
           break;
         end
