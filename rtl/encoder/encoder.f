@@ -7,4 +7,6 @@ rtl/encoder/sae_encoder_column.sv
 rtl/encoder/sae_encoder_array.sv
 rtl/encoder/sae_encoder_out.sv
 rtl/encoder/sae_encoder.sv
+rtl/encoder/sae_requant_lane.sv
+rtl/encoder/sae_requant_readahead.sv
 rtl/encoder/sae_requant.sv

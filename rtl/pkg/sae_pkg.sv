@@ -364,17 +364,18 @@ package sae_pkg;
 
   localparam int unsigned WT_RD_LAT = 2;  // request to corrected data
   localparam int unsigned BEAT_LANES = 16;  // outputs per acc and requantized beat
+  localparam int unsigned BEAT_ACC_W = 24;  // accumulator bits per lane of an acc beat
 
   // Accumulators of sixteen outputs, from the array to requantization
   typedef struct packed {
-    logic                        valid;
-    logic                        encode;
-    logic                        first;
-    logic                        layer2;
-    logic                        index;   // layer one: outputs 0 to 15 or 16 to 31
-    seq_t                        seq;
-    logic                        ded;     // an uncorrectable weight word was read
-    logic [BEAT_LANES-1:0][23:0] acc;
+    logic                                  valid;
+    logic                                  encode;
+    logic                                  first;
+    logic                                  layer2;
+    logic                                  index;   // layer one: outputs 0 to 15 or 16 to 31
+    seq_t                                  seq;
+    logic                                  ded;     // an uncorrectable weight word was read
+    logic [BEAT_LANES-1:0][BEAT_ACC_W-1:0] acc;
   } sae_acc_beat_t;
 
   // Requantized outputs: hidden values (layer one) or latent values (layer two)
@@ -397,6 +398,16 @@ package sae_pkg;
     logic [MULT_W-1:0]  mult;
     logic [BIAS_W-1:0]  bias;
   } sae_bias_word_t;
+
+  // Bias word as requantization keeps it, without the reserved bits
+  typedef struct packed {
+    logic               relu;
+    logic [SHIFT_W-1:0] shift;
+    logic [MULT_W-1:0]  mult;
+    logic [BIAS_W-1:0]  bias;
+  } sae_requant_word_t;
+
+  localparam int unsigned REQUANT_STAGES = 4;  // bias, two multiply stages, shift
 
   // Clock enables from the clock controller
   typedef struct packed {
