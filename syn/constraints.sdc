@@ -1,9 +1,12 @@
 # Sigtuna-AE timing constraints, ASAP7 (ps)
 
 # 400 MHz core clock
+#
+# A part laid out below its unit's clock gates takes the gated clocks as
+# input ports whose names end in gclk. Those carry the core clock as well.
 set clk_period 2500
-set clk_port   [get_ports -quiet clk]
-create_clock -name clk -period $clk_period $clk_port
+set clk_ports  [get_ports -quiet -filter "direction==input" {clk *gclk}]
+create_clock -name clk -period $clk_period $clk_ports
 
 # Port budgets
 #
@@ -131,14 +134,18 @@ if {![info exists ::env(SAE_TIME_RESETS)] || $::env(SAE_TIME_RESETS) != 1} {
 # pin of one of the unit's own flops on the ungated clock instead of from the
 # ideal edge. The budgets above keep their values, and the reference follows
 # each corner's insertion delay. Before clock tree synthesis the clock is
-# ideal and the reference adds nothing.
+# ideal and the reference adds nothing. A flop clocked straight from a gclk
+# port counts as ungated, since its gate sits outside the unit.
 if {[info exists ::env(SAE_TIME_RESETS)] && $::env(SAE_TIME_RESETS) == 1
-    && [llength $clk_port]} {
-  set clock_net [get_full_name $clk_port]
+    && [llength $clk_ports]} {
+  set clock_nets [dict create]
+  foreach port $clk_ports {
+    dict set clock_nets [get_full_name $port] 1
+  }
   set clock_pins [all_registers -clock_pins -edge_triggered]
   set ungated {}
   foreach pin $clock_pins {
-    if {[get_full_name [get_nets -of_objects $pin]] eq $clock_net} {
+    if {[dict exists $clock_nets [get_full_name [get_nets -of_objects $pin]]]} {
       lappend ungated $pin
     }
   }
