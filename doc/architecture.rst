@@ -163,7 +163,10 @@ must therefore be summed, requantized and read back within about one period. The
 Requantization has four stages and sixteen lanes, so every acc beat goes
 through it as one beat. The first stage adds the bias with 24-bit saturation
 and applies ReLU, the next two form the 24 x 16 rescale product, and the last
-shifts with round half to even and saturates to INT8.
+shifts with round half to even and saturates to INT8. Each lane is a module of
+its own (``sae_requant_lane``), clocked by the four stage gates that
+``sae_requant`` keeps for all lanes together with the beat tags and the weight
+flags.
 
 The sequencer reads each half of the hidden values from the hidden buffer one
 cycle before it issues it. A single hidden buffer is enough, because a
@@ -178,7 +181,9 @@ encoder therefore reads them ahead, one word per bias slice per cycle:
 layer-one words 0 to 3 of a crossing in cycles 2 to 5 of its own period, and
 layer-two words 4 and 5 in the two layer-two issue cycles. Requantization holds each crossing's words in read-ahead registers for
 that crossing's own beats only, so an upset there spoils one crossing and
-never the next.
+never the next. These registers, the delay line of the bias reads and the
+choice of each lane's word from them form the module
+``sae_requant_readahead``.
 
 A move to a later schedule adds up to nine cycles before the period of N+1,
 and layer two of N moves with that period. The encoder result normally

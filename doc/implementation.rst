@@ -95,7 +95,7 @@ single unit as top, so every port command accepts a design without that port.
    * - Clock ``clk``
      - 2,500 ps
      - 400 MHz core clock
-   * - Input delay, every input but ``clk``
+   * - Input delay, every input but the clock ports
      - max 500 ps, min 50 ps
      - the neighbouring logic gets a fifth of the period, and its flops have
        at least 50 ps of contamination delay
@@ -109,6 +109,15 @@ single unit as top, so every port command accepts a design without that port.
      - setup 0 ps, hold 0 ps
      - the voted enable of each ``sae_clock_gate`` must settle before the
        rising edge and hold until the falling edge
+
+A part laid out below its unit's clock gates takes the gated clocks as input
+ports whose names end in ``gclk``. The lanes of requantization
+(``sae_requant_lane``) take the four stage clocks this way, and its bias
+read-ahead (``sae_requant_readahead``) takes the pipeline clock. The SDC
+defines clock ``clk`` on these ports as well as on ``clk``, so the part's flops
+are timed with the core clock. A flop clocked straight from such a port counts
+as ungated when the layout flow picks the reference pin of the port delays
+(see the layout document), because its gate lies outside the part.
 
 OpenSTA infers the gating check at the AND of every ``sae_clock_gate`` and
 times the enable latches with time borrowing. A latch that borrows shows zero
@@ -143,10 +152,11 @@ both sides.
 
 The laid-out units are the modules named by ``DESIGN_NAME`` in
 ``syn/pnr/*.mk``, the parts of the large units included. Every instance of
-them in ``sae_top`` is checked, 255 in the default build. Among them are the
+them in ``sae_top`` is checked, 272 in the default build. Among them are the
 32 encoder columns, 148 register files (80 in the weight store, 64 in the
 deskew buffer and 4 in the formatter), 42 SECDED decoders (40 in the array
-port and 2 in the maintenance pipeline) and the eight link lanes.
+port and 2 in the maintenance pipeline), the sixteen requantization lanes and
+the eight link lanes.
 
 A unit has ports in the netlist only if synthesis keeps it as a module.
 ``syn/keep.tcl`` sets ``keep_hierarchy`` on two groups of modules:
