@@ -4,6 +4,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NAME = sae_requant_readahead
 export DESIGN_NICKNAME = requant_readahead
 
+# The 1,282 ports take about half of the pin slots of a 45 % square, so the cells set the die
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
