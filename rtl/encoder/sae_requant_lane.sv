@@ -6,6 +6,7 @@
 module sae_requant_lane
   import sae_pkg::*;
 (
+    // The free clock samples only the assertions
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 clk_en,

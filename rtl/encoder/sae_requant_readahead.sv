@@ -8,6 +8,7 @@ module sae_requant_readahead
 #(
     parameter sae_cfg_t CFG = SAE_CFG_DEFAULT
 ) (
+    // The free clock, pipe_en, beat_valid and beat_seq serve only the assertions
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  logic              [            2:0]             rst_tmr_n,
