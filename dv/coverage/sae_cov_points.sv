@@ -300,7 +300,7 @@ bind sae_axil_decoder sae_cov_decoder #(
 bind sae_weight_array_port sae_cov_array u_cov_array (
     .clk       (clk),
     .rst_n     (rst_n),
-    .read      (read_tag.read),
+    .read      (slice_valid),
     .err_single(err_single),
     .err_double(err_double)
 );

@@ -612,9 +612,9 @@
   task automatic test_upset_bank_tag();
     string names[$];
     if (!upset_load_targets()) return;
-    upset_copies("u_dut.u_weight_store.u_array_port.u_read_tag", names);
-    upset_copies("u_dut.u_weight_store.u_array_port.u_result_tag", names);
-    upset_copies("u_dut.u_weight_store.u_array_port.u_written_tag", names);
+    upset_copies("u_dut.u_weight_store.u_array_port.u_ctrl.u_read_tag", names);
+    upset_copies("u_dut.u_weight_store.u_array_port.u_ctrl.u_result_tag", names);
+    upset_copies("u_dut.u_weight_store.u_array_port.u_ctrl.u_written_tag", names);
     upset_copies("u_dut.u_weight_store.u_swap.u_regs", names);
     upset_copies("u_dut.u_encoder.u_seq.u_issue_tag", names);
     bring_up(20);
@@ -843,7 +843,7 @@
     foreach (upset_index["writeback"][i]) begin
       int index = upset_index["writeback"][i];
       for (int s = 0; s < 40; s++)
-        if (upset_contains(sae_upset_name(index), $sformatf("g_wb_data[%0d]", s))) by_slice[s] = index;
+        if (upset_contains(sae_upset_name(index), $sformatf("g_slice[%0d].u_slice.u_code", s))) by_slice[s] = index;
     end
     sae_checks::check(by_slice.size() == 40, $sformatf("write-back words of %0d slices found", by_slice.size()));
     bring_up(20);

@@ -37,7 +37,7 @@ NOT_DATAPATH = {"sae_csr_slave", "sae_control_counter"}
 UNPROTECTED = {
     "sae_calib": "calib",
     "sae_link_lane": "link",
-    "sae_weight_array_port": "port",
+    "sae_weight_port_slice": "port",
     "sae_weight_maintenance": "maint",
     "sae_csr_slave": "hold",
     "sae_weight_csr": "hold",
@@ -179,9 +179,9 @@ def enclosing(path, kinds):
 
 
 def unprotected_class(kind, scope):
-    if kind != "sae_weight_array_port":
+    if kind != "sae_weight_port_slice":
         return UNPROTECTED[kind]
-    return "writeback" if scope.startswith(".g_wb_data") else "port"
+    return "writeback" if scope.startswith(".u_code") else "port"
 
 
 def owner(path, module, kinds):

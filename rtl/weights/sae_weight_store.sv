@@ -505,7 +505,7 @@ module sae_weight_store
 
   a_root_covers_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (init_en || u_swap.regs_we || u_array_port.register_writes || maint_writes || scrub_valid || counter_writes ||
+    (init_en || u_swap.regs_we || u_array_port.u_ctrl.register_writes || maint_writes || scrub_valid || counter_writes ||
      csr_busy) |-> store_en);
 
   // Maintenance never issues on a bank that the array may read, so an array

@@ -3,6 +3,8 @@ rtl/weights/sae_weight_slice_select.sv
 rtl/weights/sae_weight_bank.sv
 rtl/weights/sae_weight_swap.sv
 rtl/weights/sae_weight_init.sv
+rtl/weights/sae_weight_port_ctrl.sv
+rtl/weights/sae_weight_port_slice.sv
 rtl/weights/sae_weight_array_port.sv
 rtl/weights/sae_weight_scrubber.sv
 rtl/weights/sae_weight_maint_stage.sv
