@@ -134,6 +134,7 @@ module sae_weight_store
   logic                                          store_clk;
   logic           [      BANKS-1:0]              bank_write_en;
   logic                                          scrub_due;
+  logic                                          pacing_upset;
   logic                                          swap_busy;
   logic                                          array_busy;
   logic                                          maint_busy;
@@ -164,63 +165,14 @@ module sae_weight_store
   // Scrub pacing
   // ---------------------------------------------------------------------------
 
-  // The low timer bits and the due flag change in almost every cycle. The high
-  // bits change once in 16 cycles at most, so they sit behind a gate of their own.
-  localparam int unsigned TIMER_LOW_W = 4;
-
-  typedef logic [SCRUB_W-TIMER_LOW_W-1:0] timer_high_t;
-
-  typedef struct packed {
-    logic [TIMER_LOW_W-1:0] timer_low;
-    logic                   due;
-  } pacing_t;
-
-  pacing_t                   pacing;
-  pacing_t                   pacing_next;
-  timer_high_t               timer_high;
-  logic        [SCRUB_W-1:0] timer;
-  logic        [SCRUB_W-1:0] timer_next;
-  logic        [SCRUB_W-1:0] scrub_period;
-  logic                      scrub_expire;
-  logic        [        1:0] pacing_upsets;
-  logic                      pacing_upset;
-
-  assign timer                 = {timer_high, pacing.timer_low};
-  assign scrub_period          = (scrub_interval == '0) ? SCRUB_W'(1) : scrub_interval;
-  assign scrub_expire          = timer + 1'b1 >= scrub_period;
-  assign timer_next            = scrub_expire ? '0 : timer + 1'b1;
-
-  assign pacing_next.timer_low = timer_next[TIMER_LOW_W-1:0];
-  assign pacing_next.due       = scrub_expire || (pacing.due && !scrub_grant);
-  assign scrub_due             = pacing.due;
-
-  // Free clock, so scrubs fall due in bypass
-  sae_tmr_reg #(
-      .T    (pacing_t),
-      .RESET(pacing_t'(0)),
-      .GATED(1'b0)
-  ) u_pacing (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (1'b1),
-      .d        (pacing_next),
-      .q        (pacing),
-      .upset    (pacing_upsets[0])
+  sae_weight_scrub_pacing u_scrub_pacing (
+      .clk           (clk),
+      .rst_tmr_n     (rst_tmr_n),
+      .scrub_interval(scrub_interval),
+      .scrub_grant   (scrub_grant),
+      .scrub_due     (scrub_due),
+      .upset         (pacing_upset)
   );
-
-  sae_tmr_reg #(
-      .T    (timer_high_t),
-      .RESET(timer_high_t'(0))
-  ) u_pacing_high (
-      .clk      (clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (timer_next[SCRUB_W-1:TIMER_LOW_W] != timer_high),
-      .d        (timer_next[SCRUB_W-1:TIMER_LOW_W]),
-      .q        (timer_high),
-      .upset    (pacing_upsets[1])
-  );
-
-  assign pacing_upset = |pacing_upsets;
 
   // ---------------------------------------------------------------------------
   // Init engine and swap state

@@ -6,6 +6,7 @@ rtl/weights/sae_weight_init.sv
 rtl/weights/sae_weight_port_ctrl.sv
 rtl/weights/sae_weight_port_slice.sv
 rtl/weights/sae_weight_array_port.sv
+rtl/weights/sae_weight_scrub_pacing.sv
 rtl/weights/sae_weight_scrubber.sv
 rtl/weights/sae_weight_maint_stage.sv
 rtl/weights/sae_weight_maintenance.sv
