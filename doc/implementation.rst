@@ -143,10 +143,22 @@ both sides.
 
 The laid-out units are the modules named by ``DESIGN_NAME`` in
 ``syn/pnr/*.mk``, the parts of the large units included. Every instance of
-them in ``sae_top`` is checked, 255 in the default build. Among them are the
+them in ``sae_top`` is checked, 382 in the default build. Among them are the
 32 encoder columns, 148 register files (80 in the weight store, 64 in the
 deskew buffer and 4 in the formatter), 42 SECDED decoders (40 in the array
 port and 2 in the maintenance pipeline) and the eight link lanes.
+
+The weight store is covered by the parts below it. The swap, the scrubber,
+the init engine, the scrub pacing (``sae_weight_scrub_pacing``), the
+counters, the maintenance pipeline and the slow-control child are laid out
+whole. Each slice of a bank has its own select part
+(``sae_weight_slice_select``, 80 in all) for the address and data of its
+read and write ports. The array port is split into a control part
+(``sae_weight_port_ctrl``) with the read requests, tags and counts, and 40
+slice parts (``sae_weight_port_slice``), each with its decoder, data
+register and write-back codeword. What stays in the store, the banks and
+the array port is wiring, clock gates with their enables, and the slice
+decode of the banks.
 
 A unit has ports in the netlist only if synthesis keeps it as a module.
 ``syn/keep.tcl`` sets ``keep_hierarchy`` on two groups of modules:
