@@ -4,6 +4,7 @@ rtl/encoder/sae_encoder_seq.sv
 rtl/encoder/sae_encoder_hidden.sv
 rtl/encoder/sae_encoder_tree.sv
 rtl/encoder/sae_encoder_column.sv
+rtl/encoder/sae_encoder_operands.sv
 rtl/encoder/sae_encoder_array.sv
 rtl/encoder/sae_encoder_out.sv
 rtl/encoder/sae_encoder.sv

@@ -256,7 +256,7 @@ module sae_encoder
 
   // Gate tree
   a_operand_array :
-  assert property (@(posedge clk) disable iff (!rst_n) u_array.operand_load != '0 |-> unit_en);
+  assert property (@(posedge clk) disable iff (!rst_n) u_array.u_operands.operand_load != '0 |-> unit_en);
 
   a_tree_array :
   assert property (@(posedge clk) disable iff (!rst_n) u_array.tree_en |-> unit_en);
