@@ -345,7 +345,7 @@
   task automatic test_upset_probe();
     string names[$] = '{"u_dut.u_clock_ctrl.u_mode.copy1", "u_dut.u_formatter.u_frame.copy0",
                         "u_dut.u_formatter.u_booking.copy2", "u_dut.u_formatter.u_records.copy1",
-                        "u_dut.u_bypass.u_flight.copy1", "u_dut.u_bypass.u_emit.copy0",
+                        "u_dut.u_bypass.u_booking.u_flight.copy1", "u_dut.u_bypass.u_booking.u_emit.copy0",
                         "u_dut.u_weight_store.u_swap.u_regs.copy2", "u_dut.u_timing.u_state.copy0"};
     if (!upset_load_targets()) return;
     bring_up(20);

@@ -26,7 +26,6 @@ module sae_bypass
   localparam int unsigned NODE_WIDTH = 16;
   localparam int unsigned TOP_COUNT = 12;
   localparam int unsigned ZS_LIST = BYP_WORDS - 5;
-  localparam int unsigned SLOTS = 1 << SEQ_W;
   localparam int unsigned TIME_W = 6;
 
   // Pipeline depths, counted from the beat on the port
@@ -38,39 +37,10 @@ module sae_bypass
                                          MERGE_STAGES * TREE_LEVELS;
   localparam int unsigned ZS_READY = INPUT_STAGES + ZS_STAGES + N_BEATS - 1;
 
-  // Payload words
-  localparam int unsigned ZS_COUNT_WORD = 0;
-  localparam int unsigned ZS_MAP_WORD = 1;
-  localparam int unsigned ZS_MAP_WORDS = 4;
-  localparam int unsigned ZS_HIT_WORD = 5;
-  localparam int unsigned TOP_CHAN_WORD = TOP_COUNT;
-  localparam int unsigned TOP_CHAN_W = 80;
-
-  typedef logic [TIME_W-1:0] time_t;
-
-  typedef struct packed {
-    logic  pending;
-    logic  top;
-    time_t due;
-  } flight_t;
-  typedef flight_t [SLOTS-1:0] flight_table_t;
-
-  typedef struct packed {
-    logic valid;
-    seq_t seq;
-  } result_ctl_t;
-
-  typedef struct packed {
-    result_ctl_t deferred;
-    result_ctl_t result;
-  } emit_ctl_t;
-
   logic                                   unit_clk;
 
   // Input stage
   logic                                   accept;
-  logic                                   input_active;
-  logic                                   input_clk;
   logic                                   beat_valid;
   logic                                   beat_top;
   logic                                   beat_first;
@@ -78,30 +48,18 @@ module sae_bypass
   logic [LANE_CHANNELS-1:0][ENERGY_W-1:0] beat_energy;
   logic [LANE_CHANNELS-1:0][ ENTRY_W-1:0] beat_entry;
 
-  assign accept = clk_en && byp_beat.valid &&
-                  (byp_beat.mode == MODE_ZERO_SUP || byp_beat.mode == MODE_TOP12);
-
-  assign input_active = accept || (clk_en && beat_valid);
-
-  sae_clock_gate u_gate_input (
-      .clk (unit_clk),
-      .en  (input_active),
-      .gclk(input_clk)
+  sae_bypass_input u_input (
+      .clk        (unit_clk),
+      .rst_n      (rst_n),
+      .clk_en     (clk_en),
+      .byp_beat   (byp_beat),
+      .accept     (accept),
+      .beat_valid (beat_valid),
+      .beat_top   (beat_top),
+      .beat_first (beat_first),
+      .beat_index (beat_index),
+      .beat_energy(beat_energy)
   );
-
-  always_ff @(posedge input_clk or negedge rst_n) begin
-    if (!rst_n) beat_valid <= 1'b0;
-    else if (clk_en) beat_valid <= accept;
-  end
-
-  always_ff @(posedge input_clk) begin
-    if (accept) begin
-      beat_top    <= byp_beat.mode == MODE_TOP12;
-      beat_first  <= byp_beat.first;
-      beat_index  <= byp_beat.index;
-      beat_energy <= byp_beat.energy;
-    end
-  end
 
   // An entry compares as one number, so the larger energy wins and the lower
   // channel breaks a tie. Empty entries are zero and lose to every channel.
@@ -214,163 +172,33 @@ module sae_bypass
     );
   end
 
-  // Payload of either mode
-  logic [ BYP_WORDS-1:0][15:0] zs_payload;
-  logic [ BYP_WORDS-1:0][15:0] top_payload;
-  logic [TOP_CHAN_W-1:0]       top_channels;
+  // Result booking and payload
+  logic booked;
 
-  always_comb begin
-    zs_payload                = '0;
-    zs_payload[ZS_COUNT_WORD] = 16'(zs_count);
-    for (int w = 0; w < ZS_MAP_WORDS; w++) zs_payload[ZS_MAP_WORD+w] = zs_map[16*w+:16];
-    for (int h = 0; h < ZS_LIST; h++) zs_payload[ZS_HIT_WORD+h] = zs_energy[h];
-  end
-
-  always_comb begin
-    top_payload  = '0;
-    top_channels = '0;
-    for (int k = 0; k < TOP_COUNT; k++) begin
-      top_payload[k]                       = node_list[TREE_LEVELS][k][CHANNEL_W+:ENERGY_W];
-      top_channels[CHANNEL_W*k+:CHANNEL_W] = ~node_list[TREE_LEVELS][k][CHANNEL_W-1:0];
-    end
-    for (int w = 0; w < TOP_CHAN_W / 16; w++) top_payload[TOP_CHAN_WORD+w] = top_channels[16*w+:16];
-  end
-
-  // Result booking
-  time_t                     now_q;
-  flight_table_t             flight_q;
-  flight_table_t             flight_d;
-  emit_ctl_t                 emit_q;
-  emit_ctl_t                 emit_d;
-  logic          [      2:0] tmr_upset;
-
-  logic          [SLOTS-1:0] top_due;
-  logic          [SLOTS-1:0] zs_due;
-  seq_t                      top_seq;
-  seq_t                      zs_seq;
-  logic                      top_emit;
-  logic                      zs_emit;
-  seq_t                      zs_emit_seq;
-
-  always_comb begin
-    top_due = '0;
-    zs_due  = '0;
-    top_seq = '0;
-    zs_seq  = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (flight_q[s].pending && flight_q[s].due == now_q) begin
-        top_due[s] = flight_q[s].top;
-        zs_due[s]  = !flight_q[s].top;
-        if (flight_q[s].top) top_seq = seq_t'(s);
-        else zs_seq = seq_t'(s);
-      end
-    end
-  end
-
-  // When a top-12 and a zero-suppression result fall due together, which takes
-  // a schedule move between modes, the zero-suppression one goes a cycle later.
-  // Its hit list stays intact for that cycle.
-  assign top_emit    = |top_due;
-  assign zs_emit     = emit_q.deferred.valid || (|zs_due && !top_emit);
-  assign zs_emit_seq = emit_q.deferred.valid ? emit_q.deferred.seq : zs_seq;
-
-  always_comb begin
-    flight_d = flight_q;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (top_due[s] || zs_due[s]) flight_d[s].pending = 1'b0;
-    end
-    if (accept && byp_beat.first) begin
-      flight_d[byp_beat.seq] = '{
-          pending: 1'b1,
-          top: byp_beat.mode == MODE_TOP12,
-          due: now_q + time_t'(byp_beat.mode == MODE_TOP12 ? TOP_READY : ZS_READY)
-      };
-    end
-  end
-
-  always_comb begin
-    emit_d.deferred = '{valid: |zs_due && top_emit, seq: zs_seq};
-    emit_d.result   = '0;
-    if (top_emit) emit_d.result = '{valid: 1'b1, seq: top_seq};
-    else if (zs_emit) emit_d.result = '{valid: 1'b1, seq: zs_emit_seq};
-  end
-
-  sae_tmr_reg #(
-      .T(time_t),
-      .GATED(1'b0)
-  ) u_now (
-      .clk      (unit_clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (1'b1),
-      .d        (now_q + time_t'(1)),
-      .q        (now_q),
-      .upset    (tmr_upset[0])
+  sae_bypass_booking #(
+      .TOP_READY(TOP_READY),
+      .ZS_READY (ZS_READY),
+      .TIME_W   (TIME_W),
+      .CHANNEL_W(CHANNEL_W),
+      .TOP_COUNT(TOP_COUNT)
+  ) u_booking (
+      .clk       (unit_clk),
+      .rst_n     (rst_n),
+      .rst_tmr_n (rst_tmr_n),
+      .accept    (accept),
+      .byp_beat  (byp_beat),
+      .zs_energy (zs_energy),
+      .zs_map    (zs_map),
+      .zs_count  (zs_count),
+      .top_list  (node_list[TREE_LEVELS][TOP_COUNT-1:0]),
+      .byp_result(byp_result),
+      .booked    (booked),
+      .upset     (upset)
   );
-
-  sae_tmr_reg #(
-      .T(flight_table_t)
-  ) u_flight (
-      .clk      (unit_clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (flight_d != flight_q),
-      .d        (flight_d),
-      .q        (flight_q),
-      .upset    (tmr_upset[1])
-  );
-
-  sae_tmr_reg #(
-      .T(emit_ctl_t)
-  ) u_emit (
-      .clk      (unit_clk),
-      .rst_tmr_n(rst_tmr_n),
-      .we       (emit_d != emit_q),
-      .d        (emit_d),
-      .q        (emit_q),
-      .upset    (tmr_upset[2])
-  );
-
-  // Result register
-  typedef struct packed {
-    logic [6:0]                 hits;
-    logic [BYP_WORDS-1:0][15:0] payload;
-  } result_data_t;
-
-  result_data_t result_next;
-  result_data_t result_q;
-
-  assign result_next = top_emit ?
-      '{hits: '0, payload: top_payload} :
-      '{hits: zs_count, payload: zs_payload};
-
-  sae_gated_reg #(
-      .T        (result_data_t),
-      .HAS_RESET(1'b0)
-  ) u_result (
-      .clk  (unit_clk),
-      .rst_n(rst_n),
-      .en   (top_emit || zs_emit),
-      .d    (result_next),
-      .q    (result_q)
-  );
-
-  assign byp_result = '{
-          valid: emit_q.result.valid,
-          seq: emit_q.result.seq,
-          hits: result_q.hits,
-          payload: result_q.payload
-      };
-
-  assign upset = |tmr_upset;
 
   // Unit clock. The booking runs on its own time base, which may stop while no
   // result is booked, so only the clock enable and pending results keep it open.
   logic unit_en;
-  logic booked;
-
-  always_comb begin
-    booked = emit_q.deferred.valid || emit_q.result.valid;
-    for (int s = 0; s < SLOTS; s++) booked |= flight_q[s].pending;
-  end
 
   sae_unit_gate u_unit_gate (
       .clk   (clk),
@@ -381,12 +209,10 @@ module sae_bypass
       .gclk  (unit_clk)
   );
 
-  // The tree root keeps only its top entries, and their occupied bits are set
+  // The tree root keeps only its top entries
   logic unused_tree;
-  always_comb begin
-    unused_tree = ^{node_index[TREE_LEVELS], node_list[TREE_LEVELS][NODE_WIDTH-1:TOP_COUNT]};
-    for (int k = 0; k < TOP_COUNT; k++) unused_tree ^= node_list[TREE_LEVELS][k][ENTRY_W-1];
-  end
+
+  assign unused_tree = ^{node_index[TREE_LEVELS], node_list[TREE_LEVELS][NODE_WIDTH-1:TOP_COUNT]};
 
 `ifndef SYNTHESIS
   initial begin
@@ -394,34 +220,12 @@ module sae_bypass
     else $fatal(1, "bypass pipeline does not fit its booking");
   end
 
-  // Beats of a crossing come in lane order on consecutive cycles
-  a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && !byp_beat.first |-> beat_valid && byp_beat.index == beat_index + 3'd1);
-  a_first_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && byp_beat.first |-> byp_beat.index == '0);
-
-  // A crossing never books over one still in flight
-  a_flight_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && byp_beat.first |-> !flight_q[byp_beat.seq].pending);
-
   // The booking and the datapath agree on when the top-12 list is ready
   a_top_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    top_emit |-> node_valid[TREE_LEVELS] && node_last[TREE_LEVELS]);
-  a_one_due :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(top_due) && $onehot0(zs_due));
-  a_defer_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emit_q.deferred.valid |-> !top_emit && !(|zs_due));
+    u_booking.top_emit |-> node_valid[TREE_LEVELS] && node_last[TREE_LEVELS]);
 
   // Gated groups hold while their gate is shut, and no beat enters a shut group
-  a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !input_active |=> $stable(
-      {beat_valid, beat_top, beat_index, beat_energy}
-  ));
   a_top_held :
   assert property (@(posedge clk) disable iff (!rst_n) !top_active |=> $stable(
       {sorted_valid, sorted_list, node_valid, node_list}
@@ -433,13 +237,14 @@ module sae_bypass
 
   // Gate tree
   a_tree_input :
-  assert property (@(posedge clk) disable iff (!rst_n) input_active |-> unit_en);
+  assert property (@(posedge clk) disable iff (!rst_n) u_input.input_active |-> unit_en);
   a_tree_zero_sup :
   assert property (@(posedge clk) disable iff (!rst_n) zs_active |-> unit_en);
   a_tree_top :
   assert property (@(posedge clk) disable iff (!rst_n) top_active |-> unit_en);
   a_tree_result :
-  assert property (@(posedge clk) disable iff (!rst_n) top_emit || zs_emit |-> unit_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_booking.top_emit || u_booking.zs_emit |-> unit_en);
 `endif
 
 endmodule

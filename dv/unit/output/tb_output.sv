@@ -107,7 +107,7 @@ module tb_output;
 
   // Coverage of the one case where the bypass holds a result back a cycle
   always @(posedge clk) begin
-    if (rst_n && u_bypass.emit_q.deferred.valid) deferred <= deferred + 1;
+    if (rst_n && u_bypass.u_booking.emit_q.deferred.valid) deferred <= deferred + 1;
   end
 
   // Bypass clock gates. A group's gate must be shut once its mode has sent no
