@@ -148,6 +148,16 @@ them in ``sae_top`` is checked, 255 in the default build. Among them are the
 deskew buffer and 4 in the formatter), 42 SECDED decoders (40 in the array
 port and 2 in the maintenance pipeline) and the eight link lanes.
 
+The encoder and the bypass unit keep their own logic in parts as well. The
+encoder's period counter ``sae_encoder_period`` is laid out whole, the operand
+registers and zero flags of the array sit in ``sae_encoder_operands``, and the
+bypass holds its input registers in ``sae_bypass_input`` and its result
+booking, payload and result register in ``sae_bypass_booking``. What is left
+in ``sae_encoder``, ``sae_encoder_array`` and ``sae_bypass`` is wiring, the
+tag registers of the array and clock gates. These four parts are newer than
+the budget table below, so their ports keep the SDC's values until the table
+is derived again.
+
 A unit has ports in the netlist only if synthesis keeps it as a module.
 ``syn/keep.tcl`` sets ``keep_hierarchy`` on two groups of modules:
 
