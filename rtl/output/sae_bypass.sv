@@ -220,12 +220,40 @@ module sae_bypass
     else $fatal(1, "bypass pipeline does not fit its booking");
   end
 
+  // Beats of a crossing come in lane order on consecutive cycles
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !byp_beat.first |->
+      u_input.beat_valid && byp_beat.index == u_input.beat_index + 3'd1);
+  a_first_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && byp_beat.first |-> byp_beat.index == '0);
+
+  // A crossing never books over one still in flight
+  a_flight_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && byp_beat.first |-> !u_booking.flight_q[byp_beat.seq].pending);
+
+  a_one_due :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      u_booking.top_due
+  ) && $onehot0(
+      u_booking.zs_due
+  ));
+  a_defer_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_booking.emit_q.deferred.valid |-> !u_booking.top_emit && !(|u_booking.zs_due));
+
   // The booking and the datapath agree on when the top-12 list is ready
   a_top_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     u_booking.top_emit |-> node_valid[TREE_LEVELS] && node_last[TREE_LEVELS]);
 
   // Gated groups hold while their gate is shut, and no beat enters a shut group
+  a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !u_input.input_active |=> $stable(
+      {u_input.beat_valid, u_input.beat_top, u_input.beat_index, u_input.beat_energy}
+  ));
   a_top_held :
   assert property (@(posedge clk) disable iff (!rst_n) !top_active |=> $stable(
       {sorted_valid, sorted_list, node_valid, node_list}

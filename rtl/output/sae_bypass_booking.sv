@@ -221,17 +221,4 @@ module sae_bypass_booking
     for (int k = 0; k < TOP_COUNT; k++) unused_inputs ^= top_list[k][ENTRY_W-1];
   end
 
-`ifndef SYNTHESIS
-  // A crossing never books over one still in flight
-  a_flight_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && byp_beat.first |-> !flight_q[byp_beat.seq].pending);
-
-  a_one_due :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(top_due) && $onehot0(zs_due));
-  a_defer_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emit_q.deferred.valid |-> !top_emit && !(|zs_due));
-`endif
-
 endmodule

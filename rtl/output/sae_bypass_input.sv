@@ -50,20 +50,4 @@ module sae_bypass_input
 
   assign unused_seq = ^byp_beat.seq;
 
-`ifndef SYNTHESIS
-  // Beats of a crossing come in lane order on consecutive cycles
-  a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && !byp_beat.first |-> beat_valid && byp_beat.index == beat_index + 3'd1);
-  a_first_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && byp_beat.first |-> byp_beat.index == '0);
-
-  // The registers hold while their gate is shut
-  a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !input_active |=> $stable(
-      {beat_valid, beat_top, beat_index, beat_energy}
-  ));
-`endif
-
 endmodule
