@@ -145,9 +145,11 @@ module sae_calib
   logic      rd_gain_hit;
   logic      rd_qoff_hit;
 
-  // The read mux only moves while a read is accepted
+  // The read mux moves only while a read is offered. The accept is left out of
+  // its select because it waits on the late rd_rsp_ready, and the hold register
+  // loads only on an accepted read anyway.
   assign wr_offset   = reg_wr_addr & OFFSET_MASK;
-  assign rd_offset   = reg_rd_en ? (reg_rd_addr & OFFSET_MASK) : '0;
+  assign rd_offset   = rd_req_valid ? (reg_rd_addr & OFFSET_MASK) : '0;
   assign wr_channel  = channel_t'(wr_offset[7:2]);
   assign rd_channel  = channel_t'(rd_offset[7:2]);
   assign wr_in_range = int'(wr_channel) < CHANNELS;
