@@ -401,8 +401,34 @@ module sae_calib
     assign beat_out[lane].bx           = stage2_ctrl.frame.bx;
   end
 
-  assign upset = csr_upset || qoff_upset || (|ped_upset) || (|gain_upset) ||
-                 (|stage1_upset) || (|stage2_upset);
+  logic copy_upset;
+
+  assign copy_upset = csr_upset || qoff_upset || (|ped_upset) || (|gain_upset) ||
+                      (|stage1_upset) || (|stage2_upset);
+
+  // Upset report
+  // The configuration copies sit two gates deep, and their mismatch tree is
+  // too slow to reach the counters in the same cycle once the clock tree is
+  // in. The report is registered on the free clock, so each mismatch cycle is
+  // still counted once, one cycle later. It loads only on a change, because a
+  // flip lands just before an edge in the upset runs and must not meet a write
+  // in the same cycle. The unit gate takes the mismatch directly.
+  logic report_q;
+  logic report_upset;
+
+  sae_tmr_reg #(
+      .T    (logic),
+      .RESET(1'b0)
+  ) u_upset_report (
+      .clk      (clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (copy_upset != report_q),
+      .d        (copy_upset),
+      .q        (report_q),
+      .upset    (report_upset)
+  );
+
+  assign upset = report_q || report_upset;
 
   // ---------------------------------------------------------------------------
   // Unit clock
@@ -420,7 +446,7 @@ module sae_calib
       .clk   (clk),
       .rst_n (rst_n),
       .active(clk_en || in_flight || port_busy || cfg_en),
-      .upset (upset),
+      .upset (copy_upset),
       .en    (unit_en),
       .gclk  (unit_clk)
   );
