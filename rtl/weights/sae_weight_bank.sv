@@ -1,10 +1,10 @@
 // One weight bank: 32 weight slices of ten words and 8 bias slices of six.
-// Each slice is a register file with one read and one write port, fed by its
-// own select part. The swap state keeps the array and the maintenance
-// pipeline on different banks, so the two never meet on one slice (checked
-// below). The word gates of every slice hang below one write gate of the
-// bank, which is open only in cycles that write it, and the read registers
-// below one read gate in the same way.
+// Each slice is a register file with one read and one write port. Writers
+// are ranked init, array write-back, maintenance. The swap state keeps the
+// array and the maintenance pipeline on different banks, so the last two
+// never meet on one slice (checked below). The word gates of every slice hang
+// below one write gate of the bank, which is open only in cycles that write it,
+// and the read registers below one read gate in the same way.
 module sae_weight_bank
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -66,14 +66,13 @@ module sae_weight_bank
     localparam int unsigned WORDS = slice_words(s);
     localparam int unsigned ADDR_W = $clog2(WORDS);
 
-    logic      rd_en;
-    word_t     rd_word;
-    logic      wr_en;
-    word_t     wr_word;
-    codeword_t wr_data;
-    word_t     array_word;
-    word_t     wb_word;
-    logic      init_hit;
+    logic                   rd_en;
+    logic      [ADDR_W-1:0] rd_addr;
+    logic                   wr_en;
+    logic      [ADDR_W-1:0] wr_addr;
+    codeword_t              wr_data;
+    logic      [ADDR_W-1:0] array_word;
+    logic      [ADDR_W-1:0] wb_word;
 
     assign maint_rd_hit[s]  = maint_rd_en && (maint_rd_slice == slice_t'(s));
     assign maint_wr_hit[s]  = maint_wr_en && (maint_wr_slice == slice_t'(s));
@@ -83,39 +82,44 @@ module sae_weight_bank
       assign array_word = array_wt_word;
       assign wb_word    = array_wb_wt_word;
     end else begin : g_bias
-      assign array_word = word_t'(array_bias_word);
-      assign wb_word    = word_t'(array_wb_bias_word);
-
-      // Bias words need one bit less
-      logic unused_word;
-      assign unused_word = rd_word[WORD_W-1] ^ wr_word[WORD_W-1];
+      assign array_word = array_bias_word;
+      assign wb_word    = array_wb_bias_word;
     end
+
+    // Read port. The address is picked by the array's read enable, which
+    // follows the registered read request of the encoder. The maintenance
+    // grant depends on the encoder clock enable of this cycle and is too late
+    // to steer the address of every file.
+    assign rd_en = array_rd_en[s] || maint_rd_hit[s];
+    assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
+
+    assign slice_rd_en[s] = rd_en;
+
+    // Write port. Address and data stay at zero outside the slice's write
+    // cycles, so the word flops do not see the traffic of other slices. The
+    // maintenance source is picked before its kill is known, so its address
+    // and data can also appear in a killed cycle, with wr_en low.
+    logic init_hit;
 
     assign init_hit = init_en && int'(init_word) < WORDS;
 
-    sae_weight_slice_select u_select (
-        .init_en      (init_en),
-        .init_hit     (init_hit),
-        .init_word    (init_word),
-        .array_rd_en  (array_rd_en[s]),
-        .array_word   (array_word),
-        .array_wb_en  (array_wb_en[s]),
-        .array_wb_word(wb_word),
-        .array_wb_data(array_wb_data[s]),
-        .maint_rd_hit (maint_rd_hit[s]),
-        .maint_rd_word(maint_rd_word),
-        .maint_wr_hit (maint_wr_hit[s]),
-        .maint_wr_pick(maint_wr_pick[s]),
-        .maint_wr_word(maint_wr_word),
-        .maint_wr_data(maint_wr_data),
-        .rd_en        (rd_en),
-        .rd_addr      (rd_word),
-        .wr_en        (wr_en),
-        .wr_addr      (wr_word),
-        .wr_data      (wr_data)
-    );
+    always_comb begin
+      wr_addr = '0;
+      wr_data = '0;
+      if (init_en) begin
+        wr_addr = init_hit ? ADDR_W'(init_word) : '0;
+      end else if (array_wb_en[s]) begin
+        wr_addr = wb_word;
+        wr_data = array_wb_data[s];
+      end else if (maint_wr_pick[s]) begin
+        wr_addr = ADDR_W'(maint_wr_word);
+        wr_data = maint_wr_data;
+      end
+    end
 
-    assign slice_rd_en[s] = rd_en;
+    // Init excludes the other writers
+    assign wr_en = init_hit || array_wb_en[s] || maint_wr_hit[s];
+
     assign slice_wr_en[s] = wr_en;
 
     sae_regfile #(
@@ -126,10 +130,10 @@ module sae_weight_bank
         .clk    (read_clk),
         .wr_clk (write_clk),
         .wr_en  (wr_en),
-        .wr_addr(wr_word[ADDR_W-1:0]),
+        .wr_addr(wr_addr),
         .wr_data(wr_data),
         .rd_en  (rd_en),
-        .rd_addr(rd_word[ADDR_W-1:0]),
+        .rd_addr(rd_addr),
         .rd_data(rd_data[s])
     );
   end

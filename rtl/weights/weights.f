@@ -1,5 +1,4 @@
 rtl/weights/sae_weight_pkg.sv
-rtl/weights/sae_weight_slice_select.sv
 rtl/weights/sae_weight_bank.sv
 rtl/weights/sae_weight_swap.sv
 rtl/weights/sae_weight_init.sv
