@@ -158,17 +158,19 @@ deskew buffer and 4 in the formatter), 42 SECDED decoders (40 in the array
 port and 2 in the maintenance pipeline), the sixteen requantization lanes and
 the eight link lanes.
 
-The weight store is covered by the parts below it. The swap, the scrubber,
-the init engine, the scrub pacing (``sae_weight_scrub_pacing``), the
-counters, the maintenance pipeline and the slow-control child are laid out
-whole. Each slice of a bank has its own select part
-(``sae_weight_slice_select``, 80 in all) for the address and data of its
-read and write ports. The array port is split into a control part
-(``sae_weight_port_ctrl``) with the read requests, tags and counts, and 40
-slice parts (``sae_weight_port_slice``), each with its decoder, data
-register and write-back codeword. What stays in the store, the banks and
-the array port is wiring, clock gates with their enables, and the slice
-decode of the banks.
+The weight store is covered by the parts below it, except for the write
+choice of the banks. The swap, the scrubber, the init engine, the scrub
+pacing (``sae_weight_scrub_pacing``), the counters, the maintenance pipeline
+and the slow-control child are laid out whole. The array port is split into
+a control part (``sae_weight_port_ctrl``) with the read requests, tags and
+counts, and 40 slice parts (``sae_weight_port_slice``), each with its
+decoder, data register and write-back codeword. What stays in the store and
+the array port is wiring and clock gates with their enables. Each bank keeps
+the pick of read address and write source of its 40 slices. As a part per
+slice, that logic took the init engine's enable and the maintenance write
+data as nets of 80 module inputs, which synthesis cannot buffer across the
+kept boundaries, and the init path then missed the period by 1,032.9 ps in
+``make synth``. A part per bank would have about 6,300 ports.
 
 The encoder and the bypass unit keep their own logic in parts as well. The
 encoder's period counter ``sae_encoder_period`` is laid out whole, the operand

@@ -121,8 +121,12 @@ The cut follows the module hierarchy. A unit must stay under about 40,000
 cells, so a larger unit is laid out through its parts, the modules it
 contains. The calibration unit (39,617 cells in ``make synth`` on f8f9593)
 and the deskew buffer (48,323) have no module part that carries their bulk,
-so each is laid out whole as the only job on the machine. Where a part is repeated we lay out one copy, for example one of
-the 32 encoder columns or one of the three merge nodes of the bypass.
+so each is laid out whole as the only job on the machine. Where a part is
+repeated we lay out one copy, for example one of the 32 encoder columns, one
+of the sixteen requantization lanes or one of the three merge nodes of the
+bypass. The requantization lane sits below the unit's four stage gates and
+takes their clocks as ports whose names end in ``gclk``. The SDC defines the
+core clock on those ports as well as on ``clk``.
 
 Each part is laid out at its own default parameters, and these are the
 parameters of its instances in ``sae_top`` with one exception.
@@ -155,72 +159,105 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
    * - ``csr_slave``
      - ``sae_csr_slave``
      - calibration, its slow-control port
-   * - ``secded_dec``
-     - ``sae_secded_dec``
-     - weight array port, one of 40 decoders
-   * - ``encoder_seq``
-     - ``sae_encoder_seq``
-     - encoder
+   * - ``link_rx``
+     - ``sae_link_rx``
+     - whole unit
    * - ``link_lane``
      - ``sae_link_lane``
      - link receiver, one of eight lanes
-   * - ``weight_counters``
-     - ``sae_weight_counters``
-     - weight store
-   * - ``encoder_hidden``
-     - ``sae_encoder_hidden``
-     - encoder
-   * - ``regfile``
-     - ``sae_regfile``
-     - weight bank, at 16 words instead of 10 or 6
-   * - ``quant``
-     - ``sae_quant``
-     - whole unit
    * - ``link_align``
      - ``sae_link_align``
      - link receiver
+   * - ``quant``
+     - ``sae_quant``
+     - whole unit
    * - ``timing``
      - ``sae_timing``
+     - whole unit
+   * - ``clock_ctrl``
+     - ``sae_clock_ctrl``
      - whole unit
    * - ``axil_decoder``
      - ``sae_axil_decoder``
      - whole unit, with its two queues
-   * - ``zero_sup``
-     - ``sae_zero_sup``
-     - bypass
-   * - ``encoder_column``
-     - ``sae_encoder_column``
-     - encoder array, one of 32 columns
-   * - ``clock_ctrl``
-     - ``sae_clock_ctrl``
-     - whole unit
-   * - ``sort8``
-     - ``sae_sort8``
-     - bypass
    * - ``trigger``
      - ``sae_trigger``
-     - whole unit
-   * - ``encoder_out``
-     - ``sae_encoder_out``
-     - encoder
-   * - ``top_merge``
-     - ``sae_top_merge``
-     - bypass, one of three merge nodes
-   * - ``weight_maintenance``
-     - ``sae_weight_maintenance``
-     - weight store
-   * - ``weight_csr``
-     - ``sae_weight_csr``
-     - weight store
-   * - ``link_rx``
-     - ``sae_link_rx``
      - whole unit
    * - ``formatter``
      - ``sae_formatter``
      - whole unit
-   * - ``requant``
-     - ``sae_requant``
-     - whole unit
+   * - ``encoder_seq``
+     - ``sae_encoder_seq``
+     - encoder
+   * - ``encoder_period``
+     - ``sae_encoder_period``
+     - encoder
+   * - ``encoder_hidden``
+     - ``sae_encoder_hidden``
+     - encoder
+   * - ``encoder_out``
+     - ``sae_encoder_out``
+     - encoder
+   * - ``encoder_operands``
+     - ``sae_encoder_operands``
+     - encoder array, operand registers and zero flags
+   * - ``encoder_column``
+     - ``sae_encoder_column``
+     - encoder array, one of 32 columns
+   * - ``requant_lane``
+     - ``sae_requant_lane``
+     - requantization, one of sixteen lanes
+   * - ``requant_readahead``
+     - ``sae_requant_readahead``
+     - requantization, bias read-ahead
+   * - ``weight_counters``
+     - ``sae_weight_counters``
+     - weight store
+   * - ``weight_swap``
+     - ``sae_weight_swap``
+     - weight store
+   * - ``weight_scrubber``
+     - ``sae_weight_scrubber``
+     - weight store
+   * - ``weight_scrub_pacing``
+     - ``sae_weight_scrub_pacing``
+     - weight store
+   * - ``weight_init``
+     - ``sae_weight_init``
+     - weight store
+   * - ``weight_csr``
+     - ``sae_weight_csr``
+     - weight store
+   * - ``weight_maintenance``
+     - ``sae_weight_maintenance``
+     - weight store
+   * - ``weight_port_ctrl``
+     - ``sae_weight_port_ctrl``
+     - weight array port, requests, tags and counts
+   * - ``weight_port_slice``
+     - ``sae_weight_port_slice``
+     - weight array port, one of 40 slices
+   * - ``secded_dec``
+     - ``sae_secded_dec``
+     - weight array port slice, its decoder
+   * - ``regfile``
+     - ``sae_regfile``
+     - weight bank, at 16 words instead of 10 or 6
+   * - ``zero_sup``
+     - ``sae_zero_sup``
+     - bypass
+   * - ``sort8``
+     - ``sae_sort8``
+     - bypass
+   * - ``top_merge``
+     - ``sae_top_merge``
+     - bypass, one of three merge nodes
+   * - ``bypass_input``
+     - ``sae_bypass_input``
+     - bypass, input registers
+   * - ``bypass_booking``
+     - ``sae_bypass_booking``
+     - bypass, result booking and payload
 
 Results
 -------

@@ -729,7 +729,10 @@ flips and the excused frames per unit.
 ``top.upset_readahead`` runs the same scenario in encoder mode with 60 flips
 aimed by ``+sites`` at the registers that hold one crossing's data between
 layer one and layer two: the bias read-ahead rows and their weight flags, the
-requantization stages and the hidden buffer, ten flips per group. A flip
+requantization stages and the hidden buffer, ten flips per group. A site is a
+name prefix, in which ``*`` stands for any run of characters, so that
+``u_dut.u_requant.g_lane[*].u_lane.g_live`` picks the live flags of all
+sixteen lanes. A flip
 under a requantization stage gate or a hidden-buffer write gate is sampled by
 the register's hold check only at that gate's next edge, so the assertions
 stay off for two crossings after it.
@@ -1008,9 +1011,11 @@ is from that run (seed 1, 64/16 build).
        other difference among 7,596 frames
      - cdfb5c3
    * - ``top.upset_readahead``
-     - 60 in encoder mode, 10 into each site group: ``g_row``,
-       ``u_row_ded``, ``g_lane``, ``g_live`` and ``out`` of requantization,
-       and the encoder's hidden buffer
+     - 60 in encoder mode, 10 into each site group: the read-ahead rows
+       (``u_readahead.g_row``) and their flags (``u_readahead.u_row_ded``),
+       and in every lane module the stage registers, the live flags
+       (``g_live``) and the output register (``out``), and the encoder's
+       hidden buffer
      - 11 frames excused (``u_row_ded`` 7, ``g_live`` 3, ``g_row`` 1), no
        other difference among 2,128 frames
      - cdfb5c3
