@@ -178,9 +178,7 @@ registers and zero flags of the array sit in ``sae_encoder_operands``, and the
 bypass holds its input registers in ``sae_bypass_input`` and its result
 booking, payload and result register in ``sae_bypass_booking``. What is left
 in ``sae_encoder``, ``sae_encoder_array`` and ``sae_bypass`` is wiring, the
-tag registers of the array and clock gates. These four parts are newer than
-the budget table below, so their ports keep the SDC's values until the table
-is derived again.
+tag registers of the array and clock gates.
 
 A unit has ports in the netlist only if synthesis keeps it as a module.
 ``syn/keep.tcl`` sets ``keep_hierarchy`` on two groups of modules:
@@ -333,17 +331,16 @@ counted, because the uniform values let the two layouts claim 1,500 ps of the
 same period and only the far-side check holds each of them to its share. Like
 the rest of ``make synth``, the times assume an ideal clock and no wires.
 
-The table in the repository was derived from the netlist of 6262199, with
-the calibration unit and the deskew buffer among the laid-out units, and has
-266 entries on 15,603 bits of module ports. On that netlist it passes by
-construction. Every listed port keeps at least 233.0 ps on each side (the
-``read_maint_ok`` input of ``sae_weight_csr`` at B = 820 ps), and the 418,592
-pairs of port bits with a path straight through a unit in 65 instances keep
-at least 92.4 ps inside beyond their delay (``sae_weight_csr`` from
-``read_maint_ok`` to ``maint_read_valid``). With the table of the netlist
-before it, five buses of the new netlist fail the port check, among them the
-sixteen-lane ``acc_beat`` of ``sae_encoder_out`` (1,166.6 ps over) and the
-encoder's new ``bias_rd`` output (906.2 ps over), which had no entry.
+The table in the repository was derived from the netlist of 913fc16 and has
+392 entries on 19,034 bits of module ports. The derivation left 21 bits short
+of its 100 ps margin, and on that netlist the check gives no port over budget
+and no late net between units, but 24 paths straight through a unit that do
+not fit: ``sae_weight_scrubber`` from ``scrub_ok`` to ``req_valid`` (94.5 ps
+over) and ``sae_weight_csr`` from ``read_maint_ok`` to ``maint_read_req`` and
+``maint_read_valid`` (up to 39.0 ps over). Both chains became paths through
+several laid-out modules when the swap, the scrubber and the scrub pacing got
+layouts of their own. With the table of 6262199, the new parts had no
+entries, and ``make synth`` on 913fc16 failed on their ports.
 
 The check can be run on an existing netlist without a new synthesis. From the
 repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
@@ -362,6 +359,15 @@ is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 
 Results
 ~~~~~~~
+
+``make synth`` on 913fc16 took 41 minutes on six threads beside a unit
+layout and test runs. Its netlist checks passed (413 triplicated registers
+with 21,783 flops, 2,267 gates with 6,801 latches, 52,992 storage flops), it
+has 748,536 cells and 112,443 um2, and setup and hold met at both corners
+with an ideal clock and no wires (+702.6 ps to flops, 0 ps to latches by
+borrowing, +745.6 ps at the gating checks, +32.3 ps hold at BC). The budget
+check fails as described above. The figures below are those of 6262199,
+before the layout moves.
 
 The last ``make synth`` ran on 6262199 in 32 minutes on two threads, beside
 test runs and a unit layout. Every netlist check passed, setup and hold met

@@ -263,15 +263,16 @@ Results
 -------
 
 The table gives the latest ``make pnr`` run of every unit laid out on the
-current RTL, which is the same in ``rtl/`` from 8181f07 on. Each run used the
-commit named in it, and the budget
-table derived from the netlist of 6262199 (the same netlist as that of
-``make synth`` on 0f5298b). Slack is in picoseconds, area in square
-micrometres, peak memory in GB and the run time in minutes on two threads,
-with two other layouts and test runs beside it. Cells are the
-synthesized count, and utilization is the cell area over the core area after
-placement and timing repair. Every signal net of every unit in the table is
-routed.
+current RTL. The module files of these units are the same in ``rtl/`` from
+8181f07 to 913fc16, where only the package gained types for the new parts.
+Each run used the commit named in it and the budget table derived from the
+netlist of 6262199 (the same netlist as that of ``make synth`` on 0f5298b).
+Slack is in picoseconds, area in square micrometres, peak memory in GB and
+the run time in minutes, on two threads with two other layouts and test
+runs beside it, or on four threads for ``link_rx`` and ``formatter``. Cells
+are the synthesized count, and utilization is the cell area over the core
+area after placement and timing repair. Every signal net of every unit in
+the table is routed.
 
 .. list-table:: Latest ``make pnr`` run of each unit
    :header-rows: 1
@@ -523,6 +524,32 @@ routed.
      - 44
      - pass
      - ``cdfb5c3``
+   * - ``link_rx``
+     - 26,444
+     - 4,977
+     - 51.2 %
+     - 0.0 (1)
+     - 0.0
+     - +23.1
+     - +20.8
+     - 0
+     - 10.4
+     - 38
+     - pass
+     - ``caff5b3``
+   * - ``formatter``
+     - 28,496
+     - 5,863
+     - 49.7 %
+     - 0.0 (1)
+     - 0.0
+     - +42.2
+     - +25.0
+     - 0
+     - 11.6
+     - 77
+     - pass
+     - ``caff5b3``
 
 (1) The worst setup path ends at the enable latch of a clock gate, which
 borrows time from the gating check behind it and so reports 0.0 ps. The
@@ -574,6 +601,14 @@ one keeps positive slack:
      - +394.5 / +958.7
      - +638.2 / +984.3
      - +321.9 / +380.9
+   * - ``link_rx``
+     - +475.0 / +959.6
+     - +691.2 / +1024.0
+     - +339.3 / +442.8
+   * - ``formatter``
+     - +167.5 / +926.8
+     - +272.6 / +982.4
+     - +712.5 / +1139.7
 
 The closest is the read-data flop of ``regfile`` on the path from ``rd_en``,
 which has 1,800 ps outside the unit. The path straight through the register
@@ -599,96 +634,91 @@ and the second run of ``trigger``, without CRPR, passed.
 ``clock_ctrl`` stopped there too, and in the final report, and passed when
 the script repeated each stage on one thread.
 
-The units below have no layout on the current RTL with the current budget
-table.
+The budget table in the repository is now the one derived from the netlist
+of 913fc16 (see "Unit port budgets" in the implementation document). Against
+the table of 6262199 that the runs above used, it gives the same or looser
+entries for ``link_lane`` and ``link_align`` only. Every other unit above has
+at least one entry that is tighter (for example the ``wr_rsp_valid`` output of
+the register-file units, 500 ps to 1,270 ps), so those layouts stand only for
+the old table and must run again with the new one.
+
+The units and parts below have no layout on the current RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Last run
      - State
-   * - ``requant``
-     - 74,960
-     - second attempt on 7c42b8c, without CRPR, stopped by the
-       out-of-memory killer in detailed routing at 13.3 GB on four threads,
-       beside a power run, after global routing with no setup or hold
-       violation (0.0 ps at a borrowing latch)
-     - two attempts made; with sixteen lanes the unit has more than doubled
-       since its last layout (33,372 cells on e8ca857) and is over the
-       flow's practical 40,000 cells, so it needs the machine alone or a cut
-       into parts
-   * - ``link_rx``
-     - 26,186
-     - pass on 632dbf9 with 500 ps on every port (WC setup +213.2 ps, BC
-       hold +27.5 ps, 10.1 GB), before a one-line change of
-       ``sae_link_rx.sv``
-     - not run again, because its last layout took 172 minutes on four
-       threads
    * - ``calib``
-     - 39,414
-     - miss on f693692, WC setup -54.7 ps, BC hold +12.3 ps, 0 DRC, without
-       CRPR and without the latency balancer, with the budget table of that
-       time
-     - first attempt; the RTL of ``sae_calib`` has not changed since, only
-       the package
+     - 39,787
+     - second attempt on a82dbcc with the table of 6262199, after the upset
+       report was registered, stopped unfinished at the end of the session in
+       detailed routing (16 violations left); the first attempt missed WC
+       setup by 54.7 ps on f693692, and clock tree synthesis of the RTL before
+       the fix showed the failing path, from a configuration copy through the
+       mismatch tree to the ``upset`` output (-49.2 ps after clock tree
+       synthesis)
    * - ``deskew``
-     - 47,909
-     - none completed
-     - needs the machine alone for some two hours
-   * - ``formatter``
-     - 26,965
-     - two attempts on older RTL stopped, the first by the out-of-memory
-       killer at 8.4 GB on a full machine, the second for time at 80% of
-       its first routing pass with 5,859 violations after 47 minutes
-     - needs the machine alone
+     - 48,461
+     - none completed, needs the machine alone for some two hours
    * - ``weight_csr``
      - 3,119 ports
-     - stopped on e8ca857 after 72 minutes, at 5,235 routing violations in
-       the second pass (9,117 after the first, at 12.8 GB)
-     - needs the machine alone for some two hours
+     - stopped on e8ca857 after 72 minutes at 5,235 routing violations
    * - ``weight_maintenance``
      - 6,034 ports
      - none completed
-     - needs the machine alone for some two hours
+   * - ``requant_lane``, ``requant_readahead``, ``encoder_period``,
+       ``encoder_operands``, ``bypass_input``, ``bypass_booking``,
+       ``weight_swap``, ``weight_scrubber``, ``weight_scrub_pacing``,
+       ``weight_init``, ``weight_port_ctrl``, ``weight_port_slice``
+     - 67 to 10,624
+     - new parts, not yet laid out; only floorplans ran (``requant_lane``,
+       ``requant_readahead``, ``weight_init``, ``encoder_period`` and
+       ``weight_scrubber``)
 
-Cell counts without a run of their own are those of ``make synth`` on
-0f5298b (``weight_csr`` and ``weight_maintenance`` are given by their
-ports, which set their die).
+Cell counts are those of ``make synth`` on 913fc16, except the new parts,
+whose counts are from the flow's synthesis of each part alone.
 
 Units laid out by their parts
 -----------------------------
 
-These units are too large to be laid out whole with this flow, so they are
-covered by the layouts of their parts. What is left is the unit's own logic outside its
-module parts, which only ``make synth`` times, and the parts that have
-settings but no layout yet.
+The large units are laid out through their parts. What stays in the unit's
+own module is only timed by ``make synth``. The table gives these modules
+with the cells that ``make synth`` on 913fc16 keeps in them outside their
+laid-out parts (a module that synthesis does not keep, such as
+``sae_encoder_array`` or ``sae_weight_bank``, is counted in its unit).
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Parts laid out
-     - Not laid out
-   * - ``sae_encoder``
-     - ``sae_encoder_column`` (one of 32), ``sae_encoder_seq``,
-       ``sae_encoder_hidden``, ``sae_encoder_out``
-     - the array's operand registers and flags, and the encoder's own logic
+   * - Module
+     - Own cells
+     - What stays
+   * - ``sae_top``
+     - 11, and 6 in the reset synchronizers
+     - wiring and the three reset synchronizers
+   * - ``sae_encoder`` with ``sae_encoder_array``
+     - 279
+     - the unit gate, the array's tag registers, tree gate and weight flags
+   * - ``sae_requant``
+     - 534
+     - the tag pipeline, the beat weight flags and the gates
    * - ``sae_bypass``
-     - ``sae_zero_sup``, ``sae_sort8``, ``sae_top_merge``
-     - input registers, result booking and payload selection
-   * - ``sae_weight_store``
-     - ``sae_weight_counters``, and the parts of the banks and the array port
-       below
-     - ``sae_weight_csr``, ``sae_weight_maintenance`` and its own logic
-   * - ``sae_weight_bank`` (two in the store)
-     - ``sae_regfile`` at 16 words, in place of the 32 files of 10 words and
-       8 files of 6 words
-     - the choice among the three writers
-   * - ``sae_weight_array_port``
-     - ``sae_secded_dec`` (one of 40)
-     - read tags, data registers and the write-back path, most of the unit
+     - 31
+     - the unit gate and two second-level gates
+   * - ``sae_weight_store`` with ``sae_weight_bank`` and
+       ``sae_weight_array_port``
+     - 15,952
+     - the write choice of the 80 bank slices (read address and write
+       source), the root gate, the bank write enables and wiring
+
+The write choice of the banks is the one block of logic without a layout.
+As a part per slice it made the init engine's enable and the maintenance
+write data nets into 80 kept modules, which synthesis does not buffer
+across, and ``make synth`` then missed the period by 1,032.9 ps on the init
+path. A part per bank would have about 6,300 ports, more than
+``weight_maintenance``, which has never completed.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a

@@ -102,17 +102,21 @@ outside CI.
 
 ## Measured results
 
-The figures below are from the sign-off runs on the current RTL, which is
-the same in `rtl/` from 8181f07 on. `make test-full`, `make gate`,
-`make power` and `make onnx` ran on cdfb5c3, `make ci` on 7c42b8c, and
-`make synth` on 0f5298b, whose `rtl/` and synthesis settings equal those of
-cdfb5c3 and whose netlist is byte-identical to that of 6262199. The unit layouts ran on the
+The current RTL is that of 913fc16, where requantization, the encoder
+array, the bypass, the weight store's swap, pacing and array port were moved
+into layout parts, and the calibration unit registers its upset report.
+`make synth`, `make lint`, `make elab`, `make format`, `make test`,
+`make coverage`, `make formal`, `make mutants` and `make onnx` ran on 913fc16,
+and `.ci/run` (`make ci`) on a82dbcc, whose `rtl/` differs only in the
+weight banks, which 913fc16 returned to the RTL of caff5b3. `make test-full`,
+`make gate` and `make power` have not run on this RTL, so their rows give
+the figures of cdfb5c3, before the moves. The unit layouts ran on the
 commits named in their row.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 89 of 89 pass | all pass | `make test` | 7c42b8c |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 7c42b8c |
+| Top-level runs | 89 of 89 pass | all pass | `make test` | 913fc16 |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 913fc16 |
 | Longer and further-seed runs | 134 of 134 pass (`make test` and the 27 `full:` runs) | all pass | `make test-full` | cdfb5c3 |
 | Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | cdfb5c3 |
 | Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | cdfb5c3 |
@@ -121,48 +125,52 @@ commits named in their row.
 | Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | cdfb5c3 |
 | Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | cdfb5c3 |
 | Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | cdfb5c3 |
-| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 7c42b8c |
-| Branch coverage of `rtl/` | 97.5% (804 of 825) | 90% | `make coverage` | 7c42b8c |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 7c42b8c |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 7c42b8c |
-| Verible formatting | 53 of 53 files of `rtl/` match | every file | `make format` | 7c42b8c |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 7c42b8c |
-| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 7c42b8c |
-| Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | cdfb5c3 |
-| Cells and area, 64/16 | 745,336 cells, 111,969 um2 | none | `make synth` | 0f5298b |
-| Worst setup slack at WC, ideal clock, no wires | +721.2 ps to flops, 0 ps to latches (time borrowing), +674.3 ps at the clock-gating checks | no negative slack | `make synth` | 0f5298b |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 0f5298b |
-| Redundant copies kept | every copy of 412 triplicated registers (21,780 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 0f5298b |
-| Unit port budgets | 0 ports over budget, 0 late nets between units and 0 short paths through a unit with the table derived from this netlist (266 entries on 15,603 bits); every listed port keeps 233.0 ps on each side and each of 418,592 paths through a unit 92.4 ps beyond its delay | none over | `make synth` | 0f5298b |
-| Unit layouts | 18 of the 25 units and parts pass on this RTL with the budget table of its netlist, with 0 DRC, every net routed and no negative slack (smallest WC setup +7.5 ps at `csr_slave` and smallest hold +25.7 ps; nine units end their worst path at a borrowing enable latch and keep at least +29.2 ps to flops and +200.1 ps at the gating checks behind it); `requant` has no completed layout after two attempts, and `link_rx`, `sae_calib`, `sae_deskew`, `formatter`, `weight_csr` and `weight_maintenance` have none on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 0f5298b, 2a0d945 (`trigger`), cdfb5c3 (`top_merge`) |
+| Line coverage of `rtl/` | 99.6% (830 of 833) | 90% | `make coverage` | 913fc16 |
+| Branch coverage of `rtl/` | 97.5% (804 of 825) | 90% | `make coverage` | 913fc16 |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 913fc16 |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 913fc16 |
+| Verible formatting | 61 of 61 files of `rtl/` match | every file | `make format` | 913fc16 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 913fc16 |
+| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 913fc16 |
+| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 913fc16 |
+| Cells and area, 64/16 | 748,536 cells, 112,443 um2 | none | `make synth` | 913fc16 |
+| Worst setup slack at WC, ideal clock, no wires | +702.6 ps to flops, 0 ps to latches (time borrowing), +745.6 ps at the clock-gating checks | no negative slack | `make synth` | 913fc16 |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 913fc16 |
+| Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 913fc16 |
+| Unit port budgets | with the table derived from this netlist (392 entries on 19,034 bits), 0 ports over budget and 0 late nets between units, but 24 paths straight through a unit fail, by up to 94.5 ps (`sae_weight_scrubber` from `scrub_ok` to `req_valid`, and `sae_weight_csr` from `read_maint_ok` to `maint_read_req` and `maint_read_valid`) | none over | `make synth` | 913fc16 |
+| Unit layouts | 20 of the units and parts pass on unchanged unit RTL with 0 DRC, every net routed and no negative slack, with the budget table of 6262199 (`link_rx` and `formatter` added on caff5b3: WC setup 0.0 ps at a borrowing latch with +475.0 ps and +167.5 ps to flops behind it, BC hold +20.8 ps and +25.0 ps); the table derived from 913fc16 keeps the entries of only `link_lane` and `link_align` the same or looser, so the others must run again, and `calib`, `deskew`, `weight_csr`, `weight_maintenance` and the twelve new parts have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 0f5298b, 2a0d945 (`trigger`), cdfb5c3 (`top_merge`), caff5b3 (`link_rx`, `formatter`) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | cdfb5c3 |
 | Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | cdfb5c3 |
 | Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | cdfb5c3 |
-| `make ci` duration | 19.3 minutes in `.ci/run` on 8 cores (lint 36 s, elab 31 s, test 753 s, formal 36 s, mutants 299 s, coverage 1 s), beside two unit layouts and a `make power` run | half an hour on 8 cores | `make ci` | 7c42b8c |
+| `make ci` duration | 30.9 minutes with four jobs (lint 50 s, elab 27 s, test 1,129 s, formal 52 s, mutants 592 s, coverage 2 s), beside a synthesis and two unit layouts, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | a82dbcc |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, and on it `make ci`,
-`make test-full`, `make synth` with its budget check, `make gate`,
-`make power` and `make onnx` pass (above). What keeps the state from the
-name is the unit layouts. `requant` (two attempts, the second
-stopped by the out-of-memory killer), `link_rx`, `sae_calib` (whose one
-attempt missed WC setup by 54.7 ps), `sae_deskew`, `formatter`, `weight_csr`
-and `weight_maintenance` have no passing layout on this RTL with the budget
-table of its netlist (see the layout document).
+requirements and no known data corruption or hang, but the sign-off runs
+have not all run on it and the unit layouts are incomplete. On 913fc16
+`make test`, `make synth`, `make onnx`, `make formal`, `make mutants` and
+`make coverage` ran, while `make test-full`, `make gate` and `make power`
+last ran on cdfb5c3, before requantization and the other units were cut into
+layout parts. The budget table derived from 913fc16 tightens entries of most
+laid-out units, so their layouts must run again, and `calib`, `deskew`,
+`weight_csr`, `weight_maintenance` and the new parts have no layout on this
+RTL (see the layout document).
 
 ## Known issues
 
+- `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layouts of this session went to `link_rx`, `formatter` and `calib`.
+- `sae_calib` has no layout on this RTL, because its second attempt, after the upset report was registered, had not finished routing when the session ended; its first attempt missed WC setup by 54.7 ps (f693692), on the path from a configuration copy through the mismatch tree to the `upset` output that clock tree synthesis showed at -49.2 ps.
+- The twelve new layout parts of requantization, the encoder array, the bypass and the weight store have no layout, because their budget entries come from the `make synth` of 913fc16, which finished at the end of the session.
+- The layouts of 18 units ran with the budget table of 6262199, and the table derived from 913fc16 is tighter for all but `link_lane` and `link_align`, because moving logic into parts moved the split of several cross-unit paths, so those layouts must run again.
+- The budget check of `make synth` on 913fc16 fails on 24 paths straight through `sae_weight_scrubber` and `sae_weight_csr` (up to 94.5 ps), because the derivation could not give them their 100 ps once the store's swap, scrubber and pacing became laid-out parts with budgets of their own.
+- The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
+- `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
+- The block is 748,536 cells (`make synth`, 913fc16), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
+- The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget once the clock tree is in.
+- Six assertions of the bypass reach into its parts by hierarchical name (`u_input`, `u_booking`), so that they keep sampling on the free clock after the move.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.8 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
-- `formatter`, `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layouts on this RTL have not yet reached them (earlier attempts on older RTL are in the layout document).
-- `sae_calib` misses WC setup by 54.7 ps in `make pnr` (39,414 cells, 0 DRC, BC hold +12.3 ps, f693692), in its first attempt, which ran with the budget table of that time, without CRPR and without the clock latency balancer, so its figures are more pessimistic than a full analysis. Its logic has not changed since.
-- `quant`, `trigger` and `requant` are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
-- The glue of the weight store, banks and array port is not laid out, because those units exceed the flow's practical 40,000 cells and are covered only by their parts.
-- `requant` has no completed layout after two attempts on this RTL (the first stopped in OpenROAD's CRPR search, the second, without CRPR, by the out-of-memory killer at 13.3 GB in detailed routing beside a power run, after global routing without violations), because at 74,960 cells it is over the flow's practical 40,000 cells and needs the machine alone or a cut into parts.
-- `link_rx` has not been laid out on this RTL, because its last layout (632dbf9, before a one-line change) took 172 minutes on four threads.
-- The block is 745,336 cells (`make synth`, 0f5298b), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 516,000 of them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate (and in the bypass tree and zero suppression the gate below it) is open, because a flip under a shut gate is reported late by the gated hold checks, so 23 of its 70 flips are skipped.
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
@@ -171,7 +179,6 @@ table of its netlist (see the layout document).
 - The weight store's root is open nearly all the time in bypass modes with `SCRUB` at its reset value of 2, because the scrubber reads a word every `SCRUB` cycles through it.
 - The energy bus into the deskew register files switches to zero on every zero word, because the lane beat carries no zero flag.
 - Unit modules take their build as one configuration struct, so the layout flow cannot lay out a unit at a reduced channel or latent count.
-- In `make onnx` the 1,000 inputs of set 4 (32 channels, latent 8) give no latent value that is both nonzero and unsaturated, so that set checks the network only at its limits, because its bias words are drawn over the whole field range rather than matched to the sums (as in sets 0 and 8), and this draw scales every output to zero or saturation; the other nine sets give 12% to 73%.
 - Mutant M02 is waived as equivalent by reasoning, because no eqy or mcy proof has been made.
 - Mutants M36 and M37 were drawn from one file each (`sae_weight_swap.sv`, `sae_calib.sv`) rather than across their unit, because the draw that added them was given those files.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers and the pair enters the queue in the next cycle.
