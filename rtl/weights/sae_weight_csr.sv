@@ -38,7 +38,7 @@ module sae_weight_csr
     input  logic                            draining,
     input  logic [  BANKS-1:0]              write_ok,
     input  logic                            write_issue_ok,
-    input  logic [  BANKS-1:0]              read_maint_ok,
+    input  logic                            array_quiet,
     output logic [SCRUB_W-1:0]              scrub_interval,
     input  logic [  BANKS-1:0][COUNT_W-1:0] corr,
     input  logic [  BANKS-1:0][COUNT_W-1:0] ded,
@@ -82,6 +82,27 @@ module sae_weight_csr
   localparam int unsigned ENTRY_W = 2;
 
   typedef logic [ENTRY_W-1:0] entry_t;
+
+  typedef struct packed {
+    logic   valid;
+    entry_t index;
+  } pick_t;
+
+  // Oldest entry of a queue with its candidate bit set, counted from the head
+  function automatic pick_t pick_oldest(entry_t head, logic [DEPTH-1:0] valid,
+                                        logic [DEPTH-1:0] candidate);
+    pick_t pick;
+    pick = '{valid: 1'b0, index: head};
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      int unsigned position;
+      entry_t      index;
+      position = int'(head) + k;
+      if (position >= DEPTH) position -= DEPTH;
+      index = entry_t'(position);
+      if (valid[index] && candidate[index]) pick = '{valid: 1'b1, index: index};
+    end
+    return pick;
+  endfunction
 
   typedef enum logic [1:0] {
     ENTRY_WAIT    = 2'd0,
@@ -220,18 +241,24 @@ module sae_weight_csr
   // Read queue
   // ---------------------------------------------------------------------------
 
-  read_entry_t [DEPTH-1:0] rd_entry;
-  read_entry_t [DEPTH-1:0] rd_entry_update;
-  read_entry_t             rd_accept_entry;
-  logic        [DEPTH-1:0] rd_valid;
-  logic        [DEPTH-1:0] rd_candidate;
-  logic        [DEPTH-1:0] capture_hit;
-  entry_t                  rd_head;
-  entry_t                  rd_oldest;
-  logic                    rd_room;
-  logic                    rd_empty;
-  logic                    rd_pop;
-  logic                    rq_upset;
+  read_entry_t    [DEPTH-1:0] rd_entry;
+  read_entry_t    [DEPTH-1:0] rd_entry_update;
+  read_entry_t                rd_accept_entry;
+  logic           [DEPTH-1:0] rd_valid;
+  logic           [DEPTH-1:0] rd_candidate_busy;
+  logic           [DEPTH-1:0] rd_candidate_quiet;
+  logic           [DEPTH-1:0] capture_hit;
+  logic           [BANKS-1:0] read_ok_busy;
+  logic           [BANKS-1:0] read_maint_ok;
+  pick_t                      rd_pick_busy;
+  pick_t                      rd_pick_quiet;
+  sae_maint_req_t             rd_request_busy;
+  sae_maint_req_t             rd_request_quiet;
+  entry_t                     rd_head;
+  logic                       rd_room;
+  logic                       rd_empty;
+  logic                       rd_pop;
+  logic                       rq_upset;
 
   assign rd_req_ready = rst_n && rd_room;
   assign rd_accept    = rd_req_valid && rd_req_ready;
@@ -242,6 +269,15 @@ module sae_weight_csr
     rd_rsp      = '0;
     rd_rsp.data = rd_entry[rd_head].data;
     rd_rsp.resp = rd_entry[rd_head].resp;
+  end
+
+  // Banks the maintenance pipeline may read: none while a swap drains, the
+  // shadow bank while the array reads and both while it is quiet. Our
+  // active_bank is the status bank, which is the active bank whenever no swap
+  // drains.
+  for (genvar b = 0; b < BANKS; b++) begin : g_read_ok
+    assign read_ok_busy[b]  = !draining && (active_bank != 1'(b));
+    assign read_maint_ok[b] = array_quiet ? !draining : read_ok_busy[b];
   end
 
   // Captures: the array reads this entry's bank and word in this cycle
@@ -268,24 +304,37 @@ module sae_weight_csr
     end
   end
 
-  // Oldest waiting read that the maintenance pipeline may serve
+  // Oldest waiting read that the maintenance pipeline may serve. array_quiet
+  // follows array_en late in the cycle, so we pick the oldest read for either
+  // value of it and choose between the two requests last.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      rd_candidate[i] = rd_entry[i].state == ENTRY_WAIT && init_done &&
-                        read_maint_ok[rd_entry[i].bank];
+      rd_candidate_busy[i] = rd_entry[i].state == ENTRY_WAIT && init_done &&
+                             read_ok_busy[rd_entry[i].bank];
+      rd_candidate_quiet[i] = rd_entry[i].state == ENTRY_WAIT && init_done && !draining;
     end
   end
 
-  always_comb begin
-    maint_read_req            = '0;
-    maint_read_req.op         = OP_READ;
-    maint_read_req.entry      = rd_oldest;
-    maint_read_req.addr.bank  = rd_entry[rd_oldest].bank;
-    maint_read_req.addr.slice = rd_entry[rd_oldest].slice;
-    maint_read_req.addr.word  = rd_entry[rd_oldest].word;
-    maint_read_req.half       = rd_entry[rd_oldest].half;
-    if (!maint_read_valid) maint_read_req = '0;
-  end
+  assign rd_pick_busy  = pick_oldest(rd_head, rd_valid, rd_candidate_busy);
+  assign rd_pick_quiet = pick_oldest(rd_head, rd_valid, rd_candidate_quiet);
+
+  function automatic sae_maint_req_t read_request(pick_t pick, read_entry_t [DEPTH-1:0] entries);
+    sae_maint_req_t request;
+    request            = '0;
+    request.op         = OP_READ;
+    request.entry      = pick.index;
+    request.addr.bank  = entries[pick.index].bank;
+    request.addr.slice = entries[pick.index].slice;
+    request.addr.word  = entries[pick.index].word;
+    request.half       = entries[pick.index].half;
+    if (!pick.valid) request = '0;
+    return request;
+  endfunction
+
+  assign rd_request_busy  = read_request(rd_pick_busy, rd_entry);
+  assign rd_request_quiet = read_request(rd_pick_quiet, rd_entry);
+  assign maint_read_valid = array_quiet ? rd_pick_quiet.valid : rd_pick_busy.valid;
+  assign maint_read_req   = array_quiet ? rd_request_quiet : rd_request_busy;
 
   always_comb begin
     rd_entry_update = rd_entry;
@@ -336,14 +385,11 @@ module sae_weight_csr
       .accept_entry(rd_accept_entry),
       .pop         (rd_pop),
       .entry_update(rd_entry_update),
-      .candidate   (rd_candidate),
       .entry       (rd_entry),
       .valid       (rd_valid),
       .head        (rd_head),
       .room        (rd_room),
       .empty       (rd_empty),
-      .oldest_valid(maint_read_valid),
-      .oldest      (rd_oldest),
       .upset       (rq_upset)
   );
 
@@ -356,6 +402,7 @@ module sae_weight_csr
   write_entry_t             wr_accept_entry;
   logic         [DEPTH-1:0] wr_valid;
   logic         [DEPTH-1:0] wr_candidate;
+  pick_t                    wr_pick;
   entry_t                   wr_head;
   entry_t                   wr_oldest;
   logic                     wr_room;
@@ -397,6 +444,10 @@ module sae_weight_csr
       wr_candidate[i] = wr_entry[i].state == ENTRY_WAIT;
     end
   end
+
+  assign wr_pick    = pick_oldest(wr_head, wr_valid, wr_candidate);
+  assign wr_waiting = wr_pick.valid;
+  assign wr_oldest  = wr_pick.index;
 
   always_comb begin
     maint_write_valid          = wr_waiting && init_done && write_issue_ok;
@@ -456,14 +507,11 @@ module sae_weight_csr
       .accept_entry(wr_accept_entry),
       .pop         (wr_pop),
       .entry_update(wr_entry_update),
-      .candidate   (wr_candidate),
       .entry       (wr_entry),
       .valid       (wr_valid),
       .head        (wr_head),
       .room        (wr_room),
       .empty       (wr_empty),
-      .oldest_valid(wr_waiting),
-      .oldest      (wr_oldest),
       .upset       (wq_upset)
   );
 

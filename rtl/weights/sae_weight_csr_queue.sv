@@ -1,6 +1,6 @@
 // Order queue of the weight store's slow-control child, used once for reads and
 // once for writes. Requests enter at the tail and leave from the head, and the
-// owner moves each entry through its states. Pointers and entries, response
+// owner moves each entry through its states and picks the entries to serve. Pointers and entries, response
 // payloads included, are triplicated.
 module sae_weight_csr_queue #(
     parameter  int unsigned DEPTH   = 4,
@@ -15,14 +15,11 @@ module sae_weight_csr_queue #(
     input  entry_t               accept_entry,
     input  logic                 pop,
     input  entry_t [  DEPTH-1:0] entry_update,
-    input  logic   [  DEPTH-1:0] candidate,
     output entry_t [  DEPTH-1:0] entry,
     output logic   [  DEPTH-1:0] valid,
     output logic   [INDEX_W-1:0] head,
     output logic                 room,
     output logic                 empty,
-    output logic                 oldest_valid,
-    output logic   [INDEX_W-1:0] oldest,
     output logic                 upset
 );
 
@@ -47,31 +44,10 @@ module sae_weight_csr_queue #(
     return (int'(index) == DEPTH - 1) ? '0 : index + 1'b1;
   endfunction
 
-  function automatic index_t offset(index_t index, int unsigned step);
-    int unsigned position;
-    position = int'(index) + step;
-    if (position >= DEPTH) position -= DEPTH;
-    return index_t'(position);
-  endfunction
-
   assign head  = ring.head;
   assign valid = ring.valid;
   assign room  = int'(ring.count) < DEPTH;
   assign empty = ring.count == '0;
-
-  // Oldest candidate from the head
-  always_comb begin
-    oldest_valid = 1'b0;
-    oldest       = ring.head;
-    for (int k = DEPTH - 1; k >= 0; k--) begin
-      index_t index;
-      index = offset(ring.head, k);
-      if (ring.valid[index] && candidate[index]) begin
-        oldest_valid = 1'b1;
-        oldest       = index;
-      end
-    end
-  end
 
   // Ring
   always_comb begin

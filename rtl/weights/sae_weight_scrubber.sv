@@ -1,21 +1,24 @@
 // Background scrubber. It asks for one word when the pacing counter has a
 // scrub due and walks the shadow bank, and both banks in turn while the array
-// is gated.
+// is quiet. No scrub is asked for while a swap drains. The request does not
+// wait for array_quiet, which comes late in the cycle, as it only chooses the
+// bank of the address.
 module sae_weight_scrubber
   import sae_pkg::*;
   import sae_weight_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic           [      2:0] rst_tmr_n,
-    input  logic                       due,
-    input  logic                       init_done,
-    input  logic                       active_bank,
-    input  logic           [BANKS-1:0] scrub_ok,
-    output logic                       req_valid,
-    output sae_word_addr_t             req_addr,
-    input  logic                       req_grant,
-    output logic                       upset
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic           [2:0] rst_tmr_n,
+    input  logic                 due,
+    input  logic                 init_done,
+    input  logic                 active_bank,
+    input  logic                 draining,
+    input  logic                 array_quiet,
+    output logic                 req_valid,
+    output sae_word_addr_t       req_addr,
+    input  logic                 req_grant,
+    output logic                 upset
 );
 
   typedef struct packed {
@@ -29,11 +32,11 @@ module sae_weight_scrubber
   logic     both;
   logic     last_word;
 
-  assign both = scrub_ok[active_bank] && scrub_ok[!active_bank];
+  assign both = !draining && array_quiet;
   assign last_word = (int'(pointer.slice) < WT_SLICES) ? (int'(pointer.word) == WT_WORDS - 1) :
                                                          (int'(pointer.word) == BIAS_WORDS - 1);
 
-  assign req_valid = init_done && due && scrub_ok[!active_bank];
+  assign req_valid = init_done && due && !draining;
   assign req_addr.bank = (both && pointer.second) ? active_bank : !active_bank;
   assign req_addr.slice = pointer.slice;
   assign req_addr.word = pointer.word;

@@ -65,8 +65,7 @@ module sae_weight_store
   logic                                          bias_bank;
   logic                                          active_bank;
   logic                                          draining;
-  logic           [      BANKS-1:0]              read_maint_ok;
-  logic           [      BANKS-1:0]              scrub_ok;
+  logic                                          array_quiet;
   logic                                          write_issue_ok;
   logic           [      BANKS-1:0]              write_ok;
   logic           [      BANKS-1:0]              kill_bank;
@@ -208,8 +207,7 @@ module sae_weight_store
       .active_bank   (active_bank),
       .status_bank   (status_bank),
       .draining      (draining),
-      .read_maint_ok (read_maint_ok),
-      .scrub_ok      (scrub_ok),
+      .array_quiet   (array_quiet),
       .write_issue_ok(write_issue_ok),
       .write_ok      (write_ok),
       .kill_bank     (kill_bank),
@@ -298,7 +296,8 @@ module sae_weight_store
       .due        (scrub_due),
       .init_done  (init_done),
       .active_bank(active_bank),
-      .scrub_ok   (scrub_ok),
+      .draining   (draining),
+      .array_quiet(array_quiet),
       .req_valid  (scrub_valid),
       .req_addr   (scrub_addr),
       .req_grant  (scrub_grant),
@@ -388,7 +387,7 @@ module sae_weight_store
       .draining         (draining),
       .write_ok         (write_ok),
       .write_issue_ok   (write_issue_ok),
-      .read_maint_ok    (read_maint_ok),
+      .array_quiet      (array_quiet),
       .scrub_interval   (scrub_interval),
       .corr             (corr),
       .ded              (ded),

@@ -33,8 +33,7 @@ module sae_weight_swap
     output logic             active_bank,
     output logic             status_bank,
     output logic             draining,
-    output logic [BANKS-1:0] read_maint_ok,
-    output logic [BANKS-1:0] scrub_ok,
+    output logic             array_quiet,
     output logic             write_issue_ok,
     output logic [BANKS-1:0] write_ok,
     output logic [BANKS-1:0] kill_bank,
@@ -92,7 +91,6 @@ module sae_weight_swap
   logic       [N_CLASSES-1:0] switch_now;
   logic       [N_CLASSES-1:0] bank_now;
   logic                       idle;
-  logic                       array_quiet;
   logic                       release_now;
 
   function automatic logic old_crossing(seq_t read_seq, seq_t first_new, int unsigned count);
@@ -183,7 +181,11 @@ module sae_weight_swap
   // swap the registers change only with the array history.
   assign busy = !idle || swap_cutoff || array_en || (regs.array_history != '0);
 
-  // Roles
+  // Roles. Outside a swap, maintenance reads and scrubs may use the shadow bank
+  // at any time and the active bank while the array is quiet, that is neither
+  // reading it nor writing back to it. The users apply this rule from
+  // draining, the active bank and array_quiet, and take array_quiet last, as
+  // it follows array_en in the same cycle.
   assign idle = regs.state == SWAP_IDLE;
   assign active_bank = regs.class_bank[CLASS_L1_WEIGHT];
   assign array_quiet = !array_en && (regs.array_history == '0);
@@ -201,10 +203,8 @@ module sae_weight_swap
   assign write_issue_ok = idle || (regs.state == SWAP_CUTOFF);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_role
-    assign write_ok[b]      = idle && !swap_cutoff && !swap_go && (active_bank != 1'(b));
-    assign read_maint_ok[b] = idle && ((active_bank != 1'(b)) || array_quiet);
-    assign scrub_ok[b]      = read_maint_ok[b];
-    assign kill_bank[b]     = (active_bank == 1'(b)) && !array_quiet;
+    assign write_ok[b]  = idle && !swap_cutoff && !swap_go && (active_bank != 1'(b));
+    assign kill_bank[b] = (active_bank == 1'(b)) && !array_quiet;
   end
 
 `ifndef SYNTHESIS

@@ -1022,7 +1022,7 @@ module tb_weights #(
   always @(posedge clk) begin
     if (rst_n) begin
       cover_capture += $countones(dut.u_csr.capture_hit);
-      if (dut.u_maintenance.read_grant && dut.read_maint_ok[dut.active_bank]) cover_moved++;
+      if (dut.u_maintenance.read_grant && !dut.draining && dut.array_quiet) cover_moved++;
       if (dut.u_maintenance.write_fire &&
           (dut.u_maintenance.read_stage.valid &&
            dut.u_maintenance.read_stage.req.addr == dut.u_maintenance.final_stage.req.addr ||
