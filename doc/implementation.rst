@@ -331,16 +331,25 @@ counted, because the uniform values let the two layouts claim 1,500 ps of the
 same period and only the far-side check holds each of them to its share. Like
 the rest of ``make synth``, the times assume an ideal clock and no wires.
 
-The table in the repository was derived from the netlist of 913fc16 and has
-392 entries on 19,034 bits of module ports. The derivation left 21 bits short
-of its 100 ps margin, and on that netlist the check gives no port over budget
-and no late net between units, but 24 paths straight through a unit that do
-not fit: ``sae_weight_scrubber`` from ``scrub_ok`` to ``req_valid`` (94.5 ps
-over) and ``sae_weight_csr`` from ``read_maint_ok`` to ``maint_read_req`` and
-``maint_read_valid`` (up to 39.0 ps over). Both chains became paths through
-several laid-out modules when the swap, the scrubber and the scrub pacing got
-layouts of their own. With the table of 6262199, the new parts had no
-entries, and ``make synth`` on 913fc16 failed on their ports.
+The table in the repository was derived from the netlist of 19fc361 and has
+395 entries on 19,036 bits of module ports, with no bit short of its 100 ps
+margin. On that netlist the check gives no port over budget, no late net
+between units and no path straight through a unit that does not fit. The
+tightest path through a unit is in ``sae_weight_maintenance``, from
+``read_valid`` to ``bank_rd_slice``, with 326.8 ps inside and 53.2 ps left.
+
+Two chains through several laid-out modules of the weight store had no room
+until 19fc361. The swap's read and scrub permissions followed ``array_en`` in
+the same cycle and fed the scrubber's request and the slow-control child's
+pick of the oldest maintenance read, whose request then went on to the
+maintenance arbiter. The derivation could not give each module its 100 ps,
+and the check failed by up to 94.5 ps. The swap now gives only
+``array_quiet``, and the permissions are built where they are used. The
+scrubber asks for a word from ``draining`` alone, because outside a swap the
+shadow bank is free in every cycle, and ``array_quiet`` only chooses the bank
+of the address. The slow-control child picks the oldest read for both values
+of ``array_quiet`` and chooses between the two requests last. The behaviour
+is the same, and the top-level and unit runs pass unchanged.
 
 The check can be run on an existing netlist without a new synthesis. From the
 repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
@@ -360,52 +369,40 @@ is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
 Results
 ~~~~~~~
 
-``make synth`` on 913fc16 took 41 minutes on six threads beside a unit
-layout and test runs. Its netlist checks passed (413 triplicated registers
-with 21,783 flops, 2,267 gates with 6,801 latches, 52,992 storage flops), it
-has 748,536 cells and 112,443 um2, and setup and hold met at both corners
-with an ideal clock and no wires (+702.6 ps to flops, 0 ps to latches by
-borrowing, +745.6 ps at the gating checks, +32.3 ps hold at BC). The budget
-check fails as described above. The figures below are those of 6262199,
-before the layout moves.
+``make synth`` on 19fc361 took 50 minutes on five threads, beside a unit
+layout and ``make test-full``. Every netlist check passed, and setup and hold
+met at both corners with an ideal clock and no wires. Its own budget check
+ran with the table of 913fc16 that was in the repository and failed on the
+ports that the change above moved. The table was then derived from this
+netlist, and the WC and BC timing and report steps were run again on the
+netlist with it (the steps above), which passed every check of the summary.
 
-The last ``make synth`` ran on 6262199 in 32 minutes on two threads, beside
-test runs and a unit layout. Every netlist check passed, setup and hold met
-at both corners with an ideal clock and no wires, and the port budget check,
-paths straight through a unit included, passes with the table derived from
-this netlist (above). The WC timing and report steps were then run again on
-the netlist with that table. ``make synth`` on 0f5298b, with the same
-``rtl/`` apart from an assertion and the derived table in place, took
-44 minutes on two threads beside three unit layouts and test runs, wrote a
-netlist byte for byte the same as that of 6262199, and passed every check of
-its summary, the budget check included, with the figures below.
-
-.. list-table:: ``make synth`` on 6262199
+.. list-table:: ``make synth`` on 19fc361
    :header-rows: 1
 
    * - Result
      - Figure
    * - Cells
-     - 745,336
+     - 747,020
    * - Area
-     - 111,969 um2
+     - 112,356 um2
    * - Flops, latches
-     - 127,147 flops, 6,801 latches (all in clock gates)
+     - 127,150 flops, 6,801 latches (all in clock gates)
    * - Worst setup slack at WC
-     - +721.2 ps to flops, 0 ps to latches (met by borrowing), +674.3 ps at
-       the gating checks, +1,651.5 ps to outputs
+     - +702.6 ps to flops, 0 ps to latches (met by borrowing), +721.0 ps at
+       the gating checks, +1,649.8 ps to outputs
    * - Worst hold slack
      - +32.3 ps at BC, +35.3 ps at WC
    * - Worst setup slack at BC
-     - +388.6 ps
+     - +383.2 ps
    * - Redundant copies found
-     - all 21,780 register copies (412 ``sae_tmr_reg``, 7,260 bits), 3 x 2
+     - all 21,783 register copies (413 ``sae_tmr_reg``, 7,261 bits), 3 x 2
        synchronizer flops, 52,992 weight-store flops, 3 latches in each of
        2,267 ``sae_clock_gate`` instances
    * - Unit port bits over budget
      - 0 with the table derived from this netlist
 
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, 6262199)
+.. list-table:: Cells, area, flops and latches per unit (``make synth``, 19fc361)
    :header-rows: 1
 
    * - Unit
@@ -419,19 +416,19 @@ its summary, the budget check included, with the figures below.
      - 6
      - 0
    * - ``u_axil_decoder``
-     - 5,297
-     - 908
+     - 5,272
+     - 906
      - 1,290
      - 42
    * - ``u_bypass``
-     - 57,944
-     - 8,033
+     - 58,006
+     - 8,042
      - 8,827
      - 93
    * - ``u_calib``
-     - 39,463
-     - 5,928
-     - 6,864
+     - 39,588
+     - 5,942
+     - 6,867
      - 540
    * - ``u_clock_ctrl``
      - 6,716
@@ -439,18 +436,18 @@ its summary, the budget check included, with the figures below.
      - 1,558
      - 63
    * - ``u_deskew``
-     - 47,909
-     - 8,323
+     - 48,461
+     - 8,349
      - 12,933
      - 1,998
    * - ``u_encoder``
-     - 176,611
-     - 20,910
+     - 176,672
+     - 20,919
      - 5,045
      - 561
    * - ``u_formatter``
-     - 26,965
-     - 5,199
+     - 27,062
+     - 5,211
      - 9,049
      - 159
    * - ``u_link_rx``
@@ -464,8 +461,8 @@ its summary, the budget check included, with the figures below.
      - 759
      - 114
    * - ``u_requant``
-     - 72,512
-     - 8,842
+     - 74,671
+     - 9,181
      - 5,071
      - 204
    * - ``u_timing``
@@ -479,14 +476,14 @@ its summary, the budget check included, with the figures below.
      - 1,280
      - 48
    * - ``u_weight_store``
-     - 267,136
-     - 45,647
+     - 265,789
+     - 45,625
      - 68,106
      - 2,814
    * - total
-     - 745,336
-     - 111,969
-     - 127,147
+     - 747,020
+     - 112,356
+     - 127,150
      - 6,801
 
 Limitations

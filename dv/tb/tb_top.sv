@@ -568,6 +568,15 @@ module tb_top
     #0.5ns rst_n = 1'b0;
   end
 
+  // A synchronizer output that starts low never falls either, so the flops
+  // behind it keep their random start value up to their first clock edge, which
+  // for a gated flop can come late. Assertions stay off until the first release.
+  initial begin
+    $assertoff;
+    @(posedge rst_n);
+    $asserton;
+  end
+
   always @(negedge clk) begin
     tick++;
     if (releasing && edges_since_release == 2) begin
