@@ -262,19 +262,20 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
 Results
 -------
 
-The table gives the latest ``make pnr`` run of every unit laid out on the
-current RTL. The module files of these units are the same in ``rtl/`` from
-8181f07 to 913fc16, where only the package gained types for the new parts.
-Each run used the commit named in it and the budget table derived from the
-netlist of 6262199 (the same netlist as that of ``make synth`` on 0f5298b).
-Slack is in picoseconds, area in square micrometres, peak memory in GB and
-the run time in minutes, on two threads with two other layouts and test
-runs beside it, or on four threads for ``link_rx`` and ``formatter``. Cells
-are the synthesized count, and utilization is the cell area over the core
-area after placement and timing repair. Every signal net of every unit in
-the table is routed.
+The table below gives every ``make pnr`` run on the current RTL with the
+budget table derived from the netlist of 19fc361. The runs used 3853afe,
+whose ``rtl/`` is that of 19fc361, except ``encoder_period`` and
+``bypass_booking``, which ran on 7683857 with the table of 913fc16. Their
+module files are the same in both commits and their entries are the same in
+both tables, so those runs stand. Slack is in picoseconds, area in square
+micrometres, peak memory in GB and the run time in minutes. The small units
+ran on one thread each, four or five at a time beside ``calib`` on four
+threads, ``make synth`` and test runs, so their run times are those of a
+loaded machine. Cells are the synthesized count, and utilization is the cell
+area over the core area after placement and timing repair. Every signal net
+of every unit in the table is routed.
 
-.. list-table:: Latest ``make pnr`` run of each unit
+.. list-table:: ``make pnr`` with the budget table of 19fc361
    :header-rows: 1
 
    * - Unit
@@ -290,84 +291,359 @@ the table is routed.
      - Minutes
      - Result
      - Commit
+   * - ``weight_init``
+     - 67
+     - 14
+     - 60.4 %
+     - +203.3
+     - +383.1
+     - +35.1
+     - +41.1
+     - 0
+     - 0.9
+     - 3
+     - pass
+     - ``3853afe``
+   * - ``encoder_period``
+     - 166
+     - 34
+     - 57.0 %
+     - +130.0
+     - +216.4
+     - +47.7
+     - +48.4
+     - 0
+     - 0.9
+     - 3
+     - pass
+     - ``7683857``
+   * - ``weight_scrubber``
+     - 167
+     - 32
+     - 56.0 %
+     - 0.0 (1)
+     - 0.0
+     - +41.9
+     - +46.1
+     - 0
+     - 0.9
+     - 3
+     - pass
+     - ``3853afe``
+   * - ``weight_swap``
+     - 353
+     - 58
+     - 53.6 %
+     - 0.0 (1)
+     - 0.0
+     - +44.2
+     - +46.5
+     - 0
+     - 0.9
+     - 3
+     - pass
+     - ``3853afe``
+   * - ``weight_scrub_pacing``
+     - 374
+     - 60
+     - 53.0 %
+     - 0.0 (1)
+     - 0.0
+     - +31.8
+     - +39.1
+     - 0
+     - 0.9
+     - 3
+     - pass
+     - ``3853afe``
+   * - ``bypass_input``
+     - 459
+     - 105
+     - 61.5 %
+     - +286.5
+     - +358.9
+     - +22.9
+     - +35.1
+     - 0
+     - 0.9
+     - 6
+     - pass
+     - ``3853afe``
    * - ``csr_slave``
      - 485
      - 91
-     - 52.0 %
-     - +7.5
-     - +65.6
-     - +43.5
-     - +45.8
+     - 51.9 %
+     - 0.0 (1)
+     - 0.0
+     - +34.3
+     - +43.2
      - 0
-     - 1.1
-     - 3
+     - 0.9
+     - 5
      - pass
-     - ``0f5298b``
+     - ``3853afe``
    * - ``secded_dec``
      - 523
      - 76
      - 53.3 %
-     - +181.4
-     - +588.2
-     - +139.0
-     - +93.6
+     - +96.2
+     - +496.3
+     - +138.5
+     - +93.4
      - 0
-     - 1.0
-     - 2
+     - 0.9
+     - 3
      - pass
-     - ``0f5298b``
+     - ``3853afe``
+   * - ``encoder_operands``
+     - 1,149
+     - 228
+     - 55.5 %
+     - +203.7
+     - +259.8
+     - +67.3
+     - +51.5
+     - 0
+     - 1.1
+     - 13
+     - pass
+     - ``3853afe``
+   * - ``weight_port_slice``
+     - 1,271
+     - 206
+     - 53.8 %
+     - 0.0 (1)
+     - +204.1
+     - +51.2
+     - +45.2
+     - 0
+     - 1.1
+     - 9
+     - pass
+     - ``3853afe``
    * - ``encoder_seq``
      - 1,637
      - 328
      - 57.7 %
      - 0.0 (1)
      - 0.0
-     - +52.6
-     - +43.7
+     - +62.4
+     - +46.5
      - 0
-     - 1.6
-     - 8
+     - 1.1
+     - 11
      - pass
-     - ``0f5298b``
+     - ``3853afe``
    * - ``weight_counters``
      - 1,761
-     - 337
-     - 52.2 %
+     - 336
+     - 52.1 %
      - 0.0 (1)
      - 0.0
-     - +47.7
-     - +43.5
+     - +48.0
+     - +44.6
      - 0
-     - 1.6
-     - 6
+     - 1.1
+     - 15
      - pass
-     - ``0f5298b``
+     - ``3853afe``
    * - ``link_lane``
      - 1,791
-     - 309
-     - 51.8 %
-     - +489.3
-     - +673.1
-     - +25.7
-     - +34.0
+     - 308
+     - 51.7 %
+     - +474.4
+     - +654.6
+     - +33.2
+     - +36.9
      - 0
-     - 1.4
-     - 6
+     - 1.1
+     - 13
      - pass
-     - ``0f5298b``
+     - ``3853afe``
    * - ``encoder_hidden``
      - 1,820
-     - 331
-     - 52.2 %
-     - +111.1
-     - +144.1
-     - +76.5
+     - 329
+     - 52.0 %
+     - +213.4
+     - +258.9
+     - +80.5
      - +37.3
      - 0
-     - 1.6
-     - 9
+     - 1.1
+     - 12
      - pass
-     - ``0f5298b``
+     - ``3853afe``
+   * - ``requant_lane``
+     - 3,937
+     - 487
+     - 46.1 %
+     - 0.0 (1)
+     - 0.0
+     - +37.4
+     - +14.1
+     - 0
+     - 1.5
+     - 15
+     - pass
+     - ``3853afe``
+   * - ``timing``
+     - 4,160
+     - 690
+     - 50.1 %
+     - 0.0 (1)
+     - 0.0
+     - +39.9
+     - +41.8
+     - 0
+     - 3.2
+     - 36
+     - pass
+     - ``3853afe``
+   * - ``bypass_booking``
+     - 4,210
+     - 783
+     - 23.4 %
+     - 0.0 (1)
+     - 0.0
+     - +58.5
+     - +41.3
+     - 0
+     - 2.7
+     - 30
+     - pass
+     - ``7683857``
+   * - ``weight_port_ctrl``
+     - 4,945
+     - 881
+     - 51.5 %
+     - 0.0 (1)
+     - 0.0
+     - +30.6
+     - +43.0
+     - 0
+     - 2.1
+     - 35
+     - pass
+     - ``3853afe``
+   * - ``requant_readahead``
+     - 10,624
+     - 1,732
+     - 50.3 %
+     - +82.4
+     - +204.6
+     - +35.0
+     - +38.9
+     - 0
+     - 3.6
+     - 62
+     - pass
+     - ``3853afe``
+
+(1) The worst setup path ends at the enable latch of a clock gate, which
+borrows time from the gating check behind it and so reports 0.0 ps. The
+corner report gives only the worst path, so we read the other checks out of
+the final database of each of these runs with OpenROAD, with propagated
+clocks and the extracted parasitics, in a step outside ``make pnr``. Every
+one keeps positive slack:
+
+.. list-table:: Worst setup slack behind the borrowing latches, WC / BC (ps)
+   :header-rows: 1
+
+   * - Unit
+     - To flops
+     - Gating checks
+     - To outputs
+   * - ``weight_scrubber``
+     - +503.8 / +621.3
+     - +453.5 / +595.9
+     - +60.2 / +145.4
+   * - ``weight_swap``
+     - +661.6 / +921.1
+     - +512.5 / +854.7
+     - +17.2 / +140.6
+   * - ``weight_scrub_pacing``
+     - +602.7 / +665.5
+     - +794.2 / +1128.8
+     - +413.9 / +537.5
+   * - ``csr_slave``
+     - +661.0 / +710.8
+     - +918.1 / +1105.3
+     - +314.8 / +383.3
+   * - ``weight_port_slice``
+     - +792.5 / +1291.3
+     - +859.1 / +1121.2
+     - +195.8 / +632.8
+   * - ``encoder_seq``
+     - +860.3 / +949.9
+     - +854.0 / +1117.0
+     - +323.1 / +445.7
+   * - ``weight_counters``
+     - +368.6 / +593.9
+     - +359.2 / +573.2
+     - +605.8 / +897.8
+   * - ``requant_lane``
+     - +155.5 / +768.5
+     - +237.2 / +788.2
+     - +870.8 / +903.6
+   * - ``timing``
+     - +321.4 / +926.2
+     - +285.1 / +965.5
+     - +241.5 / +433.5
+   * - ``bypass_booking``
+     - +82.2 / +575.1
+     - +111.5 / +585.7
+     - +793.6 / +936.3
+   * - ``weight_port_ctrl``
+     - +25.2 / +414.4
+     - +22.5 / +416.3
+     - +199.1 / +380.7
+
+The closest are the flops and gating checks of ``weight_port_ctrl``, with
++25.2 ps and +22.5 ps at WC on the paths from its read tags.
+
+``quant``, ``trigger``, ``calib``, ``requant_lane`` and ``requant_readahead``
+run every stage without CRPR
+(``no_crpr.tcl``), with the clock latency balancer kept, because OpenROAD's
+timing engine stops in its CRPR search (``sta::CheckCrpr::findCrpr``) under
+the borrowing of a clock-gate latch. The analysis is then more pessimistic,
+never less. On ``quant`` this happened in several runs of earlier commits, and
+a run on 4c897c4 that also left out the balancer stopped in hold repair after
+clock tree synthesis (worst -181 ps at the gated bypass register, whose tree
+was then about 200 ps deeper than the ungated reference flop). The first run
+of ``trigger`` on 0f5298b and the first of ``requant`` on cdfb5c3 stopped in
+clock tree synthesis in the same search, on two threads and again on one,
+and the second run of ``trigger``, without CRPR, passed.
+``clock_ctrl`` stopped there too, and in the final report, and passed when
+the script repeated each stage on one thread.
+
+Layouts with an earlier budget table
+------------------------------------
+
+The units below last ran with the budget table derived from the netlist of
+6262199, on the commits named, whose module files are the same as in the
+current RTL. The current table keeps every entry of ``link_align`` the same
+or looser, so its layout stands. Every other unit below has at least one
+entry that is tighter (for example the ``byp_result`` input of
+``formatter``, 500 ps to 1,050 ps, or the ``rd_data`` output of ``regfile``,
+1,880 ps to 2,070 ps), so these layouts stand only for the old table and must
+run again with the current one. They are listed here with their last figures.
+
+.. list-table:: Latest ``make pnr`` run with the table of 6262199
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Util.
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - DRC
+     - Peak memory
+     - Minutes
+     - Result
+     - Commit
    * - ``regfile``
      - 3,186
      - 702
@@ -392,19 +668,6 @@ the table is routed.
      - 0
      - 3.5
      - 15
-     - pass
-     - ``0f5298b``
-   * - ``timing``
-     - 4,160
-     - 692
-     - 50.3 %
-     - 0.0 (1)
-     - 0.0
-     - +40.7
-     - +42.0
-     - 0
-     - 3.6
-     - 21
      - pass
      - ``0f5298b``
    * - ``quant``
@@ -551,28 +814,15 @@ the table is routed.
      - pass
      - ``caff5b3``
 
-(1) The worst setup path ends at the enable latch of a clock gate, which
-borrows time from the gating check behind it and so reports 0.0 ps. The
-corner report gives only the worst path, so we read the other checks out of
-the final database of each of these runs with OpenROAD, with propagated
-clocks and the extracted parasitics, in a step outside ``make pnr``. Every
-one keeps positive slack:
+(2) The second attempt on that RTL (see the CRPR note above).
 
-.. list-table:: Worst setup slack behind the borrowing latches, WC / BC (ps)
+.. list-table:: Worst setup slack behind the borrowing latches, table of 6262199, WC / BC (ps)
    :header-rows: 1
 
    * - Unit
      - To flops
      - Gating checks
      - To outputs
-   * - ``encoder_seq``
-     - +850.3 / +939.4
-     - +868.3 / +1123.9
-     - +354.3 / +476.1
-   * - ``weight_counters``
-     - +373.7 / +592.4
-     - +357.9 / +572.7
-     - +510.0 / +854.9
    * - ``regfile``
      - +29.2 / +354.3
      - +460.7 / +600.0
@@ -581,10 +831,6 @@ one keeps positive slack:
      - +451.1 / +1040.7
      - +776.1 / +1109.7
      - +327.5 / +448.8
-   * - ``timing``
-     - +322.6 / +1065.6
-     - +283.0 / +1067.8
-     - +376.9 / +433.4
    * - ``quant``
      - +722.7 / +983.6
      - +609.8 / +916.0
@@ -610,39 +856,7 @@ one keeps positive slack:
      - +272.6 / +982.4
      - +712.5 / +1139.7
 
-The closest is the read-data flop of ``regfile`` on the path from ``rd_en``,
-which has 1,800 ps outside the unit. The path straight through the register
-child of ``timing`` from ``wr_rsp_ready`` to ``wr_req_ready``, which missed
-by 56.0 ps before such paths had a budget of their own, is that unit's worst
-output path and keeps +376.9 ps at WC (103.1 ps inside the unit, between
-budgets of 1,170 ps and 850 ps). The same pair keeps +364.9 ps in
-``clock_ctrl`` and +321.9 ps in ``trigger``.
-
-(2) The second attempt on this RTL (see below).
-
-``quant``, ``trigger`` and ``requant`` run every stage without CRPR
-(``no_crpr.tcl``), with the clock latency balancer kept, because OpenROAD's
-timing engine stops in its CRPR search (``sta::CheckCrpr::findCrpr``) under
-the borrowing of a clock-gate latch. The analysis is then more pessimistic,
-never less. On ``quant`` this happened in several runs of earlier commits, and
-a run on 4c897c4 that also left out the balancer stopped in hold repair after
-clock tree synthesis (worst -181 ps at the gated bypass register, whose tree
-was then about 200 ps deeper than the ungated reference flop). The first run
-of ``trigger`` on 0f5298b and the first of ``requant`` on cdfb5c3 stopped in
-clock tree synthesis in the same search, on two threads and again on one,
-and the second run of ``trigger``, without CRPR, passed.
-``clock_ctrl`` stopped there too, and in the final report, and passed when
-the script repeated each stage on one thread.
-
-The budget table in the repository is now the one derived from the netlist
-of 913fc16 (see "Unit port budgets" in the implementation document). Against
-the table of 6262199 that the runs above used, it gives the same or looser
-entries for ``link_lane`` and ``link_align`` only. Every other unit above has
-at least one entry that is tighter (for example the ``wr_rsp_valid`` output of
-the register-file units, 500 ps to 1,270 ps), so those layouts stand only for
-the old table and must run again with the new one.
-
-The units and parts below have no layout on the current RTL.
+The units below have no layout on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -651,41 +865,31 @@ The units and parts below have no layout on the current RTL.
      - Cells
      - State
    * - ``calib``
-     - 39,787
-     - second attempt on a82dbcc with the table of 6262199, after the upset
-       report was registered, stopped unfinished at the end of the session in
-       detailed routing (16 violations left); the first attempt missed WC
-       setup by 54.7 ps on f693692, and clock tree synthesis of the RTL before
-       the fix showed the failing path, from a configuration copy through the
-       mismatch tree to the ``upset`` output (-49.2 ps after clock tree
-       synthesis)
+     - 39,588
+     - the run on 3853afe was killed by the machine's memory limit in
+       detailed routing, with test builds beside it, and its routing,
+       resumed from the global route, had not finished at the end of the
+       session; the first attempt missed WC setup by 54.7 ps on f693692,
+       before the upset report was registered
    * - ``deskew``
      - 48,461
      - none completed, needs the machine alone for some two hours
    * - ``weight_csr``
-     - 3,119 ports
-     - stopped on e8ca857 after 72 minutes at 5,235 routing violations
+     - 24,058 and 3,118 ports
+     - stopped on e8ca857 after 72 minutes at 5,235 routing violations, not
+       run since
    * - ``weight_maintenance``
-     - 6,034 ports
+     - 15,876 and 6,034 ports
      - none completed
-   * - ``requant_lane``, ``requant_readahead``, ``encoder_period``,
-       ``encoder_operands``, ``bypass_input``, ``bypass_booking``,
-       ``weight_swap``, ``weight_scrubber``, ``weight_scrub_pacing``,
-       ``weight_init``, ``weight_port_ctrl``, ``weight_port_slice``
-     - 67 to 10,624
-     - new parts, not yet laid out; only floorplans ran (``requant_lane``,
-       ``requant_readahead``, ``weight_init``, ``encoder_period`` and
-       ``weight_scrubber``)
 
-Cell counts are those of ``make synth`` on 913fc16, except the new parts,
-whose counts are from the flow's synthesis of each part alone.
+Cell counts are those of ``make synth`` on 19fc361.
 
 Units laid out by their parts
 -----------------------------
 
 The large units are laid out through their parts. What stays in the unit's
 own module is only timed by ``make synth``. The table gives these modules
-with the cells that ``make synth`` on 913fc16 keeps in them outside their
+with the cells that ``make synth`` on 19fc361 keeps in them outside their
 laid-out parts (a module that synthesis does not keep, such as
 ``sae_encoder_array`` or ``sae_weight_bank``, is counted in its unit).
 

@@ -102,73 +102,69 @@ outside CI.
 
 ## Measured results
 
-The current RTL is that of 913fc16, where requantization, the encoder
-array, the bypass, the weight store's swap, pacing and array port were moved
-into layout parts, and the calibration unit registers its upset report.
-`make synth`, `make lint`, `make elab`, `make format`, `make test`,
-`make coverage`, `make formal`, `make mutants` and `make onnx` ran on 913fc16,
-and `.ci/run` (`make ci`) on a82dbcc, whose `rtl/` differs only in the
-weight banks, which 913fc16 returned to the RTL of caff5b3. `make test-full`,
-`make gate` and `make power` have not run on this RTL, so their rows give
-the figures of cdfb5c3, before the moves. The unit layouts ran on the
-commits named in their row.
+The current RTL is that of 19fc361, where the weight store takes the
+array's quiet flag last in its maintenance reads and scrubs, which changes
+timing but not behaviour. 3853afe adds the budget table derived from the
+netlist of 19fc361, and 827df7e changes only the testbench, which keeps
+assertions off until the first release of reset. `make ci` (lint, elab,
+test, formal, mutants, coverage) ran on 827df7e, `make synth` and
+`make format` on 19fc361, `make gate` and `make onnx` on 3853afe, and
+`make test-full` on 19fc361, where its one failing run was fixed in the
+testbench of 827df7e. `make power` was started on 3853afe and stopped to free
+memory for a unit layout, so its rows give the figures of cdfb5c3. The unit
+layouts ran on the commits named in their row.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 89 of 89 pass | all pass | `make test` | 913fc16 |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 913fc16 |
-| Longer and further-seed runs | 134 of 134 pass (`make test` and the 27 `full:` runs) | all pass | `make test-full` | cdfb5c3 |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | cdfb5c3 |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | cdfb5c3 |
-| Latency | 62 cycles in all 127,752 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | cdfb5c3 |
-| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | cdfb5c3 |
-| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | cdfb5c3 |
-| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | cdfb5c3 |
-| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | cdfb5c3 |
-| Line coverage of `rtl/` | 99.6% (830 of 833) | 90% | `make coverage` | 913fc16 |
-| Branch coverage of `rtl/` | 97.5% (804 of 825) | 90% | `make coverage` | 913fc16 |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 913fc16 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 913fc16 |
-| Verible formatting | 61 of 61 files of `rtl/` match | every file | `make format` | 913fc16 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 913fc16 |
-| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 913fc16 |
-| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 913fc16 |
-| Cells and area, 64/16 | 748,536 cells, 112,443 um2 | none | `make synth` | 913fc16 |
-| Worst setup slack at WC, ideal clock, no wires | +702.6 ps to flops, 0 ps to latches (time borrowing), +745.6 ps at the clock-gating checks | no negative slack | `make synth` | 913fc16 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 913fc16 |
-| Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 913fc16 |
-| Unit port budgets | with the table derived from this netlist (392 entries on 19,034 bits), 0 ports over budget and 0 late nets between units, but 24 paths straight through a unit fail, by up to 94.5 ps (`sae_weight_scrubber` from `scrub_ok` to `req_valid`, and `sae_weight_csr` from `read_maint_ok` to `maint_read_req` and `maint_read_valid`) | none over | `make synth` | 913fc16 |
-| Unit layouts | 20 of the units and parts pass on unchanged unit RTL with 0 DRC, every net routed and no negative slack, with the budget table of 6262199 (`link_rx` and `formatter` added on caff5b3: WC setup 0.0 ps at a borrowing latch with +475.0 ps and +167.5 ps to flops behind it, BC hold +20.8 ps and +25.0 ps); the table derived from 913fc16 keeps the entries of only `link_lane` and `link_align` the same or looser, so the others must run again, and `calib`, `deskew`, `weight_csr`, `weight_maintenance` and the twelve new parts have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 0f5298b, 2a0d945 (`trigger`), cdfb5c3 (`top_merge`), caff5b3 (`link_rx`, `formatter`) |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | cdfb5c3 |
+| Top-level runs | 89 of 89 pass | all pass | `make test` | 827df7e |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 827df7e |
+| Longer and further-seed runs | 133 of 134 pass on 19fc361 (`make test` and the 27 `full:` runs), where `top.bitexact_seed9` stopped at the first clock edge on a register-file address check of random start state; with the testbench of 827df7e it passes | all pass | `make test-full` | 19fc361, 827df7e |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 19fc361 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 827df7e |
+| Latency | 62 cycles in all 127,752 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | 19fc361 |
+| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | 827df7e |
+| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 827df7e |
+| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 19fc361 |
+| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 827df7e |
+| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 827df7e |
+| Branch coverage of `rtl/` | 97.5% (810 of 831) | 90% | `make coverage` | 827df7e |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 827df7e |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 827df7e |
+| Verible formatting | 61 of 61 files of `rtl/` match | every file | `make format` | 19fc361 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 827df7e |
+| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 827df7e |
+| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 3853afe |
+| Cells and area, 64/16 | 747,020 cells, 112,356 um2 | none | `make synth` | 19fc361 |
+| Worst setup slack at WC, ideal clock, no wires | +702.6 ps to flops, 0 ps to latches (time borrowing), +721.0 ps at the clock-gating checks | no negative slack | `make synth` | 19fc361 |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 19fc361 |
+| Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 19fc361 |
+| Unit port budgets | with the table derived from this netlist (395 entries on 19,036 bits, none short of its 100 ps margin), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 53.2 ps, `sae_weight_maintenance` from `read_valid` to `bank_rd_slice`) | none over | `make synth` (table check on its netlist) | 19fc361 |
+| Unit layouts | 19 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `zero_sup`, `encoder_column`, `encoder_out`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr`, `weight_maintenance` and `calib` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | 3853afe |
 | Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | cdfb5c3 |
 | Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | cdfb5c3 |
-| `make ci` duration | 30.9 minutes with four jobs (lint 50 s, elab 27 s, test 1,129 s, formal 52 s, mutants 592 s, coverage 2 s), beside a synthesis and two unit layouts, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | a82dbcc |
+| `make ci` duration | 39.4 minutes with three jobs (lint 41 s, elab 35 s, test 1,545 s, formal 41 s, mutants 701 s, coverage 3 s), beside layouts on up to nine threads and test runs, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | 827df7e |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, but the sign-off runs
-have not all run on it and the unit layouts are incomplete. On 913fc16
-`make test`, `make synth`, `make onnx`, `make formal`, `make mutants` and
-`make coverage` ran, while `make test-full`, `make gate` and `make power`
-last ran on cdfb5c3, before requantization and the other units were cut into
-layout parts. The budget table derived from 913fc16 tightens entries of most
-laid-out units, so their layouts must run again, and `calib`, `deskew`,
-`weight_csr`, `weight_maintenance` and the new parts have no layout on this
-RTL (see the layout document).
+requirements and no known data corruption or hang, and every sign-off run
+but `make power` ran on it, but the unit layouts are incomplete. `deskew`, `weight_csr`, `weight_maintenance` and `calib`
+have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `zero_sup`, `encoder_column`, `encoder_out`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
+budget table of 6262199, which the current table tightens (see the layout
+document).
 
 ## Known issues
 
-- `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layouts of this session went to `link_rx`, `formatter` and `calib`.
-- `sae_calib` has no layout on this RTL, because its second attempt, after the upset report was registered, had not finished routing when the session ended; its first attempt missed WC setup by 54.7 ps (f693692), on the path from a configuration copy through the mismatch tree to the `upset` output that clock tree synthesis showed at -49.2 ps.
-- The twelve new layout parts of requantization, the encoder array, the bypass and the weight store have no layout, because their budget entries come from the `make synth` of 913fc16, which finished at the end of the session.
-- The layouts of 18 units ran with the budget table of 6262199, and the table derived from 913fc16 is tighter for all but `link_lane` and `link_align`, because moving logic into parts moved the split of several cross-unit paths, so those layouts must run again.
-- The budget check of `make synth` on 913fc16 fails on 24 paths straight through `sae_weight_scrubber` and `sae_weight_csr` (up to 94.5 ps), because the derivation could not give them their 100 ps once the store's swap, scrubber and pacing became laid-out parts with budgets of their own.
+- `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layout time went to `calib` and the parts.
+- `sae_calib` has no layout on this RTL, because its run with the current table was killed by the machine's memory limit in detailed routing, when test builds ran beside it, and its resumed routing had not finished when the session ended; the first attempt missed WC setup by 54.7 ps on the RTL before the upset report was registered (f693692).
+- Twelve units (`regfile`, `quant`, `axil_decoder`, `zero_sup`, `sort8`, `top_merge`, `encoder_column`, `encoder_out`, `clock_ctrl`, `trigger`, `link_rx`, `formatter`) have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because the layout time of this RTL went to the new parts and the units around them first.
 - The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
-- The block is 748,536 cells (`make synth`, 913fc16), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
+- The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget once the clock tree is in.
 - Six assertions of the bypass reach into its parts by hierarchical name (`u_input`, `u_booking`), so that they keep sampling on the free clock after the move.
+- `make power` has no figure on the current RTL, because its run on 3853afe was stopped to free memory for a unit layout.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.8 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
@@ -185,3 +181,6 @@ RTL (see the layout document).
 - The testbench's lane senders keep the crossings they have built across a restart, so only the runs that clear them (`top.swap_window*`, `top.swap_move`) may restart the lanes at another first BX.
 - In `top.swap_window_clock`, crossings read out while `CLK_EN` bit 2 was clear are compared in their header and CRC only, because the specification leaves their payload undefined, and later crossings are compared in full, a narrow reading of its rule for the first crossings after the clock returns.
 - `a_no_old_read_after_release` counts its six cycles on the gated store clock, so if that clock stops right after a release a much later read would be checked against a stale crossing, which no run has shown.
+- Modules whose RTL did not change synthesize slightly differently when other modules change (`sae_axil_decoder` 5,212 cells on 913fc16 and 5,272 on 19fc361), so a table derived again can tighten entries of unchanged units, here by up to 150 ps, and their layouts must then run again.
+- The top-level testbench keeps every assertion off until reset is first released, because a reset synchronizer that starts low at time zero gives its flops no reset edge in simulation, so the first reset window is not checked by assertions.
+- A gated triplicated register whose three copies start equal and whose gate stays shut is never reset in simulation when all three synchronizers start low, which no run has shown.
