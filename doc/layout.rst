@@ -525,6 +525,19 @@ of every unit in the table is routed.
      - 35
      - pass
      - ``3853afe``
+   * - ``encoder_out``
+     - 5,896
+     - 956
+     - 51.7 %
+     - +181.1
+     - +251.7
+     - +35.6
+     - +40.3
+     - 0
+     - 4.9
+     - 34
+     - pass
+     - ``3853afe``
    * - ``requant_readahead``
      - 10,624
      - 1,732
@@ -720,19 +733,6 @@ run again with the current one. They are listed here with their last figures.
      - 0
      - 2.1
      - 10
-     - pass
-     - ``0f5298b``
-   * - ``encoder_out``
-     - 5,896
-     - 953
-     - 51.5 %
-     - +268.7
-     - +356.2
-     - +35.7
-     - +39.8
-     - 0
-     - 2.8
-     - 17
      - pass
      - ``0f5298b``
    * - ``sort8``
