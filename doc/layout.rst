@@ -525,6 +525,19 @@ of every unit in the table is routed.
      - 35
      - pass
      - ``3853afe``
+   * - ``zero_sup``
+     - 5,441
+     - 815
+     - 48.8 %
+     - +900.4
+     - +1245.4
+     - +32.9
+     - +40.2
+     - 0
+     - 2.1
+     - 45
+     - pass
+     - ``3853afe``
    * - ``encoder_out``
      - 5,896
      - 956
@@ -707,19 +720,6 @@ run again with the current one. They are listed here with their last figures.
      - 0
      - 3.7
      - 29
-     - pass
-     - ``0f5298b``
-   * - ``zero_sup``
-     - 5,441
-     - 814
-     - 48.7 %
-     - +977.6
-     - +1356.2
-     - +33.2
-     - +41.1
-     - 0
-     - 2.3
-     - 21
      - pass
      - ``0f5298b``
    * - ``encoder_column``

@@ -110,7 +110,7 @@ assertions off until the first release of reset. `make ci` (lint, elab,
 test, formal, mutants, coverage) ran on 827df7e, `make synth` and
 `make format` on 19fc361, `make gate` and `make onnx` on 3853afe, and
 `make test-full` on 19fc361, where its one failing run was fixed in the
-testbench of 827df7e. `make power` was started on 3853afe and stopped to free
+testbench of 827df7e, after which its 27 `full:` runs passed again. `make power` was started on 3853afe and stopped to free
 memory for a unit layout, so its rows give the figures of cdfb5c3. The unit
 layouts ran on the commits named in their row.
 
@@ -118,13 +118,13 @@ layouts ran on the commits named in their row.
 | --- | --- | --- | --- | --- |
 | Top-level runs | 89 of 89 pass | all pass | `make test` | 827df7e |
 | Unit testbench runs | 18 of 18 pass | all pass | `make test` | 827df7e |
-| Longer and further-seed runs | 133 of 134 pass on 19fc361 (`make test` and the 27 `full:` runs), where `top.bitexact_seed9` stopped at the first clock edge on a register-file address check of random start state; with the testbench of 827df7e it passes | all pass | `make test-full` | 19fc361, 827df7e |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 19fc361 |
+| Longer and further-seed runs | 134 of 134 pass on 827df7e (`make test` in `make ci` and the 27 `full:` runs, run apart without coverage); `make test-full` on 19fc361 gave 133 of 134, where `top.bitexact_seed9` stopped at the first clock edge on a register-file address check of random start state, which the testbench of 827df7e leaves to reset | all pass | `make test-full` | 827df7e, 19fc361 |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 827df7e |
 | Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 827df7e |
 | Latency | 62 cycles in all 127,752 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | 19fc361 |
 | Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | 827df7e |
 | Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 827df7e |
-| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 19fc361 |
+| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 827df7e |
 | Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 827df7e |
 | Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 827df7e |
 | Branch coverage of `rtl/` | 97.5% (810 of 831) | 90% | `make coverage` | 827df7e |
@@ -139,7 +139,7 @@ layouts ran on the commits named in their row.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 19fc361 |
 | Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 19fc361 |
 | Unit port budgets | with the table derived from this netlist (395 entries on 19,036 bits, none short of its 100 ps margin), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 53.2 ps, `sae_weight_maintenance` from `read_valid` to `bank_rd_slice`) | none over | `make synth` (table check on its netlist) | 19fc361 |
-| Unit layouts | 20 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `zero_sup`, `encoder_column`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr`, `weight_maintenance` and `calib` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
+| Unit layouts | 21 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `encoder_column`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr`, `weight_maintenance` and `calib` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | 3853afe |
 | Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | cdfb5c3 |
 | Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | cdfb5c3 |
@@ -150,7 +150,7 @@ layouts ran on the commits named in their row.
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and every sign-off run
 but `make power` ran on it, but the unit layouts are incomplete. `deskew`, `weight_csr`, `weight_maintenance` and `calib`
-have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `zero_sup`, `encoder_column`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
+have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `encoder_column`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
 budget table of 6262199, which the current table tightens (see the layout
 document).
 
@@ -158,7 +158,7 @@ document).
 
 - `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layout time went to `calib` and the parts.
 - `sae_calib` has no layout on this RTL, because its run with the current table was killed by the machine's memory limit in detailed routing, when test builds ran beside it, and its resumed routing had not finished when the session ended; the first attempt missed WC setup by 54.7 ps on the RTL before the upset report was registered (f693692).
-- Eleven units (`regfile`, `quant`, `axil_decoder`, `zero_sup`, `sort8`, `top_merge`, `encoder_column`, `clock_ctrl`, `trigger`, `link_rx`, `formatter`) have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because the layout time of this RTL went to the new parts and the units around them first.
+- Ten units (`regfile`, `quant`, `axil_decoder`, `sort8`, `top_merge`, `encoder_column`, `clock_ctrl`, `trigger`, `link_rx`, `formatter`) have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because the layout time of this RTL went to the new parts and the units around them first.
 - The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
 - The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
