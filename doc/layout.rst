@@ -275,6 +275,18 @@ loaded machine. Cells are the synthesized count, and utilization is the cell
 area over the core area after placement and timing repair. Every signal net
 of every unit in the table is routed.
 
+``calib`` ran on five threads. Its first run with the current table was
+killed by the machine's memory limit in detailed routing, with test builds
+beside it, and the flow was then started again from its global route in the
+same work folder, so its run time is that of the resumed part.
+It meets setup but fails hold by 192.0 ps at WC and 97.0 ps at BC, on paths
+from the slow-control write request (``wr_req``) through two gates to the
+enable latches of its register gates (for example that of the pedestal
+register of channel 18). The latch clock arrives 446 ps after the edge at WC,
+while the port delays are measured from a reference flop at 66 ps, and the
+flow's hold repair did not fix these paths. This is the second attempt on
+this RTL, so ``calib`` is listed as a miss with this figure.
+
 .. list-table:: ``make pnr`` with the budget table of 19fc361
    :header-rows: 1
 
@@ -564,6 +576,19 @@ of every unit in the table is routed.
      - 62
      - pass
      - ``3853afe``
+   * - ``calib``
+     - 39,707
+     - 7,129
+     - 54.0 %
+     - 0.0 (1)
+     - 0.0
+     - -192.0
+     - -97.0
+     - 0
+     - 14.2
+     - 71
+     - fail (hold)
+     - ``3853afe``
 
 (1) The worst setup path ends at the enable latch of a clock gate, which
 borrows time from the gating check behind it and so reports 0.0 ps. The
@@ -623,6 +648,10 @@ one keeps positive slack:
      - +25.2 / +414.4
      - +22.5 / +416.3
      - +199.1 / +380.7
+   * - ``calib``
+     - +268.7 / +846.9
+     - +442.8 / +939.3
+     - +114.7 / +221.2
 
 The closest are the flops and gating checks of ``weight_port_ctrl``, with
 +25.2 ps and +22.5 ps at WC on the paths from its read tags.
@@ -864,13 +893,6 @@ The units below have no layout on the current RTL.
    * - Unit
      - Cells
      - State
-   * - ``calib``
-     - 39,588
-     - the run on 3853afe was killed by the machine's memory limit in
-       detailed routing, with test builds beside it, and its routing,
-       resumed from the global route, had not finished at the end of the
-       session; the first attempt missed WC setup by 54.7 ps on f693692,
-       before the upset report was registered
    * - ``deskew``
      - 48,461
      - none completed, needs the machine alone for some two hours
