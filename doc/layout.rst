@@ -563,6 +563,19 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 34
      - pass
      - ``3853afe``
+   * - ``sort8``
+     - 6,917
+     - 1,073
+     - 48.5 %
+     - +114.1
+     - +206.6
+     - +43.4
+     - +33.7
+     - 0
+     - 3.1
+     - 16
+     - pass
+     - ``3853afe``
    * - ``requant_readahead``
      - 10,624
      - 1,732
@@ -762,19 +775,6 @@ run again with the current one. They are listed here with their last figures.
      - 0
      - 2.1
      - 10
-     - pass
-     - ``0f5298b``
-   * - ``sort8``
-     - 6,917
-     - 1,074
-     - 48.5 %
-     - +231.9
-     - +312.4
-     - +44.8
-     - +42.3
-     - 0
-     - 2.8
-     - 32
      - pass
      - ``0f5298b``
    * - ``clock_ctrl``

@@ -139,7 +139,7 @@ layouts ran on the commits named in their row.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 19fc361 |
 | Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 19fc361 |
 | Unit port budgets | with the table derived from this netlist (395 entries on 19,036 bits, none short of its 100 ps margin), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 53.2 ps, `sae_weight_maintenance` from `read_valid` to `bank_rd_slice`) | none over | `make synth` (table check on its netlist) | 19fc361 |
-| Unit layouts | 21 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt, on paths from the slow-control write request to clock-gate enable latches, and is listed as a miss. `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `encoder_column`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
+| Unit layouts | 22 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt, on paths from the slow-control write request to clock-gate enable latches, and is listed as a miss. `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `encoder_column`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | 3853afe |
 | Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | cdfb5c3 |
 | Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | cdfb5c3 |
@@ -151,7 +151,7 @@ This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and every sign-off run
 but `make power` ran on it, but the unit layouts are incomplete. `calib`
 misses hold in its second attempt, `deskew`, `weight_csr` and
-`weight_maintenance` have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `encoder_column`, `sort8`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
+`weight_maintenance` have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `encoder_column`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
 budget table of 6262199, which the current table tightens (see the layout
 document).
 
@@ -159,7 +159,7 @@ document).
 
 - `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layout time went to `calib` and the parts.
 - `sae_calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt (3853afe), on paths from the slow-control write request input to the enable latches of its register gates, whose clock arrives 446 ps after the edge against 66 ps at the port reference flop, because the flow's hold repair left these input-to-latch paths; its first attempt missed WC setup by 54.7 ps on the RTL before the upset report was registered (f693692).
-- Ten units (`regfile`, `quant`, `axil_decoder`, `sort8`, `top_merge`, `encoder_column`, `clock_ctrl`, `trigger`, `link_rx`, `formatter`) have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because the layout time of this RTL went to the new parts and the units around them first.
+- Nine units (`regfile`, `quant`, `axil_decoder`, `top_merge`, `encoder_column`, `clock_ctrl`, `trigger`, `link_rx`, `formatter`) have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because the layout time of this RTL went to the new parts and the units around them first.
 - The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
 - The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
