@@ -83,10 +83,10 @@ on cdfb5c3 and, except ``top.upset_full``, in ``make test`` on 7c42b8c.
      - High
      - Weight words are sliced per operand, and large register groups are
        gated by activity.
-     - ``make power`` on the netlist of 6262199: 44.2% of full occupancy
-       at 5% occupancy (22.52 mW against 50.93 mW), which meets the target of
+     - ``make power`` on the netlist of 19fc361: 44.4% of full occupancy
+       at 5% occupancy (22.87 mW against 51.56 mW), which meets the target of
        at most 45%. The clock is ideal, and clock-tree power that is the same
-       in both windows can use up the margin of 0.8 points.
+       in both windows can use up the margin of 0.6 points.
    * - DR-10
      - Merging eight sorted channels into a running top 12 in one cycle needs
        about 5 ns.
@@ -188,7 +188,7 @@ on cdfb5c3 and, except ``top.upset_full``, in ``make test`` on 7c42b8c.
      - Hold wide write buses and read addresses still outside their cycles,
        cut the weight store's floor in every mode, and measure occupancy as
        the array sees it.
-     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. On the netlist of 6262199 the 5% window has 3.2 of 64 channels nonzero and draws 44.2% of full occupancy (ideal clock). On the older netlist of db05a1e it drew 44.5%, with the encoder at 0.37 and the weight store at 0.33 of their full power.
+     - ``make power`` reports power per unit and instance with the clock-pin share, and the fraction of channels with a nonzero activation in each window. On the netlist of 19fc361 the 5% window has 3.2 of 64 channels nonzero and draws 44.4% of full occupancy (ideal clock). On the older netlist of db05a1e it drew 44.5%, with the encoder at 0.37 and the weight store at 0.33 of their full power.
    * - SW-1
      - Nine added cycles follow a swap cutoff. The last reads of the old
        crossings move to about C+54, and the fixed release at C+59 falls

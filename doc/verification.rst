@@ -1864,12 +1864,13 @@ seeded start (519 s), and the RTL from X matched the model over the same
 4,883 cycles (108 s). The replays ran one after the other
 (``GATE_PARALLEL=1``) and took 773 s in all.
 
-``make power`` last ran on cdfb5c3, with the netlist of ``make synth`` on 0f5298b, which is byte for byte that of 6262199, and gave the same figures as the run on 6262199. Before that it ran on the netlist of ``make synth`` on 6262199, with
-layer two in the next period and the four-stage requantization of sixteen
-lanes. Every window matched the model in every compared cycle of its replay and every pin was annotated. Both
-ratios meet their targets. Before the current gate tree, that of 9e267c1 gave
-49.5% at 5% occupancy (26.28 mW against 53.12 mW) and 21.9% in zero
-suppression.
+``make power`` ran on 3853afe with the netlist of ``make synth`` on 19fc361,
+with layer two in the next period and requantization in its lane and
+read-ahead parts. Every window matched the model in every compared cycle of
+its replay and every pin was annotated. Both ratios meet their targets. The
+replays and OpenSTA took 4,323 s on one replay thread. Before the current
+gate tree, the netlist of 9e267c1 gave 49.5% at 5% occupancy (26.28 mW
+against 53.12 mW) and 21.9% in zero suppression.
 
 .. list-table::
    :header-rows: 1
@@ -1878,29 +1879,29 @@ suppression.
      - Result
      - Target
    * - ``make power``, encoder at full occupancy (64.0 of 64 channels)
-     - 50.93 mW
+     - 51.56 mW
      -
    * - ``make power``, encoder at 5% occupancy (3.2 of 64 channels)
-     - 22.52 mW
+     - 22.87 mW
      -
    * - ``make power``, zero suppression at full occupancy
-     - 10.64 mW
+     - 10.65 mW
      -
    * - ``make power``, 5% over full occupancy
-     - 44.2%, met
+     - 44.4%, met
      - At most 45%
    * - ``make power``, zero suppression over encoder
-     - 20.9%, met
+     - 20.7%, met
      - At most 30%
 
 The figures take the clock as ideal, so clock buffers and wires are left
 out, and they will rise after clock-tree synthesis. The 5% window met its
-target by 0.8 points, so a clock tree that adds the same power to both
+target by 0.6 points, so a clock tree that adds the same power to both
 windows can take it over 45%.
 
-Clock pins of flops draw 11.19 mW at full occupancy, 6.04 mW at 5% and
+Clock pins of flops draw 11.20 mW at full occupancy, 6.04 mW at 5% and
 3.95 mW in zero suppression, latch clock pins 0.86, 0.82 and 0.66 mW, and
-the clock-network cells (gate ANDs) 1.68, 1.01 and 0.64 mW. The table below
+the clock-network cells (gate ANDs) 1.67, 1.00 and 0.63 mW. The table below
 is from the run on db05a1e. There, against 9e267c1
 the encoder at 5% fell from 10.90 mW to 8.99 mW (0.37 of its full power,
 against a work ratio of about 0.21), the weight store from 5.99 mW to

@@ -110,9 +110,9 @@ assertions off until the first release of reset. `make ci` (lint, elab,
 test, formal, mutants, coverage) ran on 827df7e, `make synth` and
 `make format` on 19fc361, `make gate` and `make onnx` on 3853afe, and
 `make test-full` on 19fc361, where its one failing run was fixed in the
-testbench of 827df7e, after which its 27 `full:` runs passed again. `make power` was started on 3853afe and stopped to free
-memory for a unit layout, so its rows give the figures of cdfb5c3. The unit
-layouts ran on the commits named in their row.
+testbench of 827df7e, after which its 27 `full:` runs passed again.
+`make power` ran on 3853afe with the netlist of 19fc361. The unit layouts
+ran on the commits named in their row.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -141,15 +141,15 @@ layouts ran on the commits named in their row.
 | Unit port budgets | with the table derived from this netlist (395 entries on 19,036 bits, none short of its 100 ps margin), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 53.2 ps, `sae_weight_maintenance` from `read_valid` to `bank_rd_slice`) | none over | `make synth` (table check on its netlist) | 19fc361 |
 | Unit layouts | 22 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt, on paths from the slow-control write request to clock-gate enable latches, and is listed as a miss. `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `encoder_column`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | 3853afe |
-| Power at 5% occupancy | 44.2% of full occupancy (22.52 mW against 50.93 mW), ideal clock | at most 45% | `make power` | cdfb5c3 |
-| Power in zero suppression | 20.9% of encoder mode (10.64 mW), ideal clock | at most 30% | `make power` | cdfb5c3 |
+| Power at 5% occupancy | 44.4% of full occupancy (22.87 mW against 51.56 mW), ideal clock | at most 45% | `make power` | 3853afe |
+| Power in zero suppression | 20.7% of encoder mode (10.65 mW), ideal clock | at most 30% | `make power` | 3853afe |
 | `make ci` duration | 39.4 minutes with three jobs (lint 41 s, elab 35 s, test 1,545 s, formal 41 s, mutants 701 s, coverage 3 s), beside layouts on up to nine threads and test runs, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | 827df7e |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and every sign-off run
-but `make power` ran on it, but the unit layouts are incomplete. `calib`
+ran on it, but the unit layouts are incomplete. `calib`
 misses hold in its second attempt, `deskew`, `weight_csr` and
 `weight_maintenance` have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `encoder_column`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
 budget table of 6262199, which the current table tightens (see the layout
@@ -165,8 +165,7 @@ document).
 - The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget once the clock tree is in.
 - Six assertions of the bypass reach into its parts by hierarchical name (`u_input`, `u_booking`), so that they keep sampling on the free clock after the move.
-- `make power` has no figure on the current RTL, because its run on 3853afe was stopped to free memory for a unit layout.
-- The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.8 points, so clock-tree power that is the same in both windows can take it over 45%.
+- The power ratios of `make power` take an ideal clock with no clock tree or wires, and the 5% ratio meets its target by only 0.6 points, so clock-tree power that is the same in both windows can take it over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only until the unit layouts confirm them.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - `top.upset_datapath` flips a datapath flop only while its unit's root gate (and in the bypass tree and zero suppression the gate below it) is open, because a flip under a shut gate is reported late by the gated hold checks, so 23 of its 70 flips are skipped.
