@@ -1285,11 +1285,16 @@ static int is_bank(uint32_t addr)
   return (addr >> 16) == 0 && low >= 0x8000 && low < 0xC000;
 }
 
+static int outside_map(uint32_t addr)
+{
+  return (addr >> 16) != 0 || (addr & 3) != 0;
+}
+
 int sae_model_write(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb)
 {
   reg_t r;
   uint32_t value;
-  if (addr >> 16)
+  if (outside_map(addr))
     return SAE_DECERR;
   if (is_bank(addr))
     return bank_access(m, addr, 1, data, strb, NULL, 0);
@@ -1323,7 +1328,7 @@ int sae_model_child(sae_model_t *m, uint32_t addr)
 {
   unsigned low = addr & 0xFFFF;
   unsigned region = low & 0xFC00;
-  if (addr >> 16)
+  if (outside_map(addr))
     return 0;
   if (is_bank(addr)) {
     unsigned offset = low - (low >= 0xA000 ? 0xA000 : 0x8000);
@@ -1338,7 +1343,7 @@ int sae_model_child(sae_model_t *m, uint32_t addr)
 
 int sae_model_bank_write_forced(sae_model_t *m, uint32_t addr, uint32_t data, unsigned strb)
 {
-  if (!is_bank(addr))
+  if (!is_bank(addr) || outside_map(addr))
     return SAE_DECERR;
   return bank_access(m, addr, 1, data, strb, NULL, 1);
 }
@@ -1363,7 +1368,7 @@ int sae_model_read(sae_model_t *m, uint32_t addr, uint32_t *data, uint32_t *mask
   reg_t r;
   *data = 0;
   *mask = 0xFFFFFFFFu;
-  if (addr >> 16)
+  if (outside_map(addr))
     return SAE_DECERR;
   if (is_bank(addr))
     return bank_access(m, addr, 0, 0, 0, data, 0);

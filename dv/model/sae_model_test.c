@@ -472,8 +472,30 @@ static void test_prescale(void)
   printf("prescaler: %d of 98 lowerings leave the count at or above PRESCALE, %d wrong\n", above, failed);
 }
 
+/* Every address with bit 1 or 0 set answers DECERR, bank addresses included */
+static void test_unaligned(void)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  const uint32_t bases[] = {0x0020, 0x0404, 0x1104, 0x1500, 0x2004, 0x8000, 0x8004, 0xA048, 0xA0C4};
+  uint32_t data;
+  uint32_t mask;
+  sae_model_reset(m);
+  for (unsigned i = 0; i < sizeof bases / sizeof bases[0]; i++) {
+    expect(sae_model_read(m, bases[i], &data, &mask) == SAE_OKAY, "aligned read");
+    for (uint32_t low = 1; low < 4; low++) {
+      expect(sae_model_read(m, bases[i] + low, &data, &mask) == SAE_DECERR && data == 0, "unaligned read");
+      expect(sae_model_write(m, bases[i] + low, 0xFFFFFFFFu, 0xF) == SAE_DECERR, "unaligned write");
+      expect(sae_model_child(m, bases[i] + low) == 0, "unaligned child");
+    }
+    expect(sae_model_read(m, bases[i], &data, &mask) == SAE_OKAY && (bases[i] < 0x8000 || data == 0),
+           "bank word after unaligned writes");
+  }
+  sae_model_free(m);
+}
+
 int main(void)
 {
+  test_unaligned();
   test_arithmetic();
   test_link(64, 16);
   test_link(32, 8);

@@ -205,6 +205,9 @@ package sae_tb_pkg;
     bit          seen;
     int          posted;
     int          accepted = -1;
+    int          paired = -1;    // later of the AW and W handshakes
+    int          answered = -1;  // B or R handshake
+    int          pass = -1;      // pass cycle, as the model's tracker gives it
     bit          check;     // compare against the model
     bit          lenient;   // either OKAY or SLVERR, model follows the design
     int          exp_resp;

@@ -32,6 +32,7 @@ module tb_top
   logic                     s_axi_awvalid;
   logic                     s_axi_awready;
   logic [31:0]              s_axi_awaddr;
+  logic [2:0]               s_axi_awprot = 3'b000;
   logic                     s_axi_wvalid;
   logic                     s_axi_wready;
   logic [31:0]              s_axi_wdata;
@@ -42,6 +43,7 @@ module tb_top
   logic                     s_axi_arvalid;
   logic                     s_axi_arready;
   logic [31:0]              s_axi_araddr;
+  logic [2:0]               s_axi_arprot = 3'b000;
   logic                     s_axi_rvalid;
   logic                     s_axi_rready;
   logic [31:0]              s_axi_rdata;
@@ -69,7 +71,7 @@ module tb_top
     .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
     .s_axi_awaddr (s_axi_awaddr),
-    .s_axi_awprot (3'b000),
+    .s_axi_awprot (s_axi_awprot),
     .s_axi_wvalid (s_axi_wvalid),
     .s_axi_wready (s_axi_wready),
     .s_axi_wdata  (s_axi_wdata),
@@ -80,7 +82,7 @@ module tb_top
     .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
     .s_axi_araddr (s_axi_araddr),
-    .s_axi_arprot (3'b000),
+    .s_axi_arprot (s_axi_arprot),
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
     .s_axi_rdata  (s_axi_rdata),
@@ -99,6 +101,7 @@ module tb_top
 
   int  tick;          // clock count, never reset
   int  cycle;         // cycles since the internal reset released
+  int  release_tick;  // tick of cycle 0
   bit  running;       // the design is out of reset
   int  edges_since_release;
   bit  releasing;
@@ -115,6 +118,9 @@ module tb_top
   int  valid_percent = 60;
   int  ready_percent = 60;
   bit  rush;          // drive AW, W and AR at once and keep READY high
+  bit  hold_b;        // BREADY low, whatever rush says
+  bit  hold_r;        // RREADY low, whatever rush says
+  bit  random_prot;   // a random AWPROT and ARPROT with every address
   logic [1:0]  b_hold_resp;
   logic [1:0]  r_hold_resp;
   logic [31:0] r_hold_data;
@@ -221,6 +227,7 @@ module tb_top
     if (!s_axi_awvalid && aw_queue.size() > 0 && (rush || $urandom_range(99, 0) < valid_percent)) begin
       s_axi_awvalid = 1'b1;
       s_axi_awaddr = aw_queue[0].addr;
+      if (random_prot) s_axi_awprot = 3'($urandom);
     end
     if (!s_axi_wvalid && w_queue.size() > 0 && (rush || $urandom_range(99, 0) < valid_percent)) begin
       s_axi_wvalid = 1'b1;
@@ -230,14 +237,16 @@ module tb_top
     if (!s_axi_arvalid && ar_queue.size() > 0 && (rush || $urandom_range(99, 0) < valid_percent)) begin
       s_axi_arvalid = 1'b1;
       s_axi_araddr = ar_queue[0].addr;
+      if (random_prot) s_axi_arprot = 3'($urandom);
     end
-    s_axi_bready = rush || $urandom_range(99, 0) < ready_percent;
-    s_axi_rready = rush || $urandom_range(99, 0) < ready_percent;
+    s_axi_bready = !hold_b && (rush || $urandom_range(99, 0) < ready_percent);
+    s_axi_rready = !hold_r && (rush || $urandom_range(99, 0) < ready_percent);
   endtask
 
   function automatic void complete_write(sae_axi_op op, logic [1:0] resp);
     op.resp = resp;
     op.done = 1;
+    op.answered = cycle;
     completions <= completions + 1;
     vectors_response(op);
     if (op.check) begin
@@ -252,6 +261,7 @@ module tb_top
     op.resp = resp;
     op.rdata = data;
     op.done = 1;
+    op.answered = cycle;
     completions <= completions + 1;
     vectors_response(op);
     if (op.check) begin
@@ -272,6 +282,7 @@ module tb_top
   endfunction
 
   function automatic void write_accepted(sae_axi_op op);
+    op.paired = cycle;
     b_queue.push_back(op);
     b_seq.push_back(sae_dpi_request(1, int'(op.addr), int'(op.data), int'(op.strb), cycle, request_timed(op)));
     last_write_handshake = cycle;
@@ -326,6 +337,7 @@ module tb_top
           int mask;
           int taken = sae_dpi_outcome(1, b_seq[0], resp, data, mask, last_write_pass);
           op.seen = 1;
+          op.pass = last_write_pass;
           if (taken < 0)
             sae_checks::check(0, $sformatf("write %h answered in cycle %0d before its pass cycle", op.addr, cycle));
           else if (taken > 0) op.exp_resp = resp;
@@ -357,6 +369,7 @@ module tb_top
           int mask;
           int taken = sae_dpi_outcome(0, r_seq[0], resp, data, mask, last_read_pass);
           op.seen = 1;
+          op.pass = last_read_pass;
           if (taken < 0)
             sae_checks::check(0, $sformatf("read %h answered in cycle %0d before its pass cycle", op.addr, cycle));
           else if (taken == 0) resp = sae_dpi_read(int'(op.addr), data, mask);
@@ -583,6 +596,7 @@ module tb_top
       releasing = 0;
       running = 1;
       cycle = 0;
+      release_tick = tick;
       last_frame_tick = tick;
       sae_dpi_reset();
     end
@@ -648,6 +662,9 @@ module tb_top
       fc_queue.delete();
       b_was_waiting = 0;
       r_was_waiting = 0;
+      hold_b = 0;
+      hold_r = 0;
+      random_prot = 0;
       in_expected_frame = 0;
       have_last_sof = 0;
       latency_armed = 0;
@@ -1422,6 +1439,15 @@ module tb_top
   `include "swap_clock_on.svh"
   `include "swap_window.svh"
   `include "prescale.svh"
+  `include "sc_map.svh"
+  `include "sc_holding.svh"
+  `include "sc_queues.svh"
+  `include "sc_order.svh"
+  `include "sc_same_address.svh"
+  `include "sc_counters.svh"
+  `include "sc_timing.svh"
+  `include "sc_uncorrectable.svh"
+  `include "sc_init.svh"
 
   initial begin
     string name;
@@ -1468,6 +1494,15 @@ module tb_top
       "swap_clock_on": test_swap_clock_on();
       "swap_window": test_swap_window();
       "prescale": test_prescale();
+      "sc_map": test_sc_map();
+      "sc_holding": test_sc_holding();
+      "sc_queues": test_sc_queues();
+      "sc_order": test_sc_order();
+      "sc_same_address": test_sc_same_address();
+      "sc_counters": test_sc_counters();
+      "sc_timing": test_sc_timing();
+      "sc_uncorrectable": test_sc_uncorrectable();
+      "sc_init": test_sc_init();
       default: upset_run(name);
     endcase
     finish();
