@@ -178,10 +178,19 @@ module tb_top
   int  undefined_to = -1;
   bit  payload_free;
   int  payload_free_frames;
+  // Frames that start in [loose_from, loose_to) are compared on their header words only,
+  // without the weight, truncation and saturation flags and the trigger bits
+  int  loose_from = -1;
+  int  loose_to = -1;
+  bit  loose_frame;
+  bit  loose_differs;
+  int  loose_frames;
+  int  loose_differing_frames;
 
   `include "upset.svh"
   `include "gate_tree.svh"
   `include "upset_idle_units.svh"
+  `include "op_frames.svh"
 
   // ---------------------------------------------------------------------------
   // Per-cycle drive and sample
@@ -433,6 +442,12 @@ module tb_top
       upset_frame_excused = 0;
       payload_free = e_data[1][7:6] == 2'd0 && cycle - (LATENCY - 14) >= undefined_from && cycle - (LATENCY - 14) < undefined_to;
       if (payload_free) payload_free_frames++;
+      loose_frame = e_data[1][7:6] != 2'd3 && cycle >= loose_from && cycle < loose_to;
+      loose_differs = 0;
+      if (loose_frame) begin
+        payload_free = 1;
+        loose_frames++;
+      end
     end
     for (int lane = 0; lane < 4; lane++) begin
       logic [15:0] expect_word = 16'(e_data[lane]);
@@ -441,8 +456,9 @@ module tb_top
       // saturation flags, and its CRC is checked against the words sent at the end
       if (payload_free && in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
         int index = frame_cycle * frame_lanes + lane;
-        compared = index == 0 ? 16'hFFFF : (index == 1 ? 16'hFFF3 : 16'h0000);
+        compared = index == 0 ? 16'hFFFF : (index == 1 ? (loose_frame ? 16'hFFF1 : 16'hFFF3) : 16'h0000);
       end
+      if (loose_frame && in_expected_frame && out_data[lane] != expect_word) loose_differs = 1;
       if (((out_data[lane] ^ expect_word) & compared) != 0) mismatch = 1;
       if (in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
         seen_words[frame_cycle * frame_lanes + lane] = out_data[lane];
@@ -478,6 +494,10 @@ module tb_top
                         $sformatf("frame bx %0d ending cycle %0d: CRC %h over the words sent, frame %h", expected_bx,
                                   cycle, crc, seen_words[10 * frame_lanes - 1]));
       payload_free = 0;
+    end
+    if (in_expected_frame && e_eof != 0 && loose_frame) begin
+      loose_differing_frames += int'(loose_differs);
+      loose_frame = 0;
     end
     if (in_expected_frame && e_eof != 0) begin
       sae_checks::check(frame_ok || upset_frame_excused, $sformatf("frame bx %0d ending cycle %0d, first difference %s",
@@ -622,6 +642,9 @@ module tb_top
     $display("frames %0d (%0d short), latency checks %0d, mismatching output cycles %0d",
              frames_seen, short_frames, latency_checks, mismatch_cycles);
     if (payload_free_frames > 0) $display("frames without a defined payload %0d", payload_free_frames);
+    if (loose_frames > 0)
+      $display("frames compared on their header only %0d, of them differing from the model %0d", loose_frames,
+               loose_differing_frames);
     if (sae_checks::failed == 0 && sae_checks::passed > 0) begin
       $display("RESULT: PASS");
       $finish;
@@ -1448,6 +1471,7 @@ module tb_top
   `include "sc_timing.svh"
   `include "sc_uncorrectable.svh"
   `include "sc_init.svh"
+  `include "op_tests.svh"
 
   initial begin
     string name;
@@ -1503,6 +1527,9 @@ module tb_top
       "sc_timing": test_sc_timing();
       "sc_uncorrectable": test_sc_uncorrectable();
       "sc_init": test_sc_init();
+      "op_frame_format": test_op_frame_format();
+      "op_config_flight": test_op_config_flight();
+      "op_back_to_back": test_op_back_to_back();
       default: upset_run(name);
     endcase
     finish();
