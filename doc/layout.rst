@@ -275,6 +275,15 @@ loaded machine. Cells are the synthesized count, and utilization is the cell
 area over the core area after placement and timing repair. Every signal net
 of every unit in the table is routed.
 
+``encoder_column``, ``quant``, ``axil_decoder``, ``clock_ctrl``,
+``trigger``, ``regfile`` and ``top_merge`` ran later on two threads each,
+one to three at a time beside the ``deskew`` run and ``make power``.
+``axil_decoder`` and ``clock_ctrl`` were stopped in detailed routing to free
+memory for ``deskew`` and then resumed from their global route, so their run
+times are those of the resumed part. The final report of ``clock_ctrl``
+stopped once in the CRPR search and passed when it was repeated on one
+thread, as ``make pnr`` does after such a stop.
+
 ``calib`` ran on five threads. Its first run with the current table was
 killed by the machine's memory limit in detailed routing, with test builds
 beside it, and the flow was then started again from its global route in the
@@ -485,6 +494,19 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 12
      - pass
      - ``3853afe``
+   * - ``regfile``
+     - 3,186
+     - 699
+     - 48.6 %
+     - 0.0 (1)
+     - 0.0
+     - +47.2
+     - +47.9
+     - 0
+     - 3.1
+     - 29
+     - pass
+     - ``3853afe``
    * - ``requant_lane``
      - 3,937
      - 487
@@ -524,6 +546,19 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 30
      - pass
      - ``7683857``
+   * - ``quant``
+     - 4,398
+     - 786
+     - 53.2 %
+     - 0.0 (1)
+     - 0.0
+     - +43.3
+     - +29.3
+     - 0
+     - 2.2
+     - 18
+     - pass
+     - ``3853afe``
    * - ``weight_port_ctrl``
      - 4,945
      - 881
@@ -537,6 +572,19 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 35
      - pass
      - ``3853afe``
+   * - ``axil_decoder``
+     - 5,377
+     - 1,087
+     - 53.8 %
+     - 0.0 (1)
+     - 0.0
+     - +49.1
+     - +47.7
+     - 0
+     - 2.7
+     - 17
+     - pass
+     - ``3853afe``
    * - ``zero_sup``
      - 5,441
      - 815
@@ -548,6 +596,19 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 0
      - 2.1
      - 45
+     - pass
+     - ``3853afe``
+   * - ``encoder_column``
+     - 5,815
+     - 660
+     - 45.9 %
+     - +79.4
+     - +136.9
+     - +56.9
+     - +48.9
+     - 0
+     - 2.1
+     - 8
      - pass
      - ``3853afe``
    * - ``encoder_out``
@@ -576,6 +637,32 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 16
      - pass
      - ``3853afe``
+   * - ``clock_ctrl``
+     - 7,133
+     - 1,349
+     - 51.2 %
+     - 0.0 (1)
+     - 0.0
+     - +41.7
+     - +43.2
+     - 0
+     - 3.3
+     - 24
+     - pass
+     - ``3853afe``
+   * - ``trigger``
+     - 10,300
+     - 1,552
+     - 49.0 %
+     - 0.0 (1)
+     - 0.0
+     - +45.7
+     - +37.4
+     - 0
+     - 3.6
+     - 22
+     - pass
+     - ``3853afe``
    * - ``requant_readahead``
      - 10,624
      - 1,732
@@ -587,6 +674,19 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 0
      - 3.6
      - 62
+     - pass
+     - ``3853afe``
+   * - ``top_merge``
+     - 13,628
+     - 1,954
+     - 46.9 %
+     - +92.1
+     - +142.5
+     - +43.9
+     - +41.9
+     - 0
+     - 4.7
+     - 36
      - pass
      - ``3853afe``
    * - ``calib``
@@ -645,6 +745,10 @@ one keeps positive slack:
      - +368.6 / +593.9
      - +359.2 / +573.2
      - +605.8 / +897.8
+   * - ``regfile``
+     - +12.8 / +370.4
+     - +443.9 / +638.2
+     - +281.2 / +361.8
    * - ``requant_lane``
      - +155.5 / +768.5
      - +237.2 / +788.2
@@ -657,17 +761,34 @@ one keeps positive slack:
      - +82.2 / +575.1
      - +111.5 / +585.7
      - +793.6 / +936.3
+   * - ``quant``
+     - +728.9 / +986.4
+     - +606.5 / +914.8
+     - +316.0 / +602.6
    * - ``weight_port_ctrl``
      - +25.2 / +414.4
      - +22.5 / +416.3
      - +199.1 / +380.7
+   * - ``axil_decoder``
+     - +261.0 / +518.7
+     - +201.8 / +485.8
+     - +292.1 / +530.2
+   * - ``clock_ctrl``
+     - +435.4 / +759.9
+     - +244.6 / +660.1
+     - +307.4 / +452.5
+   * - ``trigger``
+     - +524.4 / +946.1
+     - +632.2 / +975.9
+     - +405.9 / +467.9
    * - ``calib``
      - +268.7 / +846.9
      - +442.8 / +939.3
      - +114.7 / +221.2
 
-The closest are the flops and gating checks of ``weight_port_ctrl``, with
-+25.2 ps and +22.5 ps at WC on the paths from its read tags.
+The closest are the flops of ``regfile``, with +12.8 ps at WC behind its
+borrowing latches, and the flops and gating checks of ``weight_port_ctrl``,
+with +25.2 ps and +22.5 ps at WC on the paths from its read tags.
 
 ``quant``, ``trigger``, ``calib``, ``requant_lane`` and ``requant_readahead``
 run every stage without CRPR
@@ -690,11 +811,11 @@ Layouts with an earlier budget table
 The units below last ran with the budget table derived from the netlist of
 6262199, on the commits named, whose module files are the same as in the
 current RTL. The current table keeps every entry of ``link_align`` the same
-or looser, so its layout stands. Every other unit below has at least one
+or looser, so its layout stands. The other two units below have at least one
 entry that is tighter (for example the ``byp_result`` input of
-``formatter``, 500 ps to 1,050 ps, or the ``rd_data`` output of ``regfile``,
-1,880 ps to 2,070 ps), so these layouts stand only for the old table and must
-run again with the current one. They are listed here with their last figures.
+``formatter``, 500 ps to 1,050 ps), so these layouts stand only for the old
+table and must run again with the current one. They are listed here with
+their last figures.
 
 .. list-table:: Latest ``make pnr`` run with the table of 6262199
    :header-rows: 1
@@ -712,19 +833,6 @@ run again with the current one. They are listed here with their last figures.
      - Minutes
      - Result
      - Commit
-   * - ``regfile``
-     - 3,186
-     - 702
-     - 48.8 %
-     - 0.0 (1)
-     - 0.0
-     - +50.5
-     - +50.1
-     - 0
-     - 3.4
-     - 44
-     - pass
-     - ``0f5298b``
    * - ``link_align``
      - 4,041
      - 661
@@ -738,84 +846,6 @@ run again with the current one. They are listed here with their last figures.
      - 15
      - pass
      - ``0f5298b``
-   * - ``quant``
-     - 4,398
-     - 786
-     - 53.1 %
-     - 0.0 (1)
-     - 0.0
-     - +43.4
-     - +30.7
-     - 0
-     - 2.3
-     - 24
-     - pass (2)
-     - ``0f5298b``
-   * - ``axil_decoder``
-     - 5,377
-     - 1,084
-     - 53.7 %
-     - 0.0 (1)
-     - 0.0
-     - +43.8
-     - +47.1
-     - 0
-     - 3.7
-     - 29
-     - pass
-     - ``0f5298b``
-   * - ``encoder_column``
-     - 5,815
-     - 660
-     - 45.9 %
-     - +108.9
-     - +165.1
-     - +59.2
-     - +50.1
-     - 0
-     - 2.1
-     - 10
-     - pass
-     - ``0f5298b``
-   * - ``clock_ctrl``
-     - 7,133
-     - 1,348
-     - 51.2 %
-     - 0.0 (1)
-     - 0.0
-     - +42.4
-     - +43.1
-     - 0
-     - 3.3
-     - 25
-     - pass
-     - ``0f5298b``
-   * - ``trigger``
-     - 10,300
-     - 1,553
-     - 49.0 %
-     - 0.0 (1)
-     - 0.0
-     - +45.8
-     - +36.9
-     - 0
-     - 3.6
-     - 36
-     - pass (2)
-     - ``2a0d945``
-   * - ``top_merge``
-     - 13,628
-     - 1,953
-     - 46.9 %
-     - +110.0
-     - +160.7
-     - +41.4
-     - +40.8
-     - 0
-     - 4.6
-     - 44
-     - pass
-     - ``cdfb5c3``
    * - ``link_rx``
      - 26,444
      - 4,977
@@ -843,7 +873,6 @@ run again with the current one. They are listed here with their last figures.
      - pass
      - ``caff5b3``
 
-(2) The second attempt on that RTL (see the CRPR note above).
 
 .. list-table:: Worst setup slack behind the borrowing latches, table of 6262199, WC / BC (ps)
    :header-rows: 1
@@ -852,30 +881,10 @@ run again with the current one. They are listed here with their last figures.
      - To flops
      - Gating checks
      - To outputs
-   * - ``regfile``
-     - +29.2 / +354.3
-     - +460.7 / +600.0
-     - +480.8 / +562.0
    * - ``link_align``
      - +451.1 / +1040.7
      - +776.1 / +1109.7
      - +327.5 / +448.8
-   * - ``quant``
-     - +722.7 / +983.6
-     - +609.8 / +916.0
-     - +620.8 / +837.9
-   * - ``axil_decoder``
-     - +266.0 / +520.9
-     - +200.1 / +486.5
-     - +385.6 / +509.3
-   * - ``clock_ctrl``
-     - +396.7 / +721.4
-     - +209.6 / +622.8
-     - +350.8 / +422.4
-   * - ``trigger``
-     - +394.5 / +958.7
-     - +638.2 / +984.3
-     - +321.9 / +380.9
    * - ``link_rx``
      - +475.0 / +959.6
      - +691.2 / +1024.0
@@ -895,7 +904,10 @@ The units below have no layout on the current RTL.
      - State
    * - ``deskew``
      - 48,461
-     - none completed, needs the machine alone for some two hours
+     - first attempt on 3853afe stopped for time in detailed routing, 117
+       minutes after its start on four threads, at about 17.5 GB: the first
+       routing pass ended at 17,774 violations after about 60 minutes, and
+       the first repair pass stood at 10,449 at 60%
    * - ``weight_csr``
      - 24,058 and 3,118 ports
      - stopped on e8ca857 after 72 minutes at 5,235 routing violations, not

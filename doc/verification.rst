@@ -232,6 +232,34 @@ moves whenever an operation completes or a reset drops it, so that a process
 in ``drain_axi`` still resumes first and the bus order stays that of the
 module tasks.
 
+Checks written from the interface specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``op_`` runs add a frame checker (``op_frames.svh``) that does not use
+the model. It computes the calibrated energies from the senders' raw words
+and the register values the run wrote, and checks the layout, header and
+CRC-16 of every frame, the encoder payload (latent count, score, exponent and
+energy sum), the hit map and energies of zero suppression, the top-12 order,
+short frames and the trigger port. ``op_config_flight`` writes ``THR_HI``,
+``THR_LO``, ``QOFFSET``, a pedestal, a gain and ``ZS_THR`` while crossings
+are in flight. Each frame must take one value of each register, old or new,
+and the new one at the latest 130 cycles after the write. The interface
+specification gives no first crossing for these registers, so inside that
+window the run compares only the header words with the model.
+``op_back_to_back`` writes ``MODE`` and ``OUT_LANES`` two or three cycles
+apart, also during schedule moves. ``top.op_zs_thr_flight`` fails and is
+listed, because a ``ZS_THR`` write during a crossing reaches only its later
+lanes.
+
+The ``sc_`` runs check slow control against the same document: the response
+and read data of all 16,384 word addresses (``sc_map``), the holding
+registers and the queues of four (``sc_holding``, ``sc_queues``), the
+response order with BREADY or RREADY held low (``sc_order``,
+``sc_same_address``), counter clears (``sc_counters``), the timing registers
+at the pass cycle of a read (``sc_timing``), uncorrectable bank words with
+the staged rebuild (``sc_uncorrectable``, which flips stored bits by
+hierarchical reference) and bank accesses during the init (``sc_init``).
+
 Building and running
 --------------------
 

@@ -139,7 +139,7 @@ ran on the commits named in their row.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 19fc361 |
 | Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 19fc361 |
 | Unit port budgets | with the table derived from this netlist (395 entries on 19,036 bits, none short of its 100 ps margin), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 53.2 ps, `sae_weight_maintenance` from `read_valid` to `bank_rd_slice`) | none over | `make synth` (table check on its netlist) | 19fc361 |
-| Unit layouts | 22 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `weight_port_ctrl`, keeps +22.5 ps at WC at a gating check behind a borrowing latch). `calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt, on paths from the slow-control write request to clock-gate enable latches, and is listed as a miss. `link_align` stands from 0f5298b. `regfile`, `quant`, `axil_decoder`, `encoder_column`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` have layouts only with the table of 6262199, and `deskew`, `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
+| Unit layouts | 29 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `regfile`, keeps +12.8 ps at WC at flops behind its borrowing latches). `calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt, on paths from the slow-control write request to clock-gate enable latches, and is listed as a miss. `link_align` stands from 0f5298b. `link_rx` and `formatter` have layouts only with the table of 6262199. The first `deskew` attempt on this RTL was stopped for time in detailed routing at 10,449 violations, and `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | 3853afe |
 | Power at 5% occupancy | 44.4% of full occupancy (22.87 mW against 51.56 mW), ideal clock | at most 45% | `make power` | 3853afe |
 | Power in zero suppression | 20.7% of encoder mode (10.65 mW), ideal clock | at most 30% | `make power` | 3853afe |
@@ -151,15 +151,17 @@ This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and every sign-off run
 ran on it, but the unit layouts are incomplete. `calib`
 misses hold in its second attempt, `deskew`, `weight_csr` and
-`weight_maintenance` have no layout on this RTL, and `regfile`, `quant`, `axil_decoder`, `encoder_column`, `clock_ctrl`, `trigger`, `top_merge`, `link_rx` and `formatter` were laid out only with the
-budget table of 6262199, which the current table tightens (see the layout
-document).
+`weight_maintenance` have no layout on this RTL, `link_rx` and `formatter`
+were laid out only with the budget table of 6262199, which the current table
+tightens (see the layout document), and the write choice of the weight banks
+has no layout. A zero-suppression frame can also mix two thresholds when
+`ZS_THR` is written during its crossing (see the known issues).
 
 ## Known issues
 
-- `weight_maintenance`, `weight_csr` and `sae_deskew` have no completed layout, because each needs the machine alone for about two hours and the layout time went to `calib` and the parts.
+- `weight_maintenance` and `weight_csr` have no layout on this RTL, and the first `deskew` attempt (3853afe) was stopped for time in detailed routing after 117 minutes on four threads at about 17.5 GB, with its first repair pass at 10,449 violations, because its routing needs the machine alone for more than the part of a session that was left beside the other units.
 - `sae_calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt (3853afe), on paths from the slow-control write request input to the enable latches of its register gates, whose clock arrives 446 ps after the edge against 66 ps at the port reference flop, because the flow's hold repair left these input-to-latch paths; its first attempt missed WC setup by 54.7 ps on the RTL before the upset report was registered (f693692).
-- Nine units (`regfile`, `quant`, `axil_decoder`, `top_merge`, `encoder_column`, `clock_ctrl`, `trigger`, `link_rx`, `formatter`) have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because the layout time of this RTL went to the new parts and the units around them first.
+- `link_rx` and `formatter` have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because each needs about 11 GB and could not run beside `deskew`.
 - The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
 - The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
@@ -183,4 +185,7 @@ document).
 - `a_no_old_read_after_release` counts its six cycles on the gated store clock, so if that clock stops right after a release a much later read would be checked against a stale crossing, which no run has shown.
 - Modules whose RTL did not change synthesize slightly differently when other modules change (`sae_axil_decoder` 5,212 cells on 913fc16 and 5,272 on 19fc361), so a table derived again can tighten entries of unchanged units, here by up to 150 ps, and their layouts must then run again.
 - The top-level testbench keeps every assertion off until reset is first released, because a reset synchronizer that starts low at time zero gives its flops no reset edge in simulation, so the first reset window is not checked by assertions.
+- A `ZS_THR` write that takes effect while a crossing's lanes pass the zero-suppression stage applies to its later lanes only, so one frame mixes the old and the new threshold (`top.op_zs_thr_flight`, listed as failing), because each lane is compared in its own cycle against the register's value then.
+- The interface specification gives no first crossing for `THR_HI`, `THR_LO`, `QOFFSET`, `PED`, `GAIN` and `ZS_THR`, so the `op_config_flight` runs accept the old or the new value for 130 cycles after a write and do not check the model's sampling points there, where model and design differ in 18 and 6 frames.
+- A top-level run does not fail on an AXI request left unanswered at its end, because only the 4,000-cycle watchdog catches one, and counter saturation at `0xFFFFFFFF` is not reached by any run.
 - A gated triplicated register whose three copies start equal and whose gate stays shut is never reset in simulation when all three synchronizers start low, which no run has shown.
