@@ -106,8 +106,11 @@ The current RTL is that of 19fc361, where the weight store takes the
 array's quiet flag last in its maintenance reads and scrubs, which changes
 timing but not behaviour. 3853afe adds the budget table derived from the
 netlist of 19fc361, and 827df7e changes only the testbench, which keeps
-assertions off until the first release of reset. `make ci` (lint, elab,
-test, formal, mutants, coverage) ran on 827df7e, `make synth` and
+assertions off until the first release of reset. 5ee9576 adds the `op_`
+and `sc_` runs to the testbench and gives DECERR in the model for a bank
+address with bit 1 or 0 set, as the register map says. `make ci` (lint, elab, test, formal,
+mutants, coverage) ran on 5ee9576, where the mutant stage was run again
+after the disk filled in its first run, `make synth` and
 `make format` on 19fc361, `make gate` and `make onnx` on 3853afe, and
 `make test-full` on 19fc361, where its one failing run was fixed in the
 testbench of 827df7e, after which its 27 `full:` runs passed again.
@@ -116,8 +119,8 @@ ran on the commits named in their row.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 89 of 89 pass | all pass | `make test` | 827df7e |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 827df7e |
+| Top-level runs | 111 of 112 pass, and `top.op_zs_thr_flight` fails as listed | all pass | `make test` | 5ee9576 |
+| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 5ee9576 |
 | Longer and further-seed runs | 134 of 134 pass on 827df7e (`make test` in `make ci` and the 27 `full:` runs, run apart without coverage); `make test-full` on 19fc361 gave 133 of 134, where `top.bitexact_seed9` stopped at the first clock edge on a register-file address check of random start state, which the testbench of 827df7e leaves to reset | all pass | `make test-full` | 827df7e, 19fc361 |
 | Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 827df7e |
 | Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 827df7e |
@@ -126,13 +129,13 @@ ran on the commits named in their row.
 | Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 827df7e |
 | Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 827df7e |
 | Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 827df7e |
-| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 827df7e |
-| Branch coverage of `rtl/` | 97.5% (810 of 831) | 90% | `make coverage` | 827df7e |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 827df7e |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 827df7e |
+| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 5ee9576 |
+| Branch coverage of `rtl/` | 97.5% (810 of 831) | 90% | `make coverage` | 5ee9576 |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 5ee9576 |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 5ee9576 |
 | Verible formatting | 61 of 61 files of `rtl/` match | every file | `make format` | 19fc361 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 827df7e |
-| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 827df7e |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 5ee9576 |
+| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 5ee9576 |
 | Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 3853afe |
 | Cells and area, 64/16 | 747,020 cells, 112,356 um2 | none | `make synth` | 19fc361 |
 | Worst setup slack at WC, ideal clock, no wires | +702.6 ps to flops, 0 ps to latches (time borrowing), +721.0 ps at the clock-gating checks | no negative slack | `make synth` | 19fc361 |
