@@ -164,7 +164,7 @@ has no layout. A zero-suppression frame can also mix two thresholds when
 
 - `weight_maintenance` and `weight_csr` have no layout on this RTL, and the first `deskew` attempt (3853afe) was stopped for time in detailed routing after 117 minutes on four threads at about 17.5 GB, with its first repair pass at 10,449 violations, because its routing needs the machine alone for more than the part of a session that was left beside the other units.
 - `sae_calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt (3853afe), on paths from the slow-control write request input to the enable latches of its register gates, whose clock arrives 446 ps after the edge against 66 ps at the port reference flop, because the flow's hold repair left these input-to-latch paths; its first attempt missed WC setup by 54.7 ps on the RTL before the upset report was registered (f693692).
-- `link_rx` and `formatter` have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because each needs about 11 GB and could not run beside `deskew`.
+- `link_rx` and `formatter` have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because each needs about 11 GB and could not run beside `deskew`; a `link_rx` run with the current table, started after `deskew` was stopped, was still in detailed routing (6,057 violations after its first pass) when these figures were recorded.
 - The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
 - The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
