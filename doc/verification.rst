@@ -196,7 +196,10 @@ other. The run prints how many frames it saw and how many of them were short.
 
 Two watchdogs end a run. An AXI access unanswered for 4000 cycles fails, and
 so does a gap of more than 60 cycles between frames once the first frames
-are due.
+are due. A request that is still unanswered when the run ends fails it too,
+and the message gives its direction, address and handshake cycles. A reset
+drops the requests it finds, as the design does, so a test drains the bus
+before it ends rather than leave a request behind.
 
 Weights are loaded into bank 1 while bank 0 is active, a swap is armed, and
 the senders start at BX 3480 so that the first alignment puts the schedule
@@ -240,12 +243,51 @@ the model. It computes the calibrated energies from the senders' raw words
 and the register values the run wrote, and checks the layout, header and
 CRC-16 of every frame, the encoder payload (latent count, score, exponent and
 energy sum), the hit map and energies of zero suppression, the top-12 order,
-short frames and the trigger port. ``op_config_flight`` writes ``THR_HI``,
-``THR_LO``, ``QOFFSET``, a pedestal, a gain and ``ZS_THR`` while crossings
-are in flight. Each frame must take one value of each register, old or new,
-and the new one at the latest 130 cycles after the write. The interface
-specification gives no first crossing for these registers, so inside that
-window the run compares only the header words with the model.
+short frames and the trigger port.
+
+The configuration runs write calibration and trigger registers while
+crossings are in flight, with the write handshakes on every phase of the
+period. Each of these registers applies to whole crossings from the crossing
+that the interface specification names, and the model takes every such write
+in the cycle after its pass cycle. The scoreboard therefore compares every
+frame and the trigger port with the model exactly, right after a write as
+anywhere else. The frame checker keeps a looser check of its own, in which a
+frame must take one value of each register, old or new, and the new one at
+the latest 130 cycles after the write.
+
+In the second half of each run one lane is placed 22 to 38 cycles after the
+others, never a whole number of periods, and pedestals and gains of a channel
+on an early lane and on the late lane are written on every phase. A crossing's
+words then pass calibration in cycles far apart, and the writes fall on both
+sides of each channel's own sampling cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Modes
+     - Registers written
+     - Writes
+   * - ``top.op_config_flight``
+     - encoder
+     - ``THR_HI``, ``THR_LO``, ``QOFFSET``, ``PED``, ``GAIN``
+     - 130
+   * - ``top.op_config_flight_bypass``
+     - zero suppression, top-12
+     - ``PED``, ``GAIN``
+     - 160
+   * - ``top.op_zs_thr_flight``
+     - zero suppression
+     - ``ZS_THR``, ``PED``, ``GAIN``
+     - 100
+
+A write here means one landing of one to three registers, and its change
+window lasts until 130 cycles after its response. Every run prints how many
+frames it compared with the model in change windows and fails with fewer
+than ten per write (at least 13 frames start in each window). The encoder run
+ends by reading ``CNT_HI`` and ``CNT_LO``, which must equal both the trigger
+bits that its frames carried and the model's counts.
+
 ``op_back_to_back`` writes ``MODE`` and ``OUT_LANES`` two or three cycles
 apart, also during schedule moves. ``top.op_zs_thr_flight`` fails and is
 listed, because a ``ZS_THR`` write during a crossing reaches only its later

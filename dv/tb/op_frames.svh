@@ -38,6 +38,7 @@
   string op_window_label;
   string op_window_log;
   int  op_dumps;
+  int  op_model_dumps;
   int  op_scores[$];
   int  op_saturated;
 
@@ -363,9 +364,13 @@
     int now;
     #1.5ns;
     now = cycle - 1;
-    if (op_watch && running && loose_differing_frames != op_seen_differing) begin
-      op_seen_differing = loose_differing_frames;
+    if (op_watch && running && change_differing_frames != op_seen_differing) begin
+      op_seen_differing = change_differing_frames;
       op_model_differs[op_window_label]++;
+      if (op_model_dumps < 8) begin
+        op_model_dumps++;
+        $display("  cycle %0d: frame bx %0d differs from the model after%s", now, expected_bx, op_window_log);
+      end
     end
     if (op_watch && running) begin
       sae_checks::check(trig_valid == out_sof && (trig_valid || (trig_bits == 0 && trig_bx == 0)),

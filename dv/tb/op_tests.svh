@@ -5,6 +5,10 @@
   // and its frame starts 53 cycles after it, so we leave some room beyond 102.
   localparam int OP_SETTLE = 130;
 
+  // Every window holds at least 13 frame starts
+  localparam int OP_WINDOW_FRAMES = 10;
+  int op_windows;
+
   // The short frames of BX 5 as the specification lists them
   task automatic op_short_examples();
     logic [15:0] examples[3][8] = '{
@@ -74,14 +78,15 @@
     op_least_calibration = op_first;
     op_change_cycle = cycle;
     op_settle_cycle = 32'h7FFF_FFFF;
-    loose_from = cycle - 2;
-    loose_to = op_settle_cycle;
+    change_from = cycle - 2;
+    change_to = op_settle_cycle;
+    op_windows++;
   endtask
 
   task automatic op_end();
     drain_axi();
     op_settle_cycle = cycle + OP_SETTLE;
-    loose_to = op_settle_cycle;
+    change_to = op_settle_cycle;
   endtask
 
   // Posts one write and records the configuration it makes
@@ -105,7 +110,8 @@
     sae_checks::check(cycle < limit, "schedule phase never reached");
   endtask
 
-  // Writes whose handshakes fall on the given phase and gap cycles apart
+  // Writes whose handshakes fall on the given phase and gap cycles apart. The model
+  // takes each of them in the cycle after its pass cycle, as the design does.
   task automatic op_land(int phase, logic [31:0] addr[$], int value[$], int gap);
     bit saved_rush = rush;
     sae_axi_op ops[$];
@@ -115,6 +121,7 @@
     foreach (addr[i]) begin
       if (i > 0 && gap > 0) wait_cycles(gap);
       ops.push_back(op_post(addr[i], value[i]));
+      timed_ops.push_back(ops[$]);
     end
     op_window_label = "";
     foreach (ops[i]) op_window_label = {op_window_label, i > 0 ? "+" : "", op_register_name(ops[i].addr)};
@@ -125,6 +132,7 @@
       op_window_log = {op_window_log, $sformatf(" %s %0d (AW handshake %0d)", op_register_name(ops[i].addr),
                                                 ops[i].data, ops[i].accepted)};
     op_window_log = {op_window_log, $sformatf(", last pass %0d, aimed at phase %0d", last_write_pass, phase)};
+    op_window_log = {op_window_log, $sformatf(", lane delays %p", lanes.delay)};
   endtask
 
   function automatic string op_register_name(logic [31:0] addr);
@@ -153,6 +161,8 @@
   endtask
 
   task automatic op_report();
+    $display("op change windows %0d, frames in them compared with the model %0d, %0d of them differing",
+             op_windows, change_frames, change_differing_frames);
     $display("op frames %0d checked (%0d short, %0d with raw energies), %0d in change windows, %0d took a later value",
              op_frames_checked, op_short_checked, op_raw_frames, op_window_frames, op_late_versions);
     $display("op encoder high bits %0d, low bits %0d, saturated %0d, truncated zero-suppression frames %0d",
@@ -206,9 +216,50 @@
                       "op_frame_format did not reach short frames, raw checks, truncation, saturation and both bits");
   endtask
 
+  // One lane late in the four-crossing window and the others early, by a distance
+  // that is not a whole number of periods, so that the two groups pass calibration
+  // at different phases. Pedestals and gains of a channel on each side land on every
+  // phase, in each of the given modes, and ZS_THR as well if asked.
+  task automatic op_flight_skewed(int modes[$], bit with_zs_thr);
+    int latest;
+    int early;
+    int distance = $urandom_range(38, 22);
+    if (distance % 10 == 0) distance += 3;
+
+    // the restart repeats BX numbers the senders may still hold
+    op_raw_check = 0;
+    place_lanes(distance, latest);
+    wait_crossings(5);
+    op_raw_check = 1;
+    early = (latest + $urandom_range(N_LANES - 1, 1)) % N_LANES;
+    $display("op lanes %0d cycles apart, early lane %0d, late lane %0d, delays %p", distance, early, latest,
+             lanes.delay);
+
+    foreach (modes[m]) begin
+      config_write(32'h0008, 32'(modes[m]));
+      for (int phase = 0; phase < 10; phase++) begin
+        int early_channel = 8 * early + $urandom_range(7, 0);
+        int late_channel = 8 * latest + $urandom_range(7, 0);
+        op_pattern();
+        op_land(phase, '{32'h1400 + 32'(4 * early_channel)}, '{$urandom_range(3000, 0)}, 0);
+        op_land(phase, '{32'h1500 + 32'(4 * early_channel)}, '{$urandom_range(1000, 64)}, 0);
+        op_land(phase, '{32'h1400 + 32'(4 * late_channel)}, '{$urandom_range(3000, 0)}, 0);
+        op_land(phase, '{32'h1500 + 32'(4 * late_channel)}, '{$urandom_range(1000, 64)}, 0);
+        op_land(phase, '{32'h1500 + 32'(4 * early_channel), 32'h1400 + 32'(4 * late_channel)},
+                '{$urandom_range(1000, 64), $urandom_range(3000, 0)}, phase % 3);
+        if (with_zs_thr) begin
+          op_land(phase, '{32'h1814}, '{$urandom_range(400, 0)}, 0);
+          op_land(phase, '{32'h1500 + 32'(4 * late_channel), 32'h1814}, '{$urandom_range(1000, 64),
+                                                                        $urandom_range(200, 0)}, phase % 2);
+        end
+      end
+    end
+  endtask
+
   // Trigger thresholds, QOFFSET, one pedestal and one gain written on every phase of
-  // an encoder crossing, alone, twice in a row and next to another register. The
-  // trigger counters must count exactly the bits that the frames carry.
+  // an encoder crossing, alone, twice in a row and next to another register, then
+  // calibration writes with the lanes apart. The trigger counters must count exactly
+  // the bits that the frames carry.
   task automatic op_flight_encoder();
     sae_axi_op counter_read[2];
     config_write(32'h0008, 32'h1);
@@ -233,22 +284,25 @@
       op_land(phase, '{32'h1600, 32'h1400 + 32'(4 * channel)}, '{$urandom_range(4, 0), $urandom_range(3000, 0)},
               1);
     end
+    op_flight_skewed('{0}, 0);
     config_write(32'h0008, 32'h1);
     wait_crossings(IDLE_DRAIN);
     while (cycle < op_settle_cycle) wait_cycles(1);
 
-    // the model may take new thresholds a crossing apart from the design, so only the frames decide
+    // both reads are compared with the model as well, which must predict every bit
     counter_read[0] = post(0, 32'h180C);
     counter_read[1] = post(0, 32'h1810);
-    counter_read[0].check = 0;
-    counter_read[1].check = 0;
     drain_axi();
     sae_checks::check(int'(counter_read[0].rdata) == op_high_bits && int'(counter_read[1].rdata) == op_low_bits,
                       $sformatf("CNT_HI %0d and CNT_LO %0d, frames carried %0d high and %0d low bits",
                                 counter_read[0].rdata, counter_read[1].rdata, op_high_bits, op_low_bits));
+    foreach (counter_read[i])
+      sae_checks::check(counter_read[i].exp_mask == 32'hFFFF_FFFF,
+                        $sformatf("model predicts bits %h of counter %h", counter_read[i].exp_mask,
+                                  counter_read[i].addr));
   endtask
 
-  // One pedestal and one gain on every phase in both bypass modes
+  // One pedestal and one gain on every phase in both bypass modes, then with the lanes apart
   task automatic op_flight_bypass();
     for (int mode = 1; mode <= 2; mode++) begin
       config_write(32'h0008, 32'(mode));
@@ -261,10 +315,11 @@
                 '{$urandom_range(3000, 0), $urandom_range(1000, 64)}, phase % 3);
       end
     end
+    op_flight_skewed('{1, 2}, 0);
   endtask
 
   // ZS_THR on every phase of a zero-suppression crossing, alone, twice in a row and
-  // after a gain
+  // after a gain, then with the lanes apart
   task automatic op_flight_zero_suppression();
     config_write(32'h0008, 32'h1);
     for (int phase = 0; phase < 10; phase++) begin
@@ -275,21 +330,34 @@
       op_land(phase, '{32'h1500 + 32'(4 * channel), 32'h1814}, '{$urandom_range(1000, 64), $urandom_range(200, 0)},
               phase % 2);
     end
+    op_flight_skewed('{1}, 1);
   endtask
 
-  // A crossing may take a new value of these registers in any crossing of the change
-  // window, but only one value, and never an older one after a newer one
+  // The scoreboard compares every frame and the trigger port with the model, which
+  // takes each write from the crossing the specification names. The frame monitor
+  // only asks that a crossing take one value of each register in the change window,
+  // and never an older one after a newer one.
   task automatic test_op_config_flight();
     string part;
+    int windows_expected;
     if (!$value$plusargs("part=%s", part)) part = "encoder";
     bring_up(30);
     op_setup();
     lanes.pattern.kind = 2;
     lanes.pattern.occupancy = 100;
     case (part)
-      "encoder": op_flight_encoder();
-      "bypass": op_flight_bypass();
-      "zero_suppression": op_flight_zero_suppression();
+      "encoder": begin
+        op_flight_encoder();
+        windows_expected = 130;
+      end
+      "bypass": begin
+        op_flight_bypass();
+        windows_expected = 160;
+      end
+      "zero_suppression": begin
+        op_flight_zero_suppression();
+        windows_expected = 100;
+      end
       default: sae_checks::check(0, {"unknown part ", part});
     endcase
     while (cycle < op_settle_cycle) wait_cycles(1);
@@ -297,6 +365,9 @@
     op_report();
     sae_checks::check(op_window_frames > 100 && op_late_versions > 0 && op_raw_frames > 300,
                       "op_config_flight checked too few frames in change windows");
+    sae_checks::check(op_windows == windows_expected && change_frames >= OP_WINDOW_FRAMES * op_windows,
+                      $sformatf("%0d change windows of %0d, %0d frames in them compared with the model", op_windows,
+                                windows_expected, change_frames));
   endtask
 
   // Two MODE or OUT_LANES writes posted zero to three cycles apart, and MODE and

@@ -178,14 +178,14 @@ module tb_top
   int  undefined_to = -1;
   bit  payload_free;
   int  payload_free_frames;
-  // Frames that start in [loose_from, loose_to) are compared on their header words only,
-  // without the weight, truncation and saturation flags and the trigger bits
-  int  loose_from = -1;
-  int  loose_to = -1;
-  bit  loose_frame;
-  bit  loose_differs;
-  int  loose_frames;
-  int  loose_differing_frames;
+  // Frames that start in [change_from, change_to) follow a configuration write and are
+  // counted apart, but compared in full like every other frame
+  int  change_from = -1;
+  int  change_to = -1;
+  bit  change_frame;
+  bit  change_trigger_differs;
+  int  change_frames;
+  int  change_differing_frames;
 
   `include "upset.svh"
   `include "gate_tree.svh"
@@ -442,12 +442,7 @@ module tb_top
       upset_frame_excused = 0;
       payload_free = e_data[1][7:6] == 2'd0 && cycle - (LATENCY - 14) >= undefined_from && cycle - (LATENCY - 14) < undefined_to;
       if (payload_free) payload_free_frames++;
-      loose_frame = e_data[1][7:6] != 2'd3 && cycle >= loose_from && cycle < loose_to;
-      loose_differs = 0;
-      if (loose_frame) begin
-        payload_free = 1;
-        loose_frames++;
-      end
+      change_frame = e_data[1][7:6] != 2'd3 && !payload_free && cycle >= change_from && cycle < change_to;
     end
     for (int lane = 0; lane < 4; lane++) begin
       logic [15:0] expect_word = 16'(e_data[lane]);
@@ -456,9 +451,8 @@ module tb_top
       // saturation flags, and its CRC is checked against the words sent at the end
       if (payload_free && in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
         int index = frame_cycle * frame_lanes + lane;
-        compared = index == 0 ? 16'hFFFF : (index == 1 ? (loose_frame ? 16'hFFF1 : 16'hFFF3) : 16'h0000);
+        compared = index == 0 ? 16'hFFFF : (index == 1 ? 16'hFFF3 : 16'h0000);
       end
-      if (loose_frame && in_expected_frame && out_data[lane] != expect_word) loose_differs = 1;
       if (((out_data[lane] ^ expect_word) & compared) != 0) mismatch = 1;
       if (in_expected_frame && lane < frame_lanes && frame_cycle < 10) begin
         seen_words[frame_cycle * frame_lanes + lane] = out_data[lane];
@@ -469,6 +463,7 @@ module tb_top
     trig_mismatch = trig_valid != e_trig_valid[0] || (trig_bits != 2'(e_trig_bits) && !(payload_free && e_sof != 0)) ||
                     trig_bx != 12'(e_trig_bx);
     if (e_sof != 0) begin
+      change_trigger_differs = change_frame && trig_mismatch;
       sae_checks::check(!trig_mismatch || upset_excuse(expected_bx), $sformatf(
                         "trigger port cycle %0d: valid %0b bits %0d bx %0d, model bits %0d bx %0d",
                         cycle, trig_valid, trig_bits, trig_bx, e_trig_bits, e_trig_bx));
@@ -495,9 +490,10 @@ module tb_top
                                   cycle, crc, seen_words[10 * frame_lanes - 1]));
       payload_free = 0;
     end
-    if (in_expected_frame && e_eof != 0 && loose_frame) begin
-      loose_differing_frames += int'(loose_differs);
-      loose_frame = 0;
+    if (in_expected_frame && e_eof != 0 && change_frame) begin
+      change_frames++;
+      if (!frame_ok || change_trigger_differs) change_differing_frames++;
+      change_frame = 0;
     end
     if (in_expected_frame && e_eof != 0) begin
       sae_checks::check(frame_ok || upset_frame_excused, $sformatf("frame bx %0d ending cycle %0d, first difference %s",
@@ -642,9 +638,10 @@ module tb_top
     $display("frames %0d (%0d short), latency checks %0d, mismatching output cycles %0d",
              frames_seen, short_frames, latency_checks, mismatch_cycles);
     if (payload_free_frames > 0) $display("frames without a defined payload %0d", payload_free_frames);
-    if (loose_frames > 0)
-      $display("frames compared on their header only %0d, of them differing from the model %0d", loose_frames,
-               loose_differing_frames);
+    if (change_frames > 0)
+      $display("frames after configuration writes %0d, of them differing from the model %0d", change_frames,
+               change_differing_frames);
+    open_requests();
     if (sae_checks::failed == 0 && sae_checks::passed > 0) begin
       $display("RESULT: PASS");
       $finish;
@@ -653,6 +650,23 @@ module tb_top
       $fatal(1, "top-level test failed");
     end
   endtask
+
+  // A request still open at the end of a run is lost to the checks, so it fails the
+  // run. A reset drops the requests it finds, as the design does.
+  function automatic void open_requests();
+    foreach (outstanding[i]) begin
+      sae_axi_op op = outstanding[i];
+      string handshake;
+      if (op.done) continue;
+      if (op.write)
+        handshake = op.paired >= 0 ? $sformatf("AW handshake %0d, AW and W complete %0d", op.accepted, op.paired)
+                    : (op.aw_done ? $sformatf("AW handshake %0d, no W handshake", op.accepted)
+                       : (op.w_done ? "W handshake only" : "no handshake"));
+      else handshake = op.accepted >= 0 ? $sformatf("AR handshake %0d", op.accepted) : "no handshake";
+      sae_checks::check(0, $sformatf("%s %h posted in cycle %0d unanswered at the end of the run in cycle %0d, %s",
+                                     op.write ? "write" : "read", op.addr, op.posted, cycle, handshake));
+    end
+  endfunction
 
   logic [63:0] image[2][40][16];
 
