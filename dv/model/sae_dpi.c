@@ -79,7 +79,8 @@ int sae_dpi_crc16_word(int crc, int word)
    The testbench reports every handshake and the first cycle of every response, and the
    pass cycle of each request follows from them. Timed requests reach the model in the
    cycle after their pass cycle, before the model steps it, so a write is in effect from
-   that cycle on and a read returns the state as the pass cycle left it. */
+   that cycle on and a read returns the state as the pass cycle left it. The model puts a
+   calibration write into effect one cycle later still. */
 
 #define TRACKED 256
 enum { WRITES = 0, READS = 1, DIRECTIONS = 2 };
@@ -117,12 +118,14 @@ static void tracker_reset(void)
   }
 }
 
-/* Writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP and reads of the three STATUS
-   registers are always timed, other requests only when the testbench asks */
+/* Writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP, to the calibration registers, to
+   THR_HI, THR_LO, PRESCALE and ZS_THR, and reads of the three STATUS registers are always
+   timed, other requests only when the testbench asks */
 static int always_timed(int write, uint32_t addr)
 {
   if (write)
-    return addr >= 0x008 && addr <= 0x018;
+    return (addr >= 0x0008 && addr <= 0x0018) || (addr >= 0x1400 && addr <= 0x1600) ||
+           (addr >= 0x1800 && addr <= 0x1808) || addr == 0x1814;
   return addr == 0x01C || addr == 0x0808 || addr == 0x2000;
 }
 

@@ -13,6 +13,16 @@
 #define DRAIN_CYCLES 43
 #define SHORT_MODE 3
 
+/* Cycles from the pass cycle of a write to the first cycle in which it is in effect */
+#define CALIBRATION_WRITE_DELAY 2
+#define TRIGGER_WRITE_DELAY     1
+
+/* Sampling points of the registers that a crossing may meet in flight */
+#define PED_GAIN_SAMPLE 3
+#define QOFFSET_SAMPLE  6
+#define ZS_THR_SAMPLE   11
+#define TRIGGER_SAMPLE  30
+
 typedef struct {
   uint64_t data;
   uint8_t  check;
@@ -24,6 +34,7 @@ typedef struct {
   long     period;
   unsigned bx;
   uint16_t energy[8];
+  long     arrival[8];
 } stored_frame_t;
 
 typedef struct {
@@ -48,6 +59,7 @@ typedef struct {
   int      in_window;
   unsigned offset;
 
+  long     word_cycle[10];
   stored_frame_t slot[8];
   long     good_cycle;
   unsigned good_bx;
@@ -61,15 +73,15 @@ typedef struct {
   int      bank;
   unsigned lane_err_raw;
   uint16_t raw[SAE_MAX_CH];
+  long     arrival[SAE_MAX_CH];
+  long     layer_two;
   int      mode;
   int      n_out;
   unsigned lane_en;
   int      sampled;
   int      computed;
-  uint16_t ped[SAE_MAX_CH];
-  uint16_t gain[SAE_MAX_CH];
-  unsigned qoffset;
-  unsigned zs_thr;
+  int      finished;
+  uint32_t score;
   uint16_t words[40];
   unsigned trig;
 } xing_t;
@@ -121,6 +133,7 @@ struct sae_model {
   long     frames;
   long     last_readout;
   int      last_frame_lanes;
+  long     layer_two_open;
 
   /* weight store */
   codeword_t bank[2][SAE_SLICES][SAE_SLICE_WORDS];
@@ -161,7 +174,50 @@ struct sae_model {
   uint32_t cnt_lo;
   unsigned zs_thr;
   unsigned scrub;
+
+  /* values as the datapath meets them */
+  sae_history_t ped_history[SAE_MAX_CH];
+  sae_history_t gain_history[SAE_MAX_CH];
+  sae_history_t qoffset_history;
+  sae_history_t zs_thr_history;
+  sae_history_t thr_hi_history;
+  sae_history_t thr_lo_history;
+  sae_history_t prescale_history;
 };
+
+/* ------------------------------------------------------------------------ */
+/* Register history                                                          */
+
+void sae_history_reset(sae_history_t *h, uint32_t value)
+{
+  h->from[0] = -1000000;
+  h->value[0] = value;
+  h->newest = 0;
+  h->count = 1;
+}
+
+/* Writes come in the order of their cycles in effect. A second value for the same cycle
+   replaces the first, and the oldest value is dropped when the history is full. */
+void sae_history_set(sae_history_t *h, long from, uint32_t value)
+{
+  if (h->from[h->newest] >= from) {
+    h->value[h->newest] = value;
+    return;
+  }
+  h->newest = (h->newest + 1) % SAE_HISTORY;
+  h->from[h->newest] = from;
+  h->value[h->newest] = value;
+  if (h->count < SAE_HISTORY)
+    h->count++;
+}
+
+uint32_t sae_history_at(const sae_history_t *h, long cycle)
+{
+  int index = h->newest;
+  for (int i = 1; i < h->count && h->from[index] > cycle; i++)
+    index = (index + SAE_HISTORY - 1) % SAE_HISTORY;
+  return h->value[index];
+}
 
 /* ------------------------------------------------------------------------ */
 /* Arithmetic                                                                */
@@ -444,10 +500,13 @@ static void calibrate(const sae_model_t *m, const xing_t *x, uint32_t *energy)
     int lane = ch / 8;
     uint32_t e = 0;
     if (((x->lane_en >> lane) & 1) && !((x->lane_err_raw >> lane) & 1)) {
-      int32_t diff = (int32_t)x->raw[ch] - (int32_t)x->ped[ch];
+      long at = x->arrival[ch] + PED_GAIN_SAMPLE;
+      uint32_t ped = sae_history_at(&m->ped_history[ch], at);
+      uint32_t gain = sae_history_at(&m->gain_history[ch], at);
+      int32_t diff = (int32_t)x->raw[ch] - (int32_t)ped;
       if (diff < 0)
         diff = 0;
-      e = ((uint32_t)diff * x->gain[ch] + 128) >> 8;
+      e = ((uint32_t)diff * gain + 128) >> 8;
       if (e > 65535)
         e = 65535;
     }
@@ -460,6 +519,8 @@ static void compute_frame(sae_model_t *m, xing_t *x)
   uint32_t energy[SAE_MAX_CH];
   uint32_t sum = 0;
   unsigned exponent;
+  unsigned qoffset = sae_history_at(&m->qoffset_history, x->t_last + QOFFSET_SAMPLE);
+  unsigned zs_thr = sae_history_at(&m->zs_thr_history, x->t_last + ZS_THR_SAMPLE);
   int saturated = 0;
   int truncated = 0;
   uint8_t act[SAE_MAX_CH];
@@ -478,7 +539,7 @@ static void compute_frame(sae_model_t *m, xing_t *x)
   for (int ch = 0; ch < m->channels; ch++)
     sum += energy[ch];
   {
-    int e = (int)bitlen(sum) - 7 - (int)x->qoffset;
+    int e = (int)bitlen(sum) - 7 - (int)qoffset;
     exponent = (unsigned)(e < 0 ? 0 : (e > 15 ? 15 : e));
   }
   memset(act, 0, sizeof act);
@@ -502,36 +563,24 @@ static void compute_frame(sae_model_t *m, xing_t *x)
     uint64_t bias2[SAE_MAX_LATENT];
     int8_t z[SAE_MAX_LATENT];
     uint32_t score = 0;
-    int selected;
 
     unpack_bank(m, x->bank, w1, w2, bias1, bias2);
     sae_network(m->channels, m->latent, w1, w2, bias1, bias2, act, NULL, z);
     for (int k = 0; k < m->latent; k++)
       score += (uint32_t)(z[k] * z[k]);
-
-    selected = m->prescale_count == 0;
-    m->prescale_count = m->prescale_count + 1 >= m->prescale ? 0 : m->prescale_count + 1;
-    if (score >= m->thr_hi) {
-      x->trig |= 2;
-      m->cnt_hi += m->cnt_hi != 0xFFFFFFFFu;
-    }
-    if (score >= m->thr_lo) {
-      if (selected)
-        x->trig |= 1;
-      m->cnt_lo += m->cnt_lo != 0xFFFFFFFFu;
-    }
+    x->score = score;
 
     for (int k = 0; k < 8; k++)
       w[2 + k] = (uint16_t)(((uint8_t)z[2 * k + 1] << 8) | (uint8_t)z[2 * k]);
     w[10] = (uint16_t)(score & 0xFFFF);
-    w[11] = (uint16_t)((x->trig << 14) | (exponent << 10) | ((score >> 16) & 0xF));
+    w[11] = (uint16_t)((exponent << 10) | ((score >> 16) & 0xF));
     w[12] = (uint16_t)(sum & 0xFFFF);
     w[13] = (uint16_t)((sum >> 16) & 0x3F);
   } else if (x->mode == SAE_MODE_ZERO_SUP) {
     int hits = 0;
     int room = total - 8;
     for (int ch = 0; ch < m->channels; ch++) {
-      if (energy[ch] > x->zs_thr) {
+      if (energy[ch] > zs_thr) {
         w[3 + ch / 16] |= (uint16_t)(1u << (ch % 16));
         if (hits < room)
           w[7 + hits] = (uint16_t)energy[ch];
@@ -566,13 +615,49 @@ static void compute_frame(sae_model_t *m, xing_t *x)
     saturated = 0;
   w[1] = (uint16_t)((lane_err << 8) | ((unsigned)x->mode << 6) | ((unsigned)(n - 2) << 4) |
                     (truncated << 2) | (saturated << 1) | (x->realign & 1));
-  {
-    uint16_t crc = 0xFFFF;
-    for (int i = 0; i < total - 1; i++)
-      crc = sae_crc16_word(crc, w[i]);
-    w[total - 1] = crc;
-  }
   x->computed = 1;
+}
+
+/* The trigger compares a score a fixed number of cycles after phase 9 of the period that
+   runs the crossing's layer two. After short periods that is the empty beat ten cycles after
+   the crossing's own phase 9. */
+static long trigger_cycle(const xing_t *x)
+{
+  long layer_two = x->layer_two >= 0 ? x->layer_two : x->t_last + SAE_PERIOD;
+  return layer_two + TRIGGER_SAMPLE;
+}
+
+/* Trigger bits and CRC */
+static void finish_frame(sae_model_t *m, xing_t *x)
+{
+  uint16_t *w = x->words;
+  int total = 10 * x->n_out;
+  uint16_t crc = 0xFFFF;
+
+  if (x->mode == SAE_MODE_ENCODER) {
+    long at = trigger_cycle(x);
+    uint32_t thr_hi = sae_history_at(&m->thr_hi_history, at);
+    uint32_t thr_lo = sae_history_at(&m->thr_lo_history, at);
+    uint32_t prescale = sae_history_at(&m->prescale_history, at);
+    int selected = m->prescale_count == 0;
+
+    m->prescale_count = m->prescale_count + 1 >= prescale ? 0 : m->prescale_count + 1;
+    if (x->score >= thr_hi) {
+      x->trig |= 2;
+      m->cnt_hi += m->cnt_hi != 0xFFFFFFFFu;
+    }
+    if (x->score >= thr_lo) {
+      if (selected)
+        x->trig |= 1;
+      m->cnt_lo += m->cnt_lo != 0xFFFFFFFFu;
+    }
+    w[11] |= (uint16_t)(x->trig << 14);
+  }
+
+  for (int i = 0; i < total - 1; i++)
+    crc = sae_crc16_word(crc, w[i]);
+  w[total - 1] = crc;
+  x->finished = 1;
 }
 
 /* ------------------------------------------------------------------------ */
@@ -657,6 +742,7 @@ static void lane_frame_done(sae_model_t *m, int l)
         slot->period = period;
         slot->bx = bx;
         memcpy(slot->energy, &lane->words[1], sizeof slot->energy);
+        memcpy(slot->arrival, &lane->word_cycle[1], sizeof slot->arrival);
       } else {
         lane->align_err += lane->align_err != 0xFFFFFFFFu;
       }
@@ -691,6 +777,7 @@ static void lane_word(sae_model_t *m, int l, uint16_t data, int valid)
     lane->header_locked = lane->locked;
   }
   lane->words[lane->index] = data;
+  lane->word_cycle[lane->index] = m->cycle;
   if (!valid)
     lane->lost = 1;
   if (++lane->index == 10) {
@@ -864,14 +951,24 @@ static void end_period(sae_model_t *m)
   memset(x, 0, sizeof *x);
   x->t_last = m->cycle;
   x->bx = m->bx;
+  x->layer_two = -1;
   m->head++;
+
+  /* layer two of the last full crossing */
+  if (m->layer_two_open >= 0) {
+    xing_t *open = &m->ring[m->layer_two_open % RING];
+    open->layer_two = m->short_period ? open->t_last + SAE_PERIOD : m->cycle;
+    m->layer_two_open = -1;
+  }
 
   if (m->short_period) {
     x->is_short = 1;
     x->sampled = 1;
     x->computed = 1;
+    x->finished = 1;
     return;
   }
+  m->layer_two_open = m->head - 1;
 
   x->realign = m->period_realign;
   x->bank = m->period_bank;
@@ -879,6 +976,7 @@ static void end_period(sae_model_t *m)
     stored_frame_t *slot = &m->lane[l].slot[m->period % 8];
     if (slot->valid && slot->epoch == m->epoch && slot->period == m->period && slot->bx == m->bx) {
       memcpy(&x->raw[8 * l], slot->energy, sizeof slot->energy);
+      memcpy(&x->arrival[8 * l], slot->arrival, sizeof slot->arrival);
       slot->valid = 0;
     } else {
       x->lane_err_raw |= 1u << l;
@@ -962,6 +1060,7 @@ void sae_model_reset(sae_model_t *m)
   m->last_cutoff = -1000000;
   m->last_move = -1000000;
   m->last_readout = -1000000;
+  m->layer_two_open = -1;
   m->release = -1000000;
   m->swap_arm_at = -1;
   m->align_state = ALIGN_WAIT_LOCK;
@@ -982,6 +1081,15 @@ void sae_model_reset(sae_model_t *m)
   m->thr_lo = 0xFFFFF;
   m->prescale = 1;
   m->scrub = 2;
+  for (int ch = 0; ch < SAE_MAX_CH; ch++) {
+    sae_history_reset(&m->ped_history[ch], m->ped[ch]);
+    sae_history_reset(&m->gain_history[ch], m->gain[ch]);
+  }
+  sae_history_reset(&m->qoffset_history, m->qoffset);
+  sae_history_reset(&m->zs_thr_history, m->zs_thr);
+  sae_history_reset(&m->thr_hi_history, m->thr_hi);
+  sae_history_reset(&m->thr_lo_history, m->thr_lo);
+  sae_history_reset(&m->prescale_history, m->prescale);
 }
 
 void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_valid,
@@ -1033,15 +1141,13 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
       x->mode = (int)m->mode;
       x->n_out = (int)m->out_lanes;
       x->lane_en = m->lane_en;
-      memcpy(x->ped, m->ped, sizeof x->ped);
-      memcpy(x->gain, m->gain, sizeof x->gain);
-      x->qoffset = m->qoffset;
-      x->zs_thr = m->zs_thr;
       x->sampled = 1;
       m->last_readout = m->cycle;
     }
     if (!x->computed && m->cycle >= x->t_last + 40)
       compute_frame(m, x);
+    if (x->computed && !x->finished && (x->mode != SAE_MODE_ENCODER || m->cycle >= trigger_cycle(x)))
+      finish_frame(m, x);
   }
 
   /* expected ports */
@@ -1055,6 +1161,8 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
     if (frame_cycle == 0) {
       if (x->is_short)
         short_frame(m, x);
+      else if (!x->finished)
+        finish_frame(m, x);
       m->last_frame_lanes = x->n_out;
     }
     if (frame_cycle >= 0 && frame_cycle < length) {
@@ -1260,18 +1368,36 @@ static void store_rw(sae_model_t *m, unsigned addr, uint32_t value)
     else
       m->lock_bad = value;
   } else if (region == 0x1400) {
-    if (offset < 0x100)
+    long from = m->cycle + CALIBRATION_WRITE_DELAY;
+    if (offset < 0x100) {
       m->ped[offset / 4] = (uint16_t)value;
-    else if (offset < 0x200)
+      sae_history_set(&m->ped_history[offset / 4], from, value);
+    } else if (offset < 0x200) {
       m->gain[(offset - 0x100) / 4] = (uint16_t)value;
-    else
+      sae_history_set(&m->gain_history[(offset - 0x100) / 4], from, value);
+    } else {
       m->qoffset = value;
+      sae_history_set(&m->qoffset_history, from, value);
+    }
   } else if (region == 0x1800) {
+    long from = m->cycle + TRIGGER_WRITE_DELAY;
     switch (offset) {
-    case 0x000: m->thr_hi = value; break;
-    case 0x004: m->thr_lo = value; break;
-    case 0x008: m->prescale = value; break;
-    case 0x014: m->zs_thr = value; break;
+    case 0x000:
+      m->thr_hi = value;
+      sae_history_set(&m->thr_hi_history, from, value);
+      break;
+    case 0x004:
+      m->thr_lo = value;
+      sae_history_set(&m->thr_lo_history, from, value);
+      break;
+    case 0x008:
+      m->prescale = value;
+      sae_history_set(&m->prescale_history, from, value);
+      break;
+    case 0x014:
+      m->zs_thr = value;
+      sae_history_set(&m->zs_thr_history, from, value);
+      break;
     default: break;
     }
   } else if (region == 0x2000) {

@@ -37,6 +37,20 @@ typedef struct {
 
 typedef struct sae_model sae_model_t;
 
+/* Values of one register, each with the first cycle in which it is in effect */
+#define SAE_HISTORY 16
+
+typedef struct {
+  long     from[SAE_HISTORY];
+  uint32_t value[SAE_HISTORY];
+  int      newest;
+  int      count;
+} sae_history_t;
+
+void     sae_history_reset(sae_history_t *h, uint32_t value);
+void     sae_history_set(sae_history_t *h, long from, uint32_t value);
+uint32_t sae_history_at(const sae_history_t *h, long cycle);
+
 /* Arithmetic shared with the network check */
 uint16_t sae_crc16_word(uint16_t crc, uint16_t word);
 uint8_t  sae_hsiao_check(uint64_t data);

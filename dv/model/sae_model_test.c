@@ -3,10 +3,19 @@
 
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 /* Figures of the specification, kept apart from the model's own constants */
 #define SPEC_LATENCY 62
 #define SPEC_DRAIN   43
+
+/* In-flight registers: cycle in effect after the pass cycle, and sampling points */
+#define SPEC_CALIBRATION_EFFECT 2
+#define SPEC_TRIGGER_EFFECT     1
+#define SPEC_PED_GAIN_SAMPLE    3
+#define SPEC_QOFFSET_SAMPLE     6
+#define SPEC_ZS_THR_SAMPLE      11
+#define SPEC_TRIGGER_SAMPLE     30
 
 static int failures;
 
@@ -493,6 +502,274 @@ static void test_unaligned(void)
   sae_model_free(m);
 }
 
+static void test_history(void)
+{
+  sae_history_t h;
+  sae_history_reset(&h, 7);
+  expect(sae_history_at(&h, -5) == 7 && sae_history_at(&h, 1000) == 7, "history reset value");
+  sae_history_set(&h, 100, 1);
+  sae_history_set(&h, 110, 2);
+  sae_history_set(&h, 111, 3);
+  expect(sae_history_at(&h, 99) == 7 && sae_history_at(&h, 100) == 1 && sae_history_at(&h, 109) == 1 &&
+             sae_history_at(&h, 110) == 2 && sae_history_at(&h, 111) == 3 && sae_history_at(&h, 5000) == 3,
+         "history lookup on each side of a change");
+  sae_history_set(&h, 111, 4);
+  expect(sae_history_at(&h, 110) == 2 && sae_history_at(&h, 111) == 4, "second value for the same cycle");
+
+  /* a full history keeps the newest SAE_HISTORY values */
+  sae_history_reset(&h, 0);
+  for (int i = 1; i <= SAE_HISTORY + 5; i++)
+    sae_history_set(&h, 10L * i, (uint32_t)i);
+  {
+    int ok = 1;
+    for (int i = 6; i <= SAE_HISTORY + 5; i++)
+      ok = ok && sae_history_at(&h, 10L * i) == (uint32_t)i && sae_history_at(&h, 10L * i + 9) == (uint32_t)i;
+    expect(ok, "history after it wrapped");
+  }
+}
+
+/* Registers that crossings meet in flight. Every lane sends four cycles after the sender, and
+   lane 0 lag cycles later still. With lag 0, crossing b has phase 9 at 10 (b - 100) + 13, and
+   channel 8l + k of it arrives at 10 (b - 100) + k + 5. */
+static void flight_lanes(long cycle, int lag, uint16_t *words)
+{
+  for (int l = 0; l < 8; l++) {
+    long sent = cycle - 4 - (l == 0 ? lag : 0);
+    words[l] = 0;
+    if (sent < 0)
+      continue;
+    unsigned bx = (unsigned)((100 + sent / 10) % SAE_ORBIT_LEN);
+    int index = (int)(sent % 10);
+    uint16_t crc = sae_crc16_word(0xFFFF, (uint16_t)(0xA000 | bx));
+    for (int i = 0; i < 8; i++)
+      crc = sae_crc16_word(crc, (uint16_t)(bx * 7 + l * 8 + i));
+    words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 7 + l * 8 + index - 1) : crc;
+  }
+}
+
+typedef struct {
+  unsigned bx;
+  int      capturing;
+  int      done;
+  int      count;
+  unsigned trig;
+  uint16_t words[40];
+} frame_t;
+
+typedef struct {
+  int  lag;
+  long resync_at;
+  unsigned lane_en_at_resync;
+} lanes_t;
+
+static void flight_step(sae_model_t *m, const lanes_t *lanes, frame_t *frame)
+{
+  uint16_t words[8];
+  sae_ports_t out;
+  long cycle = sae_model_info(m, SAE_INFO_CYCLE) + 1;
+  int resync = cycle == lanes->resync_at;
+
+  if (resync)
+    sae_model_write(m, 0x0010, lanes->lane_en_at_resync, 0xF);
+  flight_lanes(cycle, lanes->lag, words);
+  sae_model_cycle(m, words, 0xFF, resync, SAE_FC_RESYNC, &out);
+  if (!frame)
+    return;
+  if (out.out_sof && (out.out_data[0] & 0xFFF) == frame->bx && !frame->done) {
+    frame->capturing = 1;
+    frame->trig = out.trig_bits;
+  }
+  if (frame->capturing) {
+    for (int lane = 0; lane < 4 && frame->count < 40; lane++)
+      if ((out.out_valid >> lane) & 1)
+        frame->words[frame->count++] = out.out_data[lane];
+    if (out.out_eof) {
+      frame->capturing = 0;
+      frame->done = 1;
+    }
+  }
+}
+
+static frame_t frame_of(sae_model_t *m, const lanes_t *lanes, unsigned bx)
+{
+  frame_t frame;
+  memset(&frame, 0, sizeof frame);
+  frame.bx = bx;
+  for (int i = 0; i < 400 && !frame.done; i++)
+    flight_step(m, lanes, &frame);
+  return frame;
+}
+
+static int same_frame(const frame_t *a, const frame_t *b)
+{
+  return a->done && b->done && a->count == b->count && a->trig == b->trig &&
+         memcmp(a->words, b->words, sizeof a->words) == 0;
+}
+
+/* A write whose cycle in effect is one cycle before, at and after the sampling point of
+   crossing bx. The first two must give the frame with the new value, the last the frame with
+   the old one. The start model lies at least three cycles before the sampling point. */
+static void land_write(const char *name, sae_model_t *start, const lanes_t *lanes, unsigned bx,
+                       uint32_t addr, uint32_t value, int effect, long sample)
+{
+  sae_model_t *old_run = sae_model_clone(start);
+  sae_model_t *new_run = sae_model_clone(start);
+  frame_t old_frame;
+  frame_t new_frame;
+  char what[160];
+
+  sae_model_write(new_run, addr, value, 0xF);
+  old_frame = frame_of(old_run, lanes, bx);
+  new_frame = frame_of(new_run, lanes, bx);
+  snprintf(what, sizeof what, "%s changes the frame of bx %u", name, bx);
+  expect(old_frame.done && new_frame.done && !same_frame(&old_frame, &new_frame), what);
+
+  for (int side = -1; side <= 1; side++) {
+    sae_model_t *m = sae_model_clone(start);
+    frame_t frame;
+    while (sae_model_info(m, SAE_INFO_CYCLE) < sample + side - effect)
+      flight_step(m, lanes, NULL);
+    sae_model_write(m, addr, value, 0xF);
+    frame = frame_of(m, lanes, bx);
+    snprintf(what, sizeof what, "%s in effect at the sampling point %+d", name, side);
+    expect(same_frame(&frame, side <= 0 ? &new_frame : &old_frame), what);
+    sae_model_free(m);
+  }
+  sae_model_free(old_run);
+  sae_model_free(new_run);
+}
+
+/* Runs to the given cycle, with MODE and a few registers set first */
+static sae_model_t *flight_start(const lanes_t *lanes, unsigned mode, long until)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  sae_model_write(m, 0x0008, mode, 0xF);
+  while (sae_model_info(m, SAE_INFO_CYCLE) < until)
+    flight_step(m, lanes, NULL);
+  return m;
+}
+
+static void test_flight_points(void)
+{
+  lanes_t lanes = {0, -1, 0};
+  unsigned bx = 300;
+  long phase_nine = 10L * (bx - 100) + 13;
+  long before = phase_nine - 80;
+  sae_model_t *m;
+
+  /* the schedule the figures above assume */
+  m = flight_start(&lanes, SAE_MODE_ENCODER, phase_nine);
+  expect(sae_model_info(m, SAE_INFO_PHASE) == 9 && sae_model_info(m, SAE_INFO_BX) == bx, "phase 9 of bx 300");
+  sae_model_free(m);
+
+  /* channel 8l + k arrives at phase_nine + k - 8 */
+  m = flight_start(&lanes, SAE_MODE_ENCODER, before);
+  land_write("PED[13]", m, &lanes, bx, 0x1400 + 4 * 13, 3000, SPEC_CALIBRATION_EFFECT,
+             phase_nine + 5 - 8 + SPEC_PED_GAIN_SAMPLE);
+  land_write("GAIN[58]", m, &lanes, bx, 0x1500 + 4 * 58, 700, SPEC_CALIBRATION_EFFECT,
+             phase_nine + 2 - 8 + SPEC_PED_GAIN_SAMPLE);
+  land_write("QOFFSET", m, &lanes, bx, 0x1600, 4, SPEC_CALIBRATION_EFFECT, phase_nine + SPEC_QOFFSET_SAMPLE);
+  land_write("THR_HI", m, &lanes, bx, 0x1800, 0, SPEC_TRIGGER_EFFECT, phase_nine + 10 + SPEC_TRIGGER_SAMPLE);
+  land_write("THR_LO", m, &lanes, bx, 0x1804, 0, SPEC_TRIGGER_EFFECT, phase_nine + 10 + SPEC_TRIGGER_SAMPLE);
+  sae_model_free(m);
+
+  m = flight_start(&lanes, SAE_MODE_ZERO_SUP, before);
+  land_write("ZS_THR", m, &lanes, bx, 0x1814, 2200, SPEC_TRIGGER_EFFECT, phase_nine + SPEC_ZS_THR_SAMPLE);
+  land_write("PED[0] in zero suppression", m, &lanes, bx, 0x1400, 1000, SPEC_CALIBRATION_EFFECT,
+             phase_nine + 0 - 8 + SPEC_PED_GAIN_SAMPLE);
+  sae_model_free(m);
+
+  m = flight_start(&lanes, SAE_MODE_TOP12, before);
+  land_write("GAIN[7] in top-12", m, &lanes, bx, 0x1500 + 4 * 7, 4000, SPEC_CALIBRATION_EFFECT,
+             phase_nine + 7 - 8 + SPEC_PED_GAIN_SAMPLE);
+  sae_model_free(m);
+}
+
+/* PRESCALE 2 in effect at the compare of bx 300 makes bx 301 the first crossing not selected,
+   and one cycle later bx 302 */
+static void test_flight_prescale(void)
+{
+  lanes_t lanes = {0, -1, 0};
+  long phase_nine = 10L * 200 + 13;
+  long sample = phase_nine + 10 + SPEC_TRIGGER_SAMPLE;
+  sae_model_t *start = flight_start(&lanes, SAE_MODE_ENCODER, phase_nine - 80);
+
+  sae_model_write(start, 0x1804, 0, 0xF);
+  for (int side = -1; side <= 1; side++) {
+    sae_model_t *m = sae_model_clone(start);
+    frame_t next;
+    frame_t after;
+    char what[120];
+    while (sae_model_info(m, SAE_INFO_CYCLE) < sample + side - SPEC_TRIGGER_EFFECT)
+      flight_step(m, &lanes, NULL);
+    sae_model_write(m, 0x1808, 2, 0xF);
+    next = frame_of(m, &lanes, 301);
+    after = frame_of(m, &lanes, 302);
+    snprintf(what, sizeof what, "PRESCALE in effect at the sampling point %+d", side);
+    expect(next.done && after.done && (next.trig & 1) == (side > 0) && (after.trig & 1) == (side <= 0), what);
+    sae_model_free(m);
+  }
+  sae_model_free(start);
+}
+
+/* THR_HI around the compare of the last full crossing before a move. After a move to a later
+   schedule the compare follows the next full period, and after short periods it stays ten
+   cycles after the crossing's own phase 9. */
+static void test_flight_move(int lag, int earlier)
+{
+  lanes_t lanes = {lag, 1500, earlier ? 0xFE : 0xFF};
+  sae_model_t *start = sae_model_new(64, 16);
+  sae_model_t *probe;
+  long last_nine = -1;
+  long moved_nine = -1;
+  long next_nine = -1;
+  int shorts = 0;
+  int full = 0;
+  unsigned bx = 0;
+  char what[120];
+
+  sae_model_write(start, 0x0010, earlier ? 0xFF : 0xFE, 0xF);
+  while (sae_model_info(start, SAE_INFO_CYCLE) < lanes.resync_at - 1)
+    flight_step(start, &lanes, NULL);
+
+  /* the last full period before the move and the next full period */
+  probe = sae_model_clone(start);
+  for (int i = 0; i < 400 && next_nine < 0; i++) {
+    int phase;
+    flight_step(probe, &lanes, NULL);
+    phase = (int)sae_model_info(probe, SAE_INFO_PHASE);
+    if (moved_nine < 0) {
+      if (phase == 9 && full)
+        last_nine = sae_model_info(probe, SAE_INFO_CYCLE);
+      full = phase == 0 ? 1 : phase == 8 && sae_model_info(probe, SAE_INFO_CYCLE) == last_nine + 1 ? 0 : full;
+      if (last_nine > 0 && (phase == 10 || (phase == 8 && !full))) {
+        moved_nine = last_nine;
+        bx = (unsigned)sae_model_info(probe, SAE_INFO_BX);
+        bx = phase == 10 ? bx : (bx + SAE_ORBIT_LEN - 1) % SAE_ORBIT_LEN;
+        shorts = phase == 8;
+      }
+      if (phase == 0)
+        full = 1;
+    } else if (phase == 0) {
+      full = 2;
+    } else if (phase == 9 && full == 2) {
+      next_nine = sae_model_info(probe, SAE_INFO_CYCLE);
+    }
+  }
+  sae_model_free(probe);
+  snprintf(what, sizeof what, "move %s by %d found", earlier ? "earlier" : "later", lag);
+  expect(next_nine > 0 && shorts == earlier && (earlier || next_nine == moved_nine + 10 + lag), what);
+
+  snprintf(what, sizeof what, "THR_HI at a move %s by %d", earlier ? "earlier" : "later", lag);
+  if (next_nine > 0) {
+    long sample = (earlier ? moved_nine + 10 : next_nine) + SPEC_TRIGGER_SAMPLE;
+    land_write(what, start, &lanes, bx, 0x1800, 0, SPEC_TRIGGER_EFFECT, sample);
+    printf("move %s by %d after bx %u: trigger compare at T+%ld, next full phase 9 at T+%ld\n",
+           earlier ? "earlier" : "later", lag, bx, sample - moved_nine, next_nine - moved_nine);
+  }
+  sae_model_free(start);
+}
+
 int main(void)
 {
   test_unaligned();
@@ -529,6 +806,15 @@ int main(void)
   test_swap_release(7, 1, 0x1B);
 
   test_prescale();
+
+  /* registers that crossings meet in flight */
+  test_history();
+  test_flight_points();
+  test_flight_prescale();
+  test_flight_move(9, 0);
+  test_flight_move(3, 0);
+  test_flight_move(1, 1);
+  test_flight_move(25, 1);
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }
