@@ -240,12 +240,15 @@
       for (int phase = 0; phase < 10; phase++) begin
         int early_channel = 8 * early + $urandom_range(7, 0);
         int late_channel = 8 * latest + $urandom_range(7, 0);
+        // the frame monitor keeps one calibration version per crossing, so a pair of
+        // writes goes to one channel
+        int pair_channel = phase % 2 != 0 ? early_channel : late_channel;
         op_pattern();
         op_land(phase, '{32'h1400 + 32'(4 * early_channel)}, '{$urandom_range(3000, 0)}, 0);
         op_land(phase, '{32'h1500 + 32'(4 * early_channel)}, '{$urandom_range(1000, 64)}, 0);
         op_land(phase, '{32'h1400 + 32'(4 * late_channel)}, '{$urandom_range(3000, 0)}, 0);
         op_land(phase, '{32'h1500 + 32'(4 * late_channel)}, '{$urandom_range(1000, 64)}, 0);
-        op_land(phase, '{32'h1500 + 32'(4 * early_channel), 32'h1400 + 32'(4 * late_channel)},
+        op_land(phase, '{32'h1500 + 32'(4 * pair_channel), 32'h1400 + 32'(4 * pair_channel)},
                 '{$urandom_range(1000, 64), $urandom_range(3000, 0)}, phase % 3);
         if (with_zs_thr) begin
           op_land(phase, '{32'h1814}, '{$urandom_range(400, 0)}, 0);
