@@ -656,15 +656,16 @@ module tb_top
   function automatic void open_requests();
     foreach (outstanding[i]) begin
       sae_axi_op op = outstanding[i];
-      string handshake;
+      string direction = "write";
+      string handshake = "no handshake";
       if (op.done) continue;
-      if (op.write)
-        handshake = op.paired >= 0 ? $sformatf("AW handshake %0d, AW and W complete %0d", op.accepted, op.paired)
-                    : (op.aw_done ? $sformatf("AW handshake %0d, no W handshake", op.accepted)
-                       : (op.w_done ? "W handshake only" : "no handshake"));
-      else handshake = op.accepted >= 0 ? $sformatf("AR handshake %0d", op.accepted) : "no handshake";
+      if (!op.write) direction = "read";
+      if (op.paired >= 0) handshake = $sformatf("AW handshake %0d, AW and W complete %0d", op.accepted, op.paired);
+      else if (op.write && op.aw_done) handshake = $sformatf("AW handshake %0d, no W handshake", op.accepted);
+      else if (op.write && op.w_done) handshake = "W handshake only";
+      else if (!op.write && op.accepted >= 0) handshake = $sformatf("AR handshake %0d", op.accepted);
       sae_checks::check(0, $sformatf("%s %h posted in cycle %0d unanswered at the end of the run in cycle %0d, %s",
-                                     op.write ? "write" : "read", op.addr, op.posted, cycle, handshake));
+                                     direction, op.addr, op.posted, cycle, handshake));
     end
   endfunction
 
