@@ -226,7 +226,7 @@
     int distance = $urandom_range(38, 22);
     if (distance % 10 == 0) distance += 3;
 
-    // the restart repeats BX numbers the senders may still hold
+    // frames around the restart can carry partly sent crossings
     op_raw_check = 0;
     place_lanes(distance, latest);
     wait_crossings(5);
