@@ -5,7 +5,9 @@
 // beats and the beat fields travel alongside in triplicated registers, so the
 // lane stream leaves in the order it came in. The unit runs on its own gated
 // clock, and the pedestal, gain and offset copies sit behind a second gate that
-// opens only for a register write or a copy mismatch.
+// opens only for a register write or a copy mismatch. A register write is
+// decoded at the accept and applied one cycle later from a triplicated stage,
+// so a new value is in use from the second cycle after the accept.
 module sae_calib
   import sae_pkg::*;
 #(
@@ -170,6 +172,63 @@ module sae_calib
   assign reg_rd_resp = (rd_ped_hit || rd_gain_hit || rd_qoff_hit) ? RESP_OKAY : RESP_DECERR;
 
   // ---------------------------------------------------------------------------
+  // Staged write
+  // ---------------------------------------------------------------------------
+
+  // The gates of the configuration copies sit on the configuration clock, which
+  // arrives well after the port's, so no path from the write request may reach
+  // their enables, or that of the configuration gate, in the accept cycle. The accepted write is decoded and held for one
+  // cycle in triplicated registers on the unit clock, and applied from there.
+  // The unit clock runs in that cycle, since the write response is pending and
+  // the configuration gate is open. The response still leaves from the accept.
+  // The valid flag shares the copies' gate, so the flops that drive the write
+  // enables sit as many gates below the root as the latches they reach.
+  typedef struct packed {
+    logic       valid;
+    logic       ped;
+    logic       gain;
+    logic       qoff;
+    channel_t   channel;
+    ped_t       data;
+    logic [1:0] strb;
+  } cal_write_t;
+
+  cal_write_t stage_d;
+  cal_write_t stage;
+  logic       staged;
+  logic       stage_upset;
+
+  // Loaded at each accept, and the valid flag alone is cleared in the cycle
+  // after, so the flag is set for exactly the cycle after each accept
+  always_comb begin
+    stage_d       = stage;
+    stage_d.valid = 1'b0;
+    if (reg_wr_en) begin
+      stage_d.valid   = 1'b1;
+      stage_d.ped     = wr_ped_hit;
+      stage_d.gain    = wr_gain_hit;
+      stage_d.qoff    = wr_qoff_hit;
+      stage_d.channel = wr_channel;
+      stage_d.data    = reg_wr_data[PED_W-1:0];
+      stage_d.strb    = reg_wr_strb[1:0];
+    end
+  end
+
+  sae_tmr_reg #(
+      .T    (cal_write_t),
+      .RESET('0)
+  ) u_stage (
+      .clk      (unit_clk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (reg_wr_en || staged),
+      .d        (stage_d),
+      .q        (stage),
+      .upset    (stage_upset)
+  );
+
+  assign staged = stage.valid;
+
+  // ---------------------------------------------------------------------------
   // Pedestals, gains and exponent offset
   // ---------------------------------------------------------------------------
 
@@ -185,7 +244,7 @@ module sae_calib
   sae_unit_gate u_cfg_gate (
       .clk   (unit_clk),
       .rst_n (rst_n),
-      .active(reg_wr_en),
+      .active(staged),
       .upset (cfg_upset),
       .en    (cfg_en),
       .gclk  (cfg_clk)
@@ -197,14 +256,15 @@ module sae_calib
     ped_t  ped_d;
     gain_t gain_d;
 
-    assign ped_we = reg_wr_en && wr_ped_hit && (int'(wr_channel) == ch);
-    assign gain_we = reg_wr_en && wr_gain_hit && (int'(wr_channel) == ch);
+    assign ped_we = staged && stage.ped && (int'(stage.channel) == ch);
+    assign gain_we = staged && stage.gain && (int'(stage.channel) == ch);
 
-    // Byte strobes
-    assign ped_d[7:0] = reg_wr_strb[0] ? reg_wr_data[7:0] : ped[ch][7:0];
-    assign ped_d[15:8] = reg_wr_strb[1] ? reg_wr_data[15:8] : ped[ch][15:8];
-    assign gain_d[7:0] = reg_wr_strb[0] ? reg_wr_data[7:0] : gain[ch][7:0];
-    assign gain_d[11:8] = reg_wr_strb[1] ? reg_wr_data[11:8] : gain[ch][11:8];
+    // Byte strobes, merged with the value at the apply, so that a write in the
+    // cycle after another to the same register keeps the first one's bytes
+    assign ped_d[7:0] = stage.strb[0] ? stage.data[7:0] : ped[ch][7:0];
+    assign ped_d[15:8] = stage.strb[1] ? stage.data[15:8] : ped[ch][15:8];
+    assign gain_d[7:0] = stage.strb[0] ? stage.data[7:0] : gain[ch][7:0];
+    assign gain_d[11:8] = stage.strb[1] ? stage.data[11:8] : gain[ch][11:8];
 
     sae_tmr_reg #(
         .T    (ped_t),
@@ -234,8 +294,8 @@ module sae_calib
   logic              qoff_we;
   logic [QOFF_W-1:0] qoff_d;
 
-  assign qoff_we = reg_wr_en && wr_qoff_hit && reg_wr_strb[0];
-  assign qoff_d  = reg_wr_data[QOFF_W-1:0];
+  assign qoff_we = staged && stage.qoff && stage.strb[0];
+  assign qoff_d  = stage.data[QOFF_W-1:0];
 
   sae_tmr_reg #(
       .T    (logic [QOFF_W-1:0]),
@@ -403,8 +463,8 @@ module sae_calib
 
   logic copy_upset;
 
-  assign copy_upset = csr_upset || qoff_upset || (|ped_upset) || (|gain_upset) ||
-                      (|stage1_upset) || (|stage2_upset);
+  assign copy_upset = csr_upset || stage_upset || qoff_upset ||
+                      (|ped_upset) || (|gain_upset) || (|stage1_upset) || (|stage2_upset);
 
   // Upset report
   // The configuration copies sit two gates deep, and their mismatch tree is
@@ -472,6 +532,17 @@ module sae_calib
   assert property (@(posedge clk) disable iff (!rst_n) cfg_en |-> unit_en);
   a_tree_port :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rd_en || reg_wr_en |-> unit_en);
+  a_tree_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) staged |-> unit_en && cfg_en);
+
+  // The staged write is applied exactly one cycle after the accept, with the
+  // write decoded at the accept, and never without an accept
+  a_stage_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_wr_en |=> staged && stage == $past(
+      stage_d
+  ));
+  a_stage_once :
+  assert property (@(posedge clk) disable iff (!rst_n) staged |-> $past(reg_wr_en));
 `endif
 
 endmodule

@@ -946,6 +946,14 @@ module tb_front;
     wr_req_valid = 1'b0;
   endtask
 
+  // A write takes effect from the second cycle after its accept, so a read sees
+  // it once accepted after the write's response has been given
+  task automatic csr_write_done(csr_addr_t offset, csr_data_t data, logic [3:0] strb,
+                                sae_resp_e resp);
+    csr_write(offset, data, strb, resp);
+    while (wr_expect.size() != 0) @(negedge clk);
+  endtask
+
   task automatic csr_read(csr_addr_t offset, csr_data_t data, sae_resp_e resp);
     rd_expect_resp.push_back(resp);
     rd_expect_data.push_back(data);
@@ -1025,22 +1033,23 @@ module tb_front;
     @(negedge clk);
     wr_req_valid = 1'b0;
     rd_req_valid = 1'b0;
+    while (wr_expect.size() != 0) @(negedge clk);
     csr_read(PEDESTAL + 16'h4, 32'h1234, RESP_OKAY);
 
     // Byte strobes
-    csr_write(PEDESTAL + 16'h8, 32'hFFFF_ABCD, 4'b0001, RESP_OKAY);
+    csr_write_done(PEDESTAL + 16'h8, 32'hFFFF_ABCD, 4'b0001, RESP_OKAY);
     csr_read(PEDESTAL + 16'h8, 32'h0000_00CD, RESP_OKAY);
-    csr_write(PEDESTAL + 16'h8, 32'h0000_5600, 4'b0010, RESP_OKAY);
+    csr_write_done(PEDESTAL + 16'h8, 32'h0000_5600, 4'b0010, RESP_OKAY);
     csr_read(PEDESTAL + 16'h8, 32'h0000_56CD, RESP_OKAY);
-    csr_write(GAIN + 16'hC, 32'hFFFF_FFFF, 4'b0010, RESP_OKAY);
+    csr_write_done(GAIN + 16'hC, 32'hFFFF_FFFF, 4'b0010, RESP_OKAY);
     csr_read(GAIN + 16'hC, 32'h0000_0F00, RESP_OKAY);
-    csr_write(GAIN + 16'hC, 32'hFFFF_FFFF, 4'b1100, RESP_OKAY);
+    csr_write_done(GAIN + 16'hC, 32'hFFFF_FFFF, 4'b1100, RESP_OKAY);
     csr_read(GAIN + 16'hC, 32'h0000_0F00, RESP_OKAY);
-    csr_write(QOFFSET, 32'hFFFF_FFF5, 4'b0001, RESP_OKAY);
+    csr_write_done(QOFFSET, 32'hFFFF_FFF5, 4'b0001, RESP_OKAY);
     csr_read(QOFFSET, 32'h5, RESP_OKAY);
-    csr_write(QOFFSET, 32'h0, 4'b0000, RESP_OKAY);
+    csr_write_done(QOFFSET, 32'h0, 4'b0000, RESP_OKAY);
     csr_read(QOFFSET, 32'h5, RESP_OKAY);
-    csr_write(QOFFSET, 32'h0, 4'b1111, RESP_OKAY);
+    csr_write_done(QOFFSET, 32'h0, 4'b1111, RESP_OKAY);
     csr_read(GAIN + csr_addr_t'(4 * (CHANNELS - 1)), 32'd256, RESP_OKAY);
     csr_read(PEDESTAL + csr_addr_t'(4 * (CHANNELS - 1)), 32'd0, RESP_OKAY);
 
@@ -1074,8 +1083,101 @@ module tb_front;
         wr_rsp_ready = 1'b1;
       end
     join
+    while (wr_expect.size() != 0) @(negedge clk);
     csr_read(PEDESTAL + 16'h14, 32'h78, RESP_OKAY);
     wait_responses();
+    write_timing_check();
+  endtask
+
+  // A calibration write accepted in cycle D is used from cycle D + 2: a lane
+  // word arriving in D + 1 still takes the old pedestal and gain, and the
+  // offset output still shows the old value. Lane 0 carries idle beats of
+  // word 0 here, so its selected constants are those of channel 0.
+  function automatic void check_constants(string when, int unsigned ped_value,
+                                          int unsigned gain_value, int unsigned qoff_value);
+    if (raw_beat[0].word != 3'd0) fail("write timing check needs word 0 on lane 0");
+    if (u_calib.g_lane[0].lane_ped !== PED_W'(ped_value) ||
+        u_calib.g_lane[0].lane_gain !== GAIN_W'(gain_value) ||
+        q_offset !== QOFF_W'(qoff_value)) begin
+      fail($sformatf(
+           "%s: pedestal %0d gain %0d offset %0d in use, expected %0d %0d %0d",
+           when,
+           u_calib.g_lane[0].lane_ped,
+           u_calib.g_lane[0].lane_gain,
+           q_offset,
+           ped_value,
+           gain_value,
+           qoff_value
+           ));
+    end
+  endfunction
+
+  task automatic timed_write(csr_addr_t offset, csr_data_t data, int unsigned old_ped,
+                             int unsigned old_gain, int unsigned old_qoff, int unsigned new_ped,
+                             int unsigned new_gain, int unsigned new_qoff);
+    wr_expect.push_back(RESP_OKAY);
+    wr_req_valid = 1'b1;
+    wr_req.addr  = CALIBRATION_BASE + offset;
+    wr_req.data  = data;
+    wr_req.strb  = 4'hF;
+    #1;
+    if (!wr_req_ready) fail("write timing check: request not taken at once");
+    check_constants($sformatf("write %h, accept cycle", offset), old_ped, old_gain, old_qoff);
+    @(negedge clk);
+    wr_req_valid = 1'b0;
+    #1;
+    check_constants($sformatf("write %h, first cycle after the accept", offset), old_ped,
+                    old_gain, old_qoff);
+    @(negedge clk);
+    #1;
+    check_constants($sformatf("write %h, second cycle after the accept", offset), new_ped,
+                    new_gain, new_qoff);
+    @(negedge clk);
+    #1;
+    check_constants($sformatf("write %h, third cycle after the accept", offset), new_ped,
+                    new_gain, new_qoff);
+    wait_responses();
+  endtask
+
+  task automatic write_timing_check();
+    timed_write(PEDESTAL, 32'h0123, 0, 256, 0, 16'h0123, 256, 0);
+    timed_write(GAIN, 32'h0456, 16'h0123, 256, 0, 16'h0123, 12'h456, 0);
+    timed_write(QOFFSET, 32'h7, 16'h0123, 12'h456, 0, 16'h0123, 12'h456, 7);
+    timed_write(PEDESTAL, 32'h0, 16'h0123, 12'h456, 7, 0, 12'h456, 7);
+    timed_write(GAIN, 32'd256, 0, 12'h456, 7, 0, 256, 7);
+    timed_write(QOFFSET, 32'h0, 0, 256, 7, 0, 256, 0);
+    staged_write_flip();
+  endtask
+
+  // One flipped copy of the staged write, with every bit turned so that it
+  // names a write, must be reported and must not write any register
+  task automatic staged_write_flip();
+    int unsigned                                   upsets_before;
+    logic        [$bits(u_calib.u_stage.copy1)-1:0] stage_flip;
+    logic        [                      PED_W-1:0] ped_before [CHANNELS];
+    logic        [                     GAIN_W-1:0] gain_before[CHANNELS];
+
+    upsets_before = calib_upsets;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      ped_before[ch]  = u_calib.ped[ch];
+      gain_before[ch] = u_calib.gain[ch];
+    end
+    @(negedge clk);
+    #1;
+    stage_flip = ~u_calib.u_stage.copy1;
+    upset_allowed_until = cycle + 1;
+    force u_calib.u_stage.copy1 = stage_flip;
+    #1;
+    release u_calib.u_stage.copy1;
+    repeat (3) @(negedge clk);
+    #1;
+    check_constants("flipped staged write", 0, 256, 0);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (u_calib.ped[ch] !== ped_before[ch] || u_calib.gain[ch] !== gain_before[ch]) begin
+        fail($sformatf("flipped staged write changed channel %0d", ch));
+      end
+    end
+    if (calib_upsets == upsets_before) fail("flipped staged write not reported");
   endtask
 
   initial begin
