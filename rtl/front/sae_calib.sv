@@ -175,14 +175,11 @@ module sae_calib
   // Staged write
   // ---------------------------------------------------------------------------
 
-  // The gates of the configuration copies sit on the configuration clock, which
-  // arrives well after the port's, so no path from the write request may reach
-  // their enables, or that of the configuration gate, in the accept cycle. The accepted write is decoded and held for one
-  // cycle in triplicated registers on the unit clock, and applied from there.
-  // The unit clock runs in that cycle, since the write response is pending and
-  // the configuration gate is open. The response still leaves from the accept.
-  // The valid flag shares the copies' gate, so the flops that drive the write
-  // enables sit as many gates below the root as the latches they reach.
+  // The copy gates sit on the configuration clock, which arrives well after
+  // the port's, and a path from the write request straight into their enable
+  // latches cannot be held. We decode the accepted write into a triplicated
+  // stage on the unit clock and apply it from there in the next cycle. The
+  // response still leaves from the accept.
   typedef struct packed {
     logic       valid;
     logic       ped;
