@@ -1286,6 +1286,270 @@ module tb_control
   endtask
 
   // ---------------------------------------------------------------------------
+  // Counter saturation
+  // ---------------------------------------------------------------------------
+
+  localparam logic [31:0] FULL = 32'hFFFF_FFFF;
+
+  localparam int COUNTER_OZ_MISS     = 0;
+  localparam int COUNTER_ALIGNS      = 1;
+  localparam int COUNTER_SKIPS       = 2;
+  localparam int COUNTER_CNT_HI      = 3;
+  localparam int COUNTER_CNT_LO      = 4;
+  localparam int COUNTER_UPSET_LINK  = 5;
+  localparam int COUNTER_UPSET_DECODER = 6;
+  localparam int COUNTERS            = 7;
+
+  bit          watch_deposits = 1'b0;
+  int          deposit_upsets = 0;
+  int          counter_seq = 0;
+  logic [31:0] deposit_value;
+
+  // A deposit that left the copies apart would show here as an upset
+  always @(posedge clk) begin
+    if (watch_deposits && (timing_upset || trigger_upset || global_upset)) deposit_upsets++;
+  end
+
+  // All three copies in one step, so the voters see no disagreement
+  `define SAE_DEPOSIT(cell) \
+    begin \
+      force cell.u_count.copy0 = deposit_value; \
+      force cell.u_count.copy1 = deposit_value; \
+      force cell.u_count.copy2 = deposit_value; \
+      release cell.u_count.copy0; \
+      release cell.u_count.copy1; \
+      release cell.u_count.copy2; \
+    end
+
+  function automatic string counter_name(int counter);
+    case (counter)
+      COUNTER_OZ_MISS:    return "OZ_MISS";
+      COUNTER_ALIGNS:     return "ALIGNS";
+      COUNTER_SKIPS:      return "SKIPS";
+      COUNTER_CNT_HI:     return "CNT_HI";
+      COUNTER_CNT_LO:     return "CNT_LO";
+      COUNTER_UPSET_LINK: return "link upset counter";
+      default:            return "decoder upset counter";
+    endcase
+  endfunction
+
+  function automatic int counter_child(int counter);
+    case (counter)
+      COUNTER_OZ_MISS, COUNTER_ALIGNS, COUNTER_SKIPS: return TIMING;
+      COUNTER_CNT_HI, COUNTER_CNT_LO:                 return TRIGGER;
+      default:                                        return GLOBAL;
+    endcase
+  endfunction
+
+  function automatic csr_addr_t counter_addr(int counter);
+    case (counter)
+      COUNTER_OZ_MISS:    return ADDR_OZ_MISS;
+      COUNTER_ALIGNS:     return ADDR_ALIGNS;
+      COUNTER_SKIPS:      return ADDR_SKIPS;
+      COUNTER_CNT_HI:     return ADDR_CNT_HI;
+      COUNTER_CNT_LO:     return ADDR_CNT_LO;
+      COUNTER_UPSET_LINK: return ADDR_UPSET + 4 * UPSET_LINK;
+      default:            return ADDR_UPSET + 4 * UPSET_DECODER;
+    endcase
+  endfunction
+
+  // Crossings skipped by one move 50 cycles earlier, (b - c) mod ORBIT_LEN with b = c + 5
+  function automatic int unsigned counter_step(int counter);
+    return counter == COUNTER_SKIPS ? 5 : 1;
+  endfunction
+
+  // Preload at a falling taken, in the design and in the model
+  task automatic preload(int counter, logic [31:0] value);
+    @(negedge clk);
+    deposit_value = value;
+    case (counter)
+      COUNTER_OZ_MISS: begin
+        `SAE_DEPOSIT(u_timing.u_oz_miss)
+        tm.oz_miss = value;
+      end
+      COUNTER_ALIGNS: begin
+        `SAE_DEPOSIT(u_timing.u_aligns)
+        tm.aligns = value;
+      end
+      COUNTER_SKIPS: begin
+        `SAE_DEPOSIT(u_timing.u_skips)
+        tm.skips = value;
+      end
+      COUNTER_CNT_HI: begin
+        `SAE_DEPOSIT(u_trigger.u_cnt_hi)
+        tr.cnt_hi = value;
+      end
+      COUNTER_CNT_LO: begin
+        `SAE_DEPOSIT(u_trigger.u_cnt_lo)
+        tr.cnt_lo = value;
+      end
+      COUNTER_UPSET_LINK: begin
+        `SAE_DEPOSIT(u_clock_ctrl.g_upset[UPSET_LINK].u_counter)
+        gm.upset_count[UPSET_LINK] = value;
+      end
+      default: begin
+        `SAE_DEPOSIT(u_clock_ctrl.g_upset[UPSET_DECODER].u_counter)
+        gm.upset_count[UPSET_DECODER] = value;
+      end
+    endcase
+  endtask
+
+  // Write at the rising taken right after this falling taken, and tell whether it was taken there
+  task automatic write_next_edge(int child, csr_addr_t addr, output longint taken);
+    longint target;
+    target = now + 1;
+    wr_req_valid[child] = 1'b1;
+    wr_req[child].addr  = addr;
+    wr_req[child].data  = FULL;
+    wr_req[child].strb  = 4'hF;
+    do @(posedge clk); while (!wr_req_ready[child]);
+    @(negedge clk);
+    wr_req_valid[child] = 1'b0;
+    taken = wr_handshake[child];
+    check(taken == target, $sformatf("write taken at %0d, wanted at %0d", taken, target));
+    while (!wr_rsp_valid[child]) @(negedge clk);
+  endtask
+
+  // Orbit-zero away from the wrap, so the counter would not have been 0
+  task automatic orbit_zero_miss();
+    do wait_phase(4); while (sched.bx == 12'(L - 1));
+    command(CMD_ORBIT_ZERO);
+    wait_phase(0);
+  endtask
+
+  // One event of the counter, counted by the time this returns. With clear
+  // set, a write to the counter is taken at the taken that counts the event.
+  task automatic counter_event(int counter, bit clear = 1'b0);
+    longint taken;
+    longint event_cycle;
+    case (counter)
+      COUNTER_OZ_MISS, COUNTER_ALIGNS, COUNTER_SKIPS: begin
+        if (counter == COUNTER_OZ_MISS) orbit_zero_miss();
+        else begin
+          wait_phase(3);
+          request_shift(counter == COUNTER_ALIGNS ? 3 : -50);
+          wait_phase(0);
+        end
+        if (clear) begin
+          write_next_edge(TIMING, counter_addr(counter), taken);
+          event_cycle = last_start;
+        end
+        if (counter == COUNTER_OZ_MISS) begin
+          wait_phase(PERIOD - 1);
+          check(sched.realign, "orbit-zero miss without the realign flag");
+        end
+        cycles(2);
+      end
+      COUNTER_CNT_HI, COUNTER_CNT_LO: begin
+        fork
+          send_crossing(counter_seq++, random_latent(20), 1'b0);
+          if (clear) begin
+            cycles(3);
+            write_next_edge(TRIGGER, counter_addr(counter), taken);
+          end
+        join
+        cycles(5);
+        event_cycle = result_cycle;
+      end
+      default: begin
+        int upset_unit;
+        upset_unit = counter == COUNTER_UPSET_LINK ? UPSET_LINK : UPSET_DECODER;
+        @(negedge clk);
+        event_cycle = now + 1;
+        extra_upset[upset_unit] = 1'b1;
+        if (clear) begin
+          fork
+            write_next_edge(GLOBAL, counter_addr(counter), taken);
+            begin
+              @(negedge clk);
+              extra_upset[upset_unit] = 1'b0;
+            end
+          join
+        end else begin
+          @(negedge clk);
+          extra_upset[upset_unit] = 1'b0;
+        end
+        cycles(2);
+      end
+    endcase
+    if (clear) begin
+      check(taken == event_cycle, $sformatf("%s: write at %0d missed the event at %0d",
+                                          counter_name(counter), taken, event_cycle));
+    end
+  endtask
+
+  task automatic expect_count(int counter, logic [31:0] value, string what);
+    read_expect(counter_child(counter), counter_addr(counter), value,
+                $sformatf("%s %s", counter_name(counter), what));
+  endtask
+
+  task automatic saturate_counter(int counter);
+    int unsigned step;
+    logic [31:0] value;
+    step = counter_step(counter);
+
+    // Single steps up to the limit, then events at the limit
+    value = FULL - 2 * step;
+    preload(counter, value);
+    expect_count(counter, value, "after the preload");
+    repeat (4) begin
+      counter_event(counter);
+      value = (FULL - value < step) ? FULL : value + step;
+      expect_count(counter, value, "stepping to the limit");
+    end
+    expect_count(counter, FULL, "held");
+
+    // A write clears the saturated count
+    write(counter_child(counter), counter_addr(counter), FULL);
+    expect_count(counter, 0, "after a write");
+
+    // A step that would pass the limit. The preloads only ever raise the
+    // count, because the counter cell asserts that it never falls without a clear.
+    if (step > 1) begin
+      preload(counter, FULL - step + 2);
+      counter_event(counter);
+      expect_count(counter, FULL, "after a step across the limit");
+    end
+
+    // Write and event at one taken leave 0
+    preload(counter, FULL);
+    counter_event(counter, 1'b1);
+    expect_count(counter, 0, "after a write that met an event");
+
+    // Counting resumes
+    counter_event(counter);
+    expect_count(counter, step, "after the clear");
+    counter_event(counter);
+    expect_count(counter, 2 * step, "after the clear");
+  endtask
+
+  task automatic test_counter_saturation();
+    logic [31:0] upsets_before[3];
+    int units[3] = '{UPSET_GLOBAL, UPSET_TIMING, UPSET_TRIGGER};
+
+    foreach (units[i]) csr_read(GLOBAL, ADDR_UPSET + 16'(4 * units[i]), upsets_before[i], rd_resp);
+    write(TRIGGER, ADDR_THR_HI, 0);
+    write(TRIGGER, ADDR_THR_LO, 0);
+    write(TRIGGER, ADDR_PRESCALE, 1);
+    watch_deposits = 1'b1;
+    deposit_upsets = 0;
+
+    for (int counter = 0; counter < COUNTERS; counter++) saturate_counter(counter);
+
+    watch_deposits = 1'b0;
+    check(deposit_upsets == 0, $sformatf("upset seen in %0d cycles around the deposits",
+                                         deposit_upsets));
+    foreach (units[i]) begin
+      read_expect(GLOBAL, ADDR_UPSET + 16'(4 * units[i]), upsets_before[i],
+                  $sformatf("upset count of upset_unit %0d after the deposits", units[i]));
+    end
+    write(TRIGGER, ADDR_THR_HI, 32'hFFFFF);
+    write(TRIGGER, ADDR_THR_LO, 32'hFFFFF);
+  endtask
+
+  `undef SAE_DEPOSIT
+
+  // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
 
@@ -1345,6 +1609,7 @@ module tb_control
     test_trigger();
     test_clock_enables();
     test_upsets();
+    test_counter_saturation();
     test_random_schedule(3000);
     test_random_trigger(400);
     cycles(20);
