@@ -143,6 +143,8 @@ module tb_link
   int retries = 0;
   int lost_permille = 0;
   int crc_time[N][4096];
+  int odd_lane = -1;
+  int odd_frame = -1;
 
   // Schedule
   int s_phase;
@@ -218,6 +220,10 @@ module tb_link
   longint     total_lock_loss = 0;
   longint     total_align_err = 0;
   int         clears = 0;
+  int         crc_event_cycle[N];
+  int         loss_event_cycle[N];
+  int         align_event_cycle[N];
+  int         write_cycle = -1;
 
   task automatic fail(string msg);
     errors++;
@@ -244,6 +250,7 @@ module tb_link
     bit [15:0] crc;
     int        bx;
     bx = (bx_start + n + bx_shift[lane]) % ORBIT_LEN;
+    if (lane == odd_lane && n == odd_frame) bx = (bx + 7) % ORBIT_LEN;
     if (k == 0) return {4'hA, 12'(bx)};
     if (k <= 8) return energy_of(lane, n, k);
     crc = crc_step(16'hFFFF, {4'hA, 12'(bx)});
@@ -448,6 +455,7 @@ module tb_link
     bit                   crc_event;
     bit                   align_event;
     rd_expect_t           rd_e;
+    bit                   was_locked;
 
     if (cycle > WATCHDOG) begin
       $display("ERROR watchdog at cycle %0d", cycle);
@@ -571,11 +579,15 @@ module tb_link
       if (resync) resync_members = N'(cfg_lane_en) & locked_mask();
       if (history[word_cycle%HISTORY].live) begin
         for (int l = 0; l < N; l++) begin
+          was_locked = lanes[l].locked;
           lanes[l].step(history[word_cycle%HISTORY].data[l], history[word_cycle%HISTORY].valid[l],
                         history[word_cycle%HISTORY].bx, history[word_cycle%HISTORY].seq,
                         good_needed(), bad_needed(), link_reset, beat, events[l], crc_event,
                         align_event);
           expected[(word_cycle+BEAT_LAG)%HISTORY][l] = beat;
+          if (crc_event) crc_event_cycle[l] = cycle;
+          if (align_event) align_event_cycle[l] = cycle;
+          if (was_locked && !lanes[l].locked) loss_event_cycle[l] = cycle;
         end
         align_step(word_cycle, events);
       end
@@ -597,6 +609,7 @@ module tb_link
           if (prev_rst_core_n) fail("first write not accepted in the first cycle after reset");
         end
         wr_expect.push_back(write_apply(wr_req.addr, wr_req.data, wr_req.strb));
+        write_cycle = cycle;
       end
       if (first_accesses >= 2) first_access_armed = 0;
     end
@@ -788,6 +801,153 @@ module tb_link
     join
     wait_cycles(8);
     if (first_accesses != 2) fail("first accesses after reset not seen");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter saturation
+  // ---------------------------------------------------------------------------
+
+  localparam bit [31:0] FULL = 32'hFFFF_FFFF;
+  localparam int COUNT_LANE = 1;
+  localparam int KIND_CRC = 0;
+  localparam int KIND_LOSS = 1;
+  localparam int KIND_ALIGN = 2;
+
+  bit [31:0] deposit_value;
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      KIND_CRC:  return "CRC_ERR";
+      KIND_LOSS: return "LOCK_LOSS";
+      default:   return "ALIGN_ERR";
+    endcase
+  endfunction
+
+  function automatic bit [15:0] counter_addr(int kind);
+    return 16'('h1104 + COUNT_LANE * 'h20 + 4 * kind);
+  endfunction
+
+  // All three copies at one falling edge, in the design and in the model
+  task automatic preload(int kind, bit [31:0] value);
+    @(negedge clk);
+    deposit_value = value;
+    case (kind)
+      KIND_CRC: begin
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[0].u_count.copy0 = deposit_value;
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[0].u_count.copy1 = deposit_value;
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[0].u_count.copy2 = deposit_value;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[0].u_count.copy0;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[0].u_count.copy1;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[0].u_count.copy2;
+        lanes[COUNT_LANE].crc_err = value;
+      end
+      KIND_LOSS: begin
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[1].u_count.copy0 = deposit_value;
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[1].u_count.copy1 = deposit_value;
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[1].u_count.copy2 = deposit_value;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[1].u_count.copy0;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[1].u_count.copy1;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[1].u_count.copy2;
+        lanes[COUNT_LANE].lock_loss = value;
+      end
+      default: begin
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[2].u_count.copy0 = deposit_value;
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[2].u_count.copy1 = deposit_value;
+        force u_dut.u_regs.g_lane[COUNT_LANE].g_count[2].u_count.copy2 = deposit_value;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[2].u_count.copy0;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[2].u_count.copy1;
+        release u_dut.u_regs.g_lane[COUNT_LANE].g_count[2].u_count.copy2;
+        lanes[COUNT_LANE].align_err = value;
+      end
+    endcase
+  endtask
+
+  task automatic read_counter(int kind, output bit [31:0] data);
+    rd_req_valid <= 1'b1;
+    rd_req.addr  <= counter_addr(kind);
+    do @(posedge clk); while (!(rd_req_valid && rd_req_ready));
+    rd_req_valid <= 1'b0;
+    do @(posedge clk); while (!(rd_rsp_valid && rd_rsp_ready));
+    data = rd_rsp.data;
+  endtask
+
+  task automatic expect_count(int kind, bit [31:0] value, string what);
+    bit [31:0] data;
+    read_counter(kind, data);
+    if (data != value)
+      fail($sformatf("lane %0d %s %s: read %h, expected %h", COUNT_LANE, kind_name(kind), what,
+                     data, value));
+  endtask
+
+  // One bad frame (CRC flip) or one frame out of the window (BX moved by 7) on
+  // the counted lane. The frame is one whose first word is not yet on the lane,
+  // so the whole frame carries the moved BX. Its frame end is counted LAG
+  // cycles after its CRC word is on the lane. With clear set, a write to the
+  // counter is taken in that cycle.
+  task automatic lane_event(int kind, bit clear);
+    int frame;
+    int counted;
+    int seen;
+    @(negedge clk);
+    frame   = (cycle + 3 - delay[COUNT_LANE] + 9) / 10;
+    counted = 10 * frame + 9 + delay[COUNT_LANE] + LAG;
+    if (kind == KIND_ALIGN) begin
+      odd_lane  = COUNT_LANE;
+      odd_frame = frame;
+    end else begin
+      fault_lanes = '0;
+      fault_lanes[COUNT_LANE] = 1'b1;
+      fault_bx = (bx_start + frame + bx_shift[COUNT_LANE]) % ORBIT_LEN;
+    end
+    while (cycle != counted) @(negedge clk);
+    if (clear) begin
+      wr_req_valid = 1'b1;
+      wr_req.addr  = counter_addr(kind);
+      wr_req.data  = FULL;
+      wr_req.strb  = 4'hF;
+      do @(posedge clk); while (!(wr_req_valid && wr_req_ready));
+      wr_req_valid <= 1'b0;
+      do @(posedge clk); while (!(wr_rsp_valid && wr_rsp_ready));
+      if (write_cycle != counted)
+        fail($sformatf("%s clear taken in cycle %0d, the frame end in %0d", kind_name(kind),
+                       write_cycle, counted));
+    end
+    wait_cycles(40);
+    fault_bx    = -1;
+    fault_lanes = '1;
+    odd_lane    = -1;
+    case (kind)
+      KIND_CRC:  seen = crc_event_cycle[COUNT_LANE];
+      KIND_LOSS: seen = loss_event_cycle[COUNT_LANE];
+      default:   seen = align_event_cycle[COUNT_LANE];
+    endcase
+    if (seen != counted)
+      fail($sformatf("%s event of the model in cycle %0d, expected in %0d", kind_name(kind), seen,
+                     counted));
+  endtask
+
+  task automatic saturate_counter(int kind);
+    bit [31:0] value;
+    value = FULL - 2;
+    preload(kind, value);
+    expect_count(kind, value, "after the preload");
+    repeat (4) begin
+      lane_event(kind, 1'b0);
+      if (value != FULL) value++;
+      expect_count(kind, value, "stepping to the limit");
+    end
+
+    csr_write(counter_addr(kind), FULL, 4'hF);
+    expect_count(kind, 0, "after a write");
+
+    preload(kind, FULL);
+    lane_event(kind, 1'b1);
+    expect_count(kind, 0, "after a write that met a count");
+
+    lane_event(kind, 1'b0);
+    expect_count(kind, 1, "after the clear");
+    lane_event(kind, 1'b0);
+    expect_count(kind, 2, "after the clear");
   endtask
 
   initial begin
@@ -982,6 +1142,21 @@ module tb_link
     wait_cycles(200);
     // The forced copy is held over one edge, so the mismatch lasts one or two cycles
     if (upsets < 1 || upsets > 2) fail($sformatf("upset seen in %0d cycles", upsets));
+    read_all();
+
+    // Counters of one lane preloaded near the limit. A lock-loss event needs a
+    // single bad frame to unlock, and one good frame relocks the lane for the next.
+    watch_last(0);
+    upsets = 0;
+    saturate_counter(KIND_CRC);
+    saturate_counter(KIND_ALIGN);
+    csr_write(16'h1000, 32'h1, 4'h1);
+    csr_write(16'h1004, 32'h1, 4'h1);
+    saturate_counter(KIND_LOSS);
+    csr_write(16'h1000, 32'h4, 4'h1);
+    csr_write(16'h1004, 32'h4, 4'h1);
+    wait_cycles(100);
+    if (upsets != 0) fail($sformatf("upset seen in %0d cycles around the counter deposits", upsets));
     read_all();
 
     for (int l = 0; l < N; l++) begin

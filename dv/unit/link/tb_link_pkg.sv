@@ -36,6 +36,12 @@ package tb_link_pkg;
     return c;
   endfunction
 
+  localparam longint COUNT_MAX = 64'hFFFF_FFFF;
+
+  function automatic longint count_up(longint count);
+    return count < COUNT_MAX ? count + 1 : COUNT_MAX;
+  endfunction
+
   class lane_ref;
     // Word lock
     int            pos;
@@ -150,11 +156,11 @@ package tb_link_pkg;
           beat.bx     = bx;
         end
         if (frame_locked && (!crc_ok || lost)) begin
-          crc_err++;
+          crc_err = count_up(crc_err);
           crc_event = 1;
         end
         if (frame_locked && intact && !accept) begin
-          align_err++;
+          align_err = count_up(align_err);
           align_event = 1;
         end
 
@@ -185,7 +191,7 @@ package tb_link_pkg;
               locked = 0;
               fresh  = 1;
               run    = 0;
-              lock_loss++;
+              lock_loss = count_up(lock_loss);
             end
           end
         end
