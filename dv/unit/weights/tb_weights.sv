@@ -1065,6 +1065,240 @@ module tb_weights #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Counter saturation
+  // ---------------------------------------------------------------------------
+
+  localparam logic [31:0] FULL = 32'hFFFF_FFFF;
+  localparam int KIND_CORR = 0;
+  localparam int KIND_DED = 1;
+
+  // Words read by slow control to make one event: a single flip made before
+  // each correction, and a double flip that stays
+  localparam int CORR_SLICE = 9;
+  localparam int CORR_WORD = 2;
+  localparam int DED_SLICE = 11;
+  localparam int DED_WORD = 3;
+
+  logic [31:0] deposit_value;
+  bit          watch_counters = 1'b0;
+  int          counter_upsets = 0;
+  int          watch_kind;
+  int          watch_bank;
+  bit          race_seen;
+  bit          crossing_seen;
+
+  function automatic logic [15:0] counter_addr(int kind, int bank);
+    return 16'(16'h2008 + 8 * kind + 4 * bank);
+  endfunction
+
+  function automatic string counter_name(int kind, int bank);
+    return $sformatf("%s%0d", kind == KIND_CORR ? "CORR" : "DED", bank);
+  endfunction
+
+  // Race and limit crossing are seen at the counter cell's inputs, only to
+  // tell whether the stimulus reached the case
+  always @(posedge clk) begin
+    if (watch_counters) begin
+      logic [31:0] count;
+      int          step;
+      bit          clear;
+      if (upset) counter_upsets++;
+      if (watch_kind == KIND_CORR) begin
+        count = dut.u_counters.corr[watch_bank];
+        step  = int'(dut.u_counters.array_corr[watch_bank]) + int'(dut.u_counters.maint_corr[watch_bank]);
+        clear = dut.u_counters.clear_corr[watch_bank];
+      end else begin
+        count = dut.u_counters.ded[watch_bank];
+        step  = int'(dut.u_counters.array_ded[watch_bank]) + int'(dut.u_counters.maint_ded[watch_bank]);
+        clear = dut.u_counters.clear_ded[watch_bank];
+      end
+      if (clear && step != 0) race_seen = 1'b1;
+      if (!clear && step >= 2 && count != FULL && longint'(count) + step > longint'(FULL))
+        crossing_seen = 1'b1;
+    end
+  end
+
+  `define SAE_DEPOSIT(cell) \
+    begin \
+      force cell.copy0 = deposit_value; \
+      force cell.copy1 = deposit_value; \
+      force cell.copy2 = deposit_value; \
+      release cell.copy0; \
+      release cell.copy1; \
+      release cell.copy2; \
+    end
+
+  // All three copies at one falling edge
+  task automatic preload(int kind, int bank, logic [31:0] value);
+    @(negedge clk);
+    deposit_value = value;
+    case ({kind[0], bank[0]})
+      2'b00:   `SAE_DEPOSIT(dut.u_counters.g_bank[0].u_corr)
+      2'b01:   `SAE_DEPOSIT(dut.u_counters.g_bank[1].u_corr)
+      2'b10:   `SAE_DEPOSIT(dut.u_counters.g_bank[0].u_ded)
+      default: `SAE_DEPOSIT(dut.u_counters.g_bank[1].u_ded)
+    endcase
+  endtask
+
+  `undef SAE_DEPOSIT
+
+  task automatic expect_count(int kind, int bank, logic [31:0] expected, string what);
+    logic [31:0] count;
+    read_counter(counter_addr(kind, bank), count);
+    if (count != expected)
+      fail($sformatf("%s %s: read %h, expected %h", counter_name(kind, bank), what, count,
+                     expected));
+  endtask
+
+  // Word read by slow control for one event, with a fresh single flip for a correction
+  task automatic prepare_event(int kind, int bank);
+    if (kind == KIND_CORR) begin
+      if (!clean(bank, CORR_SLICE, CORR_WORD)) fail("word for the correction events not clean");
+      flip(bank, CORR_SLICE, CORR_WORD, one_bit());
+      wait_cycles(2);
+    end
+  endtask
+
+  function automatic logic [15:0] event_addr(int kind, int bank);
+    return kind == KIND_CORR ? bank_addr(bank, CORR_SLICE, CORR_WORD, 0) :
+                               bank_addr(bank, DED_SLICE, DED_WORD, 1);
+  endfunction
+
+  task automatic counter_event(int kind, int bank);
+    prepare_event(kind, bank);
+    sc_read(event_addr(kind, bank));
+    wait_idle();
+  endtask
+
+  // The read and the clear are started a few cycles apart until they meet at the cell
+  task automatic race_clear(int kind, int bank);
+    bit met;
+    met = 0;
+    for (int offset = -8; offset <= 8 && !met; offset++) begin
+      preload(kind, bank, FULL);
+      prepare_event(kind, bank);
+      watch_kind = kind;
+      watch_bank = bank;
+      race_seen  = 0;
+      @(negedge clk);
+      fork
+        begin
+          repeat (offset > 0 ? offset : 0) @(negedge clk);
+          forced_rd_addr = event_addr(kind, bank);
+          forced_rd      = 1;
+        end
+        begin
+          repeat (offset < 0 ? -offset : 0) @(negedge clk);
+          forced_wr_addr = counter_addr(kind, bank);
+          forced_wr_data = FULL;
+          forced_wr_strb = 4'hF;
+          forced_wr      = 1;
+        end
+      join
+      wait_idle();
+      met = race_seen;
+    end
+    if (!met) fail($sformatf("%s: no clear met an event", counter_name(kind, bank)));
+    else expect_count(kind, bank, 0, "after a write that met an event");
+  endtask
+
+  task automatic saturate_counter(int kind, int bank);
+    logic [31:0] expected;
+    expected = FULL - 2;
+    preload(kind, bank, expected);
+    expect_count(kind, bank, expected, "after the preload");
+    repeat (4) begin
+      counter_event(kind, bank);
+      if (expected != FULL) expected++;
+      expect_count(kind, bank, expected, "stepping to the limit");
+    end
+
+    sc_write(counter_addr(kind, bank), FULL, 4'hF);
+    wait_idle();
+    expect_count(kind, bank, 0, "after a write");
+
+    race_clear(kind, bank);
+
+    counter_event(kind, bank);
+    expect_count(kind, bank, 1, "after the clear");
+    counter_event(kind, bank);
+    expect_count(kind, bank, 2, "after the clear");
+  endtask
+
+  // Several slices of one word corrected or detected in one array read. Each
+  // single flip is corrected and counted once, and each detection counts at
+  // every read. Every slice is enabled, so the first read of the word takes
+  // all its flipped slices at once.
+  task automatic array_steps(int kind);
+    int          bank;
+    int          slices;
+    int          reads;
+    int          density;
+    logic [31:0] start;
+    bank    = class_bank[0];
+    slices  = kind == KIND_CORR ? 16 : 6;
+    start   = FULL - 1;
+    density = en_density;
+    wait_idle();
+    preload(kind, bank, start);
+    watch_kind    = kind;
+    watch_bank    = bank;
+    crossing_seen = 0;
+    for (int s = 0; s < slices; s++) begin
+      if (kind == KIND_CORR) flip(bank, s, 0, one_bit());
+      else flip(bank, 16 + s, 1, two_bits(), 1, 1);
+    end
+    en_density   = 100;
+    array_en_req = 1;
+    wait_cycles(66 * 10);
+    array_en_req = 0;
+    en_density   = density;
+    wait_cycles(10);
+    if (kind == KIND_CORR) begin
+      for (int s = 0; s < slices; s++) if (!clean(bank, s, 0)) fail("array correction missing");
+      expect_count(kind, bank, FULL, "after array corrections across the limit");
+    end else begin
+      reads = 0;
+      for (int s = 0; s < slices; s++) reads += array_reads[bank][16+s][1];
+      if (reads < 3) fail($sformatf("only %0d array reads of uncorrectable words", reads));
+      expect_count(kind, bank, longint'(start) + reads > longint'(FULL) ? FULL : start + reads,
+                   "after array detections across the limit");
+    end
+    if (!crossing_seen)
+      fail($sformatf("%s: no step of two or more crossed the limit", counter_name(kind, bank)));
+  endtask
+
+  task automatic test_counter_saturation();
+    // Slow scrubbing and a quiet array, so slow-control reads make every event
+    sc_write(16'h2004, 32'hFFFF, 4'h3);
+    array_en_req = 0;
+    wait_idle();
+    wait_cycles(20);
+    for (int b = 0; b < 2; b++) begin
+      if (!clean(b, DED_SLICE, DED_WORD)) fail("word for the detection events not clean");
+      flip(b, DED_SLICE, DED_WORD, two_bits(), 1);
+    end
+    wait_cycles(2);
+    counter_upsets = 0;
+    watch_kind     = KIND_CORR;
+    watch_bank     = 0;
+    watch_counters = 1;
+
+    for (int kind = KIND_CORR; kind <= KIND_DED; kind++) begin
+      for (int b = 0; b < 2; b++) saturate_counter(kind, b);
+    end
+    array_steps(KIND_CORR);
+    array_steps(KIND_DED);
+
+    watch_counters = 0;
+    if (counter_upsets != 0)
+      fail($sformatf("upset seen in %0d cycles around the counter deposits", counter_upsets));
+    sc_write(16'h2004, 32'h2, 4'h3);
+    array_en_req = 1;
+    wait_idle();
+  endtask
+
   logic [31:0] value;
   int          b_act;
   int          b_sh;
@@ -1307,6 +1541,9 @@ module tb_weights #(
       if (dut.u_counters.g_bank[0].u_corr.copy2 !== dut.u_counters.g_bank[0].u_corr.copy0)
         fail("counter upset copy not repaired");
     end
+
+    // Counters preloaded near the limit
+    test_counter_saturation();
 
     // Reset in mid-traffic, then an access in the first cycle
     sc_random = 1;
