@@ -1,7 +1,8 @@
 // Zero suppression of one crossing. Each beat's hits are compacted within the
 // beat, then written into the hit list at the running count of the beats
 // before it. Hits past the list length are dropped here, and the formatter
-// cuts the list again to the capacity of the frame.
+// cuts the list again to the capacity of the frame. The threshold is taken at
+// the crossing's first beat and held for its later beats.
 module sae_zero_sup
   import sae_pkg::*;
 #(
@@ -26,22 +27,24 @@ module sae_zero_sup
   typedef logic [CH-1:0][ENERGY_W-1:0] beat_t;
 
   // Stage 1: threshold
-  logic           hit_valid;
-  logic           hit_first;
-  logic  [   2:0] hit_index;
-  logic  [CH-1:0] hit;
-  beat_t          hit_beat;
+  logic  [ENERGY_W-1:0] threshold_q;
+  logic  [ENERGY_W-1:0] compare_threshold;
+  logic                 hit_valid;
+  logic                 hit_first;
+  logic  [         2:0] hit_index;
+  logic  [      CH-1:0] hit;
+  beat_t                hit_beat;
 
   // Stage 2: compaction within the beat
-  logic           packed_valid;
-  logic           packed_first;
-  logic  [   2:0] packed_index;
-  logic  [CH-1:0] packed_hit;
-  beat_t          packed_energy;
-  logic  [   3:0] packed_count;
+  logic                 packed_valid;
+  logic                 packed_first;
+  logic  [         2:0] packed_index;
+  logic  [      CH-1:0] packed_hit;
+  beat_t                packed_energy;
+  logic  [         3:0] packed_count;
 
-  beat_t          compact;
-  logic  [   3:0] compact_count;
+  beat_t                compact;
+  logic  [         3:0] compact_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,12 +56,20 @@ module sae_zero_sup
     end
   end
 
+  // Held threshold. The select comes from the input register, so the voted
+  // register value passes one 2:1 mux before the comparators.
+  always_ff @(posedge clk) begin
+    if (en && in_valid && in_first) threshold_q <= threshold;
+  end
+
+  assign compare_threshold = in_first ? threshold : threshold_q;
+
   always_ff @(posedge clk) begin
     if (en && in_valid) begin
       hit_first <= in_first;
       hit_index <= in_index;
       hit_beat  <= in_energy;
-      for (int k = 0; k < CH; k++) hit[k] <= in_energy[k] > threshold;
+      for (int k = 0; k < CH; k++) hit[k] <= in_energy[k] > compare_threshold;
     end
   end
 
@@ -106,5 +117,26 @@ module sae_zero_sup
       hit_count <= base + 7'(packed_count);
     end
   end
+
+`ifndef SYNTHESIS
+  // Threshold at the crossing's first beat, taken apart from threshold_q
+  logic [ENERGY_W-1:0] first_threshold;
+  logic [      CH-1:0] first_hit;
+
+  always_ff @(posedge clk) begin
+    if (en && in_valid && in_first) first_threshold <= threshold;
+  end
+
+  always_comb begin
+    for (int k = 0; k < CH; k++) first_hit[k] = hit_beat[k] > first_threshold;
+  end
+
+  a_threshold_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    en && in_valid && !in_first |-> compare_threshold == first_threshold);
+  a_threshold_hits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit_valid && !hit_first |-> hit == first_hit);
+`endif
 
 endmodule

@@ -21,6 +21,7 @@ module tb_output;
   localparam int unsigned INFO_DELAY = 12;
   localparam int unsigned BEAT_DELAY = 9;
   localparam int unsigned ENC_DELAY = 39;
+  localparam int unsigned THR_TAKE = 1;
   localparam logic [15:0] THRESHOLD = 16'd1000;
   localparam int unsigned WATCHDOG = 200000;
 
@@ -43,6 +44,7 @@ module tb_output;
   sae_energy_beat_t                       byp_beat;
   sae_byp_result_t                        byp_result;
   logic                                   clk_en;
+  logic             [             15:0] zs_threshold;
 
   logic             [OUTPUT_LANES-1:0][15:0] out_data;
   logic             [OUTPUT_LANES-1:0]       out_valid;
@@ -68,7 +70,7 @@ module tb_output;
       .rst_tmr_n   ({3{rst_n}}),
       .clk_en      (clk_en),
       .byp_beat    (byp_beat),
-      .zs_threshold(THRESHOLD),
+      .zs_threshold(zs_threshold),
       .byp_result  (byp_result),
       .upset       (byp_upset)
   );
@@ -99,11 +101,13 @@ module tb_output;
   sae_xing_info_t   info_at        [int];
   sae_enc_result_t  enc_at         [int];
   sae_energy_beat_t beat_at        [int];
+  logic [15:0]      threshold_at   [int];
   out_t             expect_at      [int];
   int unsigned      end_cycle;
   int unsigned      errors;
   int unsigned      frames_checked;
   int unsigned      deferred;
+  int unsigned      threshold_splits;
 
   // Coverage of the one case where the bypass holds a result back a cycle
   always @(posedge clk) begin
@@ -191,6 +195,8 @@ module tb_output;
     x.ded         = $urandom_range(3) == 0;
     x.enc_delay   = ($urandom_range(2) == 0) ? 9 : $urandom_range(9);
     x.drop_record = 0;
+    x.thr_beat    = -1;
+    x.thr_next    = THRESHOLD;
     return x;
   endfunction
 
@@ -271,6 +277,19 @@ module tb_output;
       crossings.push_back(x);
     end
 
+    // ZS_THR changing between the beats of one crossing, and in the cycles
+    // of its first and last comparisons
+    for (int b = 0; b <= int'(N_BEATS); b++) begin
+      logic [15:0] values[] = '{16'd0, THRESHOLD - 16'd1, THRESHOLD + 16'd1, 16'hFFFF, 16'($urandom)};
+      foreach (values[i]) begin
+        x = new_crossing(MODE_ZERO_SUP, $urandom_range(4, 2));
+        fill_hits(x, $urandom_range(CHANNELS));
+        x.thr_beat = b;
+        x.thr_next = values[i];
+        crossings.push_back(x);
+      end
+    end
+
     // Random tail
     for (int i = 0; i < 80; i++) begin
       x = new_crossing(random_mode(), $urandom_range(4, 2));
@@ -279,6 +298,13 @@ module tb_output;
       if ($urandom_range(9) == 0) x.period_len = 10 + $urandom_range(9, 1);
       crossings.push_back(x);
     end
+  endfunction
+
+  // ZS_THR value driven in a cycle
+  function automatic logic [15:0] threshold_in(int unsigned cycle);
+    logic [15:0] value = THRESHOLD;
+    foreach (threshold_at[c]) if (c <= int'(cycle)) value = threshold_at[c];
+    return value;
   endfunction
 
   // Cycle-by-cycle stimulus and expected outputs
@@ -291,6 +317,8 @@ module tb_output;
       crossing_t x = crossings[i];
       int unsigned extra = x.period_len - 10;
       int unsigned last;
+      int unsigned first_compare;
+      logic [15:0] threshold;
       logic [15:0] words[$];
 
       x.bx  = bx;
@@ -335,6 +363,23 @@ module tb_output;
         beat_at[last+BEAT_DELAY+b] = beat;
       end
 
+      // A crossing compares every beat with the value of its first comparison,
+      // one cycle after its first beat on the port.
+      first_compare = last + BEAT_DELAY + THR_TAKE;
+      if (x.thr_beat >= 0) begin
+        threshold_at[first_compare+x.thr_beat] = x.thr_next;
+        threshold_at[first_compare+x.thr_beat+1+$urandom_range(1)] = THRESHOLD;
+      end
+      threshold = threshold_in(first_compare);
+
+      if (x.mode == MODE_ZERO_SUP && x.thr_beat > 0 && x.thr_beat < int'(N_BEATS)) begin
+        logic [15:0] held[$];
+        logic [15:0] split[$];
+        frame(x, threshold, held);
+        frame(x, x.thr_next, split);
+        if (held != split) threshold_splits++;
+      end
+
       if (x.mode == MODE_ENCODER && !x.drop_record) begin
         sae_enc_result_t r = '0;
         r.valid = 1'b1;
@@ -346,7 +391,7 @@ module tb_output;
         enc_at[last+ENC_DELAY+x.enc_delay] = r;
       end
 
-      frame(x, THRESHOLD, words);
+      frame(x, threshold, words);
       for (int f = 0; f < 10; f++) begin
         out_t o;
         int unsigned at = last + LATENCY - 9 + f;
@@ -393,7 +438,8 @@ module tb_output;
     xing_info  = '0;
     enc_result = '0;
     byp_beat   = '0;
-    clk_en     = 1'b1;
+    zs_threshold = THRESHOLD;
+    clk_en       = 1'b1;
 
     while (cycle < end_cycle) begin
       out_t e;
@@ -404,6 +450,7 @@ module tb_output;
       xing_info  = info_at.exists(cycle) ? info_at[cycle] : '0;
       enc_result = enc_at.exists(cycle) ? enc_at[cycle] : '0;
       byp_beat   = beat_at.exists(cycle) ? beat_at[cycle] : '0;
+      if (threshold_at.exists(cycle)) zs_threshold = threshold_at[cycle];
 
       e          = expect_at.exists(cycle) ? expect_at[cycle] : idle;
       if (rst_n && (out_data !== e.data || out_valid !== e.valid || out_sof !== e.sof ||
@@ -429,6 +476,12 @@ module tb_output;
     if (deferred == 0) begin
       errors++;
       $display("no deferred zero-suppression result was exercised");
+    end
+    $display("crossings whose hits change with a threshold written between their beats: %0d",
+             threshold_splits);
+    if (threshold_splits == 0) begin
+      errors++;
+      $display("no threshold change between the beats of a crossing was exercised");
     end
     $display("top-12 gate open %0d cycles, zero-suppression gate open %0d cycles", top_open, zs_open);
     if (top_open == 0 || zs_open == 0 || gate_errors != 0) begin

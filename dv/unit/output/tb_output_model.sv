@@ -48,6 +48,8 @@ package tb_output_model;
     logic                    ded;
     int unsigned             enc_delay;
     bit                      drop_record;  // encoder or bypass record never sent
+    int                      thr_beat;  // beat whose comparison sees thr_next, -1 for none
+    logic [15:0]             thr_next;
   } crossing_t;
 
   function automatic logic [15:0] crc_bitwise(logic [15:0] words[$], int unsigned count);
