@@ -1178,6 +1178,64 @@ Where requests meet
        with a write that takes effect no later than the MODE write. Writes to
        the global file take effect in acceptance order, so sending the CLK_EN
        write first is enough.
+   * - PED, GAIN or QOFFSET written while lane words or crossings are in
+       flight
+     - The calibration unit applies a write from a register stage, so its
+       registers are in effect from E = D+2 for the cycle D in which the write
+       is passed to the calibration file, one cycle later than in every other
+       file (E = D+1). With both decoder queues empty, D = H+2 and E = H+4.
+
+       Pedestal and gain are taken per channel word, both in the cycle three
+       after the word is on ``lane_data``. A word on ``lane_data`` in cycle A
+       uses the new value of its channel when A+3 is E or later, so from
+       A = H+1 on with empty queues. The first crossing with the new value is
+       the first whose word of that channel arrives at E-3 or later, which
+       depends on the lane's own arrival time and not on the schedule. A
+       crossing whose lane words arrive around E can have old values in some
+       channels and new ones in others, but each word uses one pedestal and
+       one gain.
+
+       ``QOFFSET`` is taken once per crossing, at T+8 for phase 9 at T, when
+       the exponent is formed from the module sum. A crossing uses the new
+       value when T+8 is E or later, so when its phase 9 is at H-4 or later
+       with empty queues. The offset from phase 9 is fixed, so a move does not
+       change it.
+   * - ZS_THR written while crossings are in flight
+     - Trigger registers are in effect from E = D+1 (E = H+3 with empty
+       queues). A zero-suppression crossing takes ``ZS_THR`` at T+11, when its
+       first lane beat reaches the threshold comparators, and compares every
+       lane beat of the crossing with that value. It uses the new value when
+       T+11 is E or later, so when its phase 9 is at H-8 or later with empty
+       queues. A move does not change the offset.
+   * - THR_HI, THR_LO or PRESCALE written while crossings are in flight
+     - An encoder crossing's score is compared with ``THR_HI`` and
+       ``THR_LO`` in one cycle, eleven cycles after the crossing's second
+       layer-two issue cycle, and the selection counter steps with
+       ``PRESCALE`` in the same cycle. No other cycle of the crossing uses
+       these registers. The crossing uses a new value when that cycle is E or
+       later.
+
+       Without a move, layer two issues at T+29 and T+30 and the comparison
+       is at T+41, so a crossing uses the new value when its phase 9 is at
+       H-38 or later with empty queues. In general, let S be phase 0 of the
+       first full period after T (S = T+1 without a move). If S is at T+10 or
+       earlier, layer two issues at S+28 and S+29 and the comparison is at
+       S+40, so each added cycle of a move to a later schedule delays it by
+       one (T+50 for nine). If no full period starts from T+1 to T+10, layer
+       two runs in the empty beat at T+29 and T+30 and the comparison stays
+       at T+41.
+
+       The low trigger bit is set when the score is at or above ``THR_LO``
+       and the selection counter is 0. In the comparison cycle the counter
+       becomes 0 when the counter plus one is at or above ``PRESCALE``, and
+       the counter plus one otherwise. A new ``PRESCALE`` value therefore
+       first decides the selection of the encoder crossing after the one that
+       takes it.
+   * - LOCK_GOOD or LOCK_BAD written while the lanes run
+     - They are not taken per crossing. Each lane compares its run of good or
+       bad frames with the values in effect in the cycle of each frame
+       verdict, from E = D+1 on, and its lock state shows in the lane error
+       mask and the energies of the crossings read out after that.
    * - A write to the shadow bank and a swap
      - A write passed to the weight store in cycle C-1 or earlier ends in OKAY
        and its word is in the bank before the first crossing on the new bank
@@ -1278,6 +1336,60 @@ When H falls in an added cycle or a short period, the rule of the first full
 period whose phase 9 is at H-2 or later still decides. For example, with H in
 the first added cycle after the phase 9 of crossing c at T = H-1, crossing c
 takes the new value.
+
+The calibration and trigger registers follow the same way from their
+sampling cycles, with queues empty and no move. The first crossing below is
+the first whose ``QOFFSET``, ``ZS_THR`` or trigger comparison uses the new
+value, for a write whose handshake H falls in phase p of the full period of
+crossing c.
+
+.. list-table:: First crossing with a new calibration or trigger value, queues empty
+   :header-rows: 1
+
+   * - Phase of H
+     - ``QOFFSET`` (T+8, from H+4)
+     - ``ZS_THR`` (T+11, from H+3)
+     - ``THR_HI``, ``THR_LO``, ``PRESCALE`` (T+41, from H+3)
+   * - 0
+     - c-1
+     - c-1
+     - c-4
+   * - 1
+     - c-1
+     - c-1
+     - c-4
+   * - 2
+     - c-1
+     - c-1
+     - c-4
+   * - 3
+     - c-1
+     - c-1
+     - c-4
+   * - 4
+     - c
+     - c-1
+     - c-4
+   * - 5
+     - c
+     - c-1
+     - c-4
+   * - 6
+     - c
+     - c-1
+     - c-4
+   * - 7
+     - c
+     - c-1
+     - c-4
+   * - 8
+     - c
+     - c
+     - c-3
+   * - 9
+     - c
+     - c
+     - c-3
 
 Radiation tolerance
 -------------------
