@@ -247,11 +247,11 @@ short frames and the trigger port.
 
 The configuration runs write calibration and trigger registers while
 crossings are in flight, with the write handshakes on every phase of the
-period. Each of these registers applies to whole crossings from the crossing
-that the interface specification names, and the model takes every such write
-in the cycle after its pass cycle. The scoreboard therefore compares every
-frame and the trigger port with the model exactly, right after a write as
-anywhere else. The frame checker keeps a looser check of its own, in which a
+period. Each of these registers applies to whole crossings, or for pedestals
+and gains to whole channel words, from the point that the interface
+specification names, and the model follows the same rules from the pass cycle
+of each write. The scoreboard therefore compares every frame and the trigger
+port with the model exactly, right after a write as anywhere else. The frame checker keeps a looser check of its own, in which a
 frame must take one value of each register, old or new, and the new one at
 the latest 130 cycles after the write.
 
@@ -270,8 +270,8 @@ sides of each channel's own sampling cycle.
      - Writes
    * - ``top.op_config_flight``
      - encoder
-     - ``THR_HI``, ``THR_LO``, ``QOFFSET``, ``PED``, ``GAIN``
-     - 130
+     - ``THR_HI``, ``THR_LO``, ``PRESCALE``, ``QOFFSET``, ``PED``, ``GAIN``
+     - 150
    * - ``top.op_config_flight_bypass``
      - zero suppression, top-12
      - ``PED``, ``GAIN``
@@ -289,9 +289,10 @@ ends by reading ``CNT_HI`` and ``CNT_LO``, which must equal both the trigger
 bits that its frames carried and the model's counts.
 
 ``op_back_to_back`` writes ``MODE`` and ``OUT_LANES`` two or three cycles
-apart, also during schedule moves. ``top.op_zs_thr_flight`` fails and is
-listed, because a ``ZS_THR`` write during a crossing reaches only its later
-lanes.
+apart, also during schedule moves. ``top.op_config_flight`` fails and is
+listed, because the model takes a ``QOFFSET``, ``THR_HI``, ``THR_LO`` or
+``PRESCALE`` write that comes into effect at or just before the crossing's
+sampling cycle one crossing later than the design does.
 
 The ``sc_`` runs check slow control against the same document: the response
 and read data of all 16,384 word addresses (``sc_map``), the holding

@@ -367,7 +367,7 @@
     if (op_watch && running && change_differing_frames != op_seen_differing) begin
       op_seen_differing = change_differing_frames;
       op_model_differs[op_window_label]++;
-      if (op_model_dumps < 8) begin
+      if (op_model_differs[op_window_label] == 1 && op_model_dumps < 20) begin
         op_model_dumps++;
         $display("  cycle %0d: frame bx %0d differs from the model after%s", now, expected_bx, op_window_log);
       end

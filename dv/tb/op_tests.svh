@@ -110,8 +110,8 @@
     sae_checks::check(cycle < limit, "schedule phase never reached");
   endtask
 
-  // Writes whose handshakes fall on the given phase and gap cycles apart. The model
-  // takes each of them in the cycle after its pass cycle, as the design does.
+  // Writes whose handshakes fall on the given phase and gap cycles apart, each timed
+  // in the model from its pass cycle
   task automatic op_land(int phase, logic [31:0] addr[$], int value[$], int gap);
     bit saved_rush = rush;
     sae_axi_op ops[$];
@@ -139,6 +139,7 @@
     if (addr == 32'h1800) return "THR_HI";
     if (addr == 32'h1804) return "THR_LO";
     if (addr == 32'h1814) return "ZS_THR";
+    if (addr == 32'h1808) return "PRESCALE";
     if (addr == 32'h1600) return "QOFFSET";
     if (addr >= 32'h1400 && addr < 32'h1500) return $sformatf("PED[%0d]", (addr - 32'h1400) / 4);
     if (addr >= 32'h1500 && addr < 32'h1600) return $sformatf("GAIN[%0d]", (addr - 32'h1500) / 4);
@@ -261,8 +262,8 @@
 
   // Trigger thresholds, QOFFSET, one pedestal and one gain written on every phase of
   // an encoder crossing, alone, twice in a row and next to another register, then
-  // calibration writes with the lanes apart. The trigger counters must count exactly
-  // the bits that the frames carry.
+  // calibration writes with the lanes apart and PRESCALE. The trigger counters must
+  // count exactly the bits that the frames carry.
   task automatic op_flight_encoder();
     sae_axi_op counter_read[2];
     config_write(32'h0008, 32'h1);
@@ -288,6 +289,15 @@
               1);
     end
     op_flight_skewed('{0}, 0);
+
+    // PRESCALE on every phase, alone and with THR_LO. The frame monitor checks the
+    // low bit only while PRESCALE is 1, so from here on the model alone decides it.
+    op_prescale_one = 0;
+    for (int phase = 0; phase < 10; phase++) begin
+      op_pattern();
+      op_land(phase, '{32'h1808}, '{$urandom_range(4, 2)}, 0);
+      op_land(phase, '{32'h1808, 32'h1804}, '{$urandom_range(3, 0), op_pick_threshold()}, phase % 2);
+    end
     config_write(32'h0008, 32'h1);
     wait_crossings(IDLE_DRAIN);
     while (cycle < op_settle_cycle) wait_cycles(1);
@@ -351,7 +361,7 @@
     case (part)
       "encoder": begin
         op_flight_encoder();
-        windows_expected = 130;
+        windows_expected = 150;
       end
       "bypass": begin
         op_flight_bypass();
