@@ -38,7 +38,7 @@ typedef struct {
 typedef struct sae_model sae_model_t;
 
 /* Values of one register, each with the first cycle in which it is in effect */
-#define SAE_HISTORY 16
+#define SAE_HISTORY 64
 
 typedef struct {
   long     from[SAE_HISTORY];
