@@ -17,11 +17,17 @@
 #define CALIBRATION_WRITE_DELAY 2
 #define TRIGGER_WRITE_DELAY     1
 
-/* Sampling points of the registers that a crossing may meet in flight */
-#define PED_GAIN_SAMPLE 3
-#define QOFFSET_SAMPLE  6
-#define ZS_THR_SAMPLE   11
-#define TRIGGER_SAMPLE  30
+/* Sampling points of the registers that a crossing may meet in flight. Pedestal and gain
+   count from the channel word on lane_data, QOFFSET and ZS_THR from phase 9, and the
+   trigger comparison from phase 0 of the next full period. */
+#define PED_GAIN_SAMPLE  3
+#define QOFFSET_SAMPLE   8
+#define ZS_THR_SAMPLE    11
+#define TRIGGER_SAMPLE   40
+
+/* A full period that starts later than this after phase 9 finds layer two done on the
+   deskew's empty beat, as if it had started at phase 9 plus one */
+#define LAYER_TWO_WAIT   10
 
 typedef struct {
   uint64_t data;
@@ -74,7 +80,7 @@ typedef struct {
   unsigned lane_err_raw;
   uint16_t raw[SAE_MAX_CH];
   long     arrival[SAE_MAX_CH];
-  long     layer_two;
+  long     next_start;
   int      mode;
   int      n_out;
   unsigned lane_en;
@@ -133,7 +139,7 @@ struct sae_model {
   long     frames;
   long     last_readout;
   int      last_frame_lanes;
-  long     layer_two_open;
+  long     next_start_open;
 
   /* weight store */
   codeword_t bank[2][SAE_SLICES][SAE_SLICE_WORDS];
@@ -618,13 +624,13 @@ static void compute_frame(sae_model_t *m, xing_t *x)
   x->computed = 1;
 }
 
-/* The trigger compares a score a fixed number of cycles after phase 9 of the period that
-   runs the crossing's layer two. After short periods that is the empty beat ten cycles after
-   the crossing's own phase 9. */
+/* The next full period is not known yet only when it starts after the wait */
 static long trigger_cycle(const xing_t *x)
 {
-  long layer_two = x->layer_two >= 0 ? x->layer_two : x->t_last + SAE_PERIOD;
-  return layer_two + TRIGGER_SAMPLE;
+  long start = x->t_last + 1;
+  if (x->next_start >= 0 && x->next_start <= x->t_last + LAYER_TWO_WAIT)
+    start = x->next_start;
+  return start + TRIGGER_SAMPLE;
 }
 
 /* Trigger bits and CRC */
@@ -880,6 +886,10 @@ static void start_full(sae_model_t *m, unsigned next, int realign, int counted)
   if (m->trace && (next != natural || m->added || m->short_period))
     printf("model %ld: full period of bx %u after bx %u%s\n", m->cycle, next, m->bx,
            m->added ? " and added cycles" : "");
+  if (m->next_start_open >= 0) {
+    m->ring[m->next_start_open % RING].next_start = m->cycle;
+    m->next_start_open = -1;
+  }
   m->bx = next;
   m->phase = 0;
   m->period++;
@@ -951,15 +961,8 @@ static void end_period(sae_model_t *m)
   memset(x, 0, sizeof *x);
   x->t_last = m->cycle;
   x->bx = m->bx;
-  x->layer_two = -1;
+  x->next_start = -1;
   m->head++;
-
-  /* layer two of the last full crossing */
-  if (m->layer_two_open >= 0) {
-    xing_t *open = &m->ring[m->layer_two_open % RING];
-    open->layer_two = m->short_period ? open->t_last + SAE_PERIOD : m->cycle;
-    m->layer_two_open = -1;
-  }
 
   if (m->short_period) {
     x->is_short = 1;
@@ -968,7 +971,7 @@ static void end_period(sae_model_t *m)
     x->finished = 1;
     return;
   }
-  m->layer_two_open = m->head - 1;
+  m->next_start_open = m->head - 1;
 
   x->realign = m->period_realign;
   x->bank = m->period_bank;
@@ -1060,7 +1063,7 @@ void sae_model_reset(sae_model_t *m)
   m->last_cutoff = -1000000;
   m->last_move = -1000000;
   m->last_readout = -1000000;
-  m->layer_two_open = -1;
+  m->next_start_open = -1;
   m->release = -1000000;
   m->swap_arm_at = -1;
   m->align_state = ALIGN_WAIT_LOCK;

@@ -13,9 +13,10 @@
 #define SPEC_CALIBRATION_EFFECT 2
 #define SPEC_TRIGGER_EFFECT     1
 #define SPEC_PED_GAIN_SAMPLE    3
-#define SPEC_QOFFSET_SAMPLE     6
+#define SPEC_QOFFSET_SAMPLE     8
 #define SPEC_ZS_THR_SAMPLE      11
-#define SPEC_TRIGGER_SAMPLE     30
+#define SPEC_TRIGGER_SAMPLE     40
+#define SPEC_LAYER_TWO_WAIT     10
 
 static int failures;
 
@@ -669,8 +670,8 @@ static void test_flight_points(void)
   land_write("GAIN[58]", m, &lanes, bx, 0x1500 + 4 * 58, 700, SPEC_CALIBRATION_EFFECT,
              phase_nine + 2 - 8 + SPEC_PED_GAIN_SAMPLE);
   land_write("QOFFSET", m, &lanes, bx, 0x1600, 4, SPEC_CALIBRATION_EFFECT, phase_nine + SPEC_QOFFSET_SAMPLE);
-  land_write("THR_HI", m, &lanes, bx, 0x1800, 0, SPEC_TRIGGER_EFFECT, phase_nine + 10 + SPEC_TRIGGER_SAMPLE);
-  land_write("THR_LO", m, &lanes, bx, 0x1804, 0, SPEC_TRIGGER_EFFECT, phase_nine + 10 + SPEC_TRIGGER_SAMPLE);
+  land_write("THR_HI", m, &lanes, bx, 0x1800, 0, SPEC_TRIGGER_EFFECT, phase_nine + 1 + SPEC_TRIGGER_SAMPLE);
+  land_write("THR_LO", m, &lanes, bx, 0x1804, 0, SPEC_TRIGGER_EFFECT, phase_nine + 1 + SPEC_TRIGGER_SAMPLE);
   sae_model_free(m);
 
   m = flight_start(&lanes, SAE_MODE_ZERO_SUP, before);
@@ -685,13 +686,111 @@ static void test_flight_points(void)
   sae_model_free(m);
 }
 
+/* Frames of count crossings from first_bx on */
+static void collect(sae_model_t *m, const lanes_t *lanes, unsigned first_bx, int count, frame_t *frames)
+{
+  frame_t *frame = NULL;
+  memset(frames, 0, sizeof *frames * (size_t)count);
+  for (int i = 0; i < 2000 && !frames[count - 1].done; i++) {
+    uint16_t words[8];
+    sae_ports_t out;
+    long cycle = sae_model_info(m, SAE_INFO_CYCLE) + 1;
+    flight_lanes(cycle, lanes->lag, words);
+    sae_model_cycle(m, words, 0xFF, 0, 0, &out);
+    if (out.out_sof) {
+      int index = (int)((out.out_data[0] & 0xFFF) - first_bx);
+      frame = index >= 0 && index < count ? &frames[index] : NULL;
+      if (frame)
+        frame->trig = out.trig_bits;
+    }
+    if (!frame)
+      continue;
+    for (int lane = 0; lane < 4 && frame->count < 40; lane++)
+      if ((out.out_valid >> lane) & 1)
+        frame->words[frame->count++] = out.out_data[lane];
+    if (out.out_eof) {
+      frame->done = 1;
+      frame = NULL;
+    }
+  }
+}
+
+/* The table of the first crossing with a new value, queues empty and no move. H is in
+   phase p of crossing c, the write is passed in H+2, and first[p] is the first crossing,
+   counted from c, whose frame shows the new value. */
+static void test_first_crossing(const char *name, unsigned mode, uint32_t addr, uint32_t value, const int *first)
+{
+  enum { SPAN = 8 };
+  lanes_t lanes = {0, -1, 0};
+  unsigned c = 300;
+  long phase_nine = 10L * (c - 100) + 13;
+  sae_model_t *start = flight_start(&lanes, mode, phase_nine - 200);
+  sae_model_t *old_run = sae_model_clone(start);
+  sae_model_t *new_run = sae_model_clone(start);
+  frame_t old_frames[SPAN];
+  frame_t new_frames[SPAN];
+  unsigned from = c - 5;
+  int ok = 1;
+  char what[120];
+
+  sae_model_write(new_run, addr, value, 0xF);
+  collect(old_run, &lanes, from, SPAN, old_frames);
+  collect(new_run, &lanes, from, SPAN, new_frames);
+  for (int i = 0; i < SPAN; i++)
+    ok = ok && old_frames[i].done && new_frames[i].done && !same_frame(&old_frames[i], &new_frames[i]);
+  snprintf(what, sizeof what, "%s changes every frame", name);
+  expect(ok, what);
+
+  printf("%s, first crossing for H in phases 0 to 9:", name);
+  for (int p = 0; p < 10; p++) {
+    sae_model_t *m = sae_model_clone(start);
+    frame_t frames[SPAN];
+    long handshake = phase_nine - 9 + p;
+    int seen = SPAN;
+    while (sae_model_info(m, SAE_INFO_CYCLE) < handshake + 2)
+      flight_step(m, &lanes, NULL);
+    sae_model_write(m, addr, value, 0xF);
+    collect(m, &lanes, from, SPAN, frames);
+    for (int i = SPAN - 1; i >= 0; i--)
+      if (same_frame(&frames[i], &new_frames[i]))
+        seen = i;
+      else if (!same_frame(&frames[i], &old_frames[i]))
+        seen = -100;
+    ok = seen >= 0 && seen < SPAN;
+    for (int i = 0; i < seen && ok; i++)
+      ok = same_frame(&frames[i], &old_frames[i]);
+    if (seen + (int)from == (int)c)
+      printf(" c");
+    else
+      printf(" c%+d", seen + (int)from - (int)c);
+    snprintf(what, sizeof what, "%s first crossing for H in phase %d", name, p);
+    expect(ok && seen + (int)from - (int)c == first[p], what);
+    sae_model_free(m);
+  }
+  printf("\n");
+  sae_model_free(start);
+  sae_model_free(old_run);
+  sae_model_free(new_run);
+}
+
+static void test_first_crossings(void)
+{
+  const int qoffset[10] = {-1, -1, -1, -1, 0, 0, 0, 0, 0, 0};
+  const int zs_thr[10] = {-1, -1, -1, -1, -1, -1, -1, -1, 0, 0};
+  const int trigger[10] = {-4, -4, -4, -4, -4, -4, -4, -4, -3, -3};
+  test_first_crossing("QOFFSET", SAE_MODE_ENCODER, 0x1600, 4, qoffset);
+  test_first_crossing("ZS_THR", SAE_MODE_ZERO_SUP, 0x1814, 2130, zs_thr);
+  test_first_crossing("THR_HI", SAE_MODE_ENCODER, 0x1800, 0, trigger);
+  test_first_crossing("THR_LO", SAE_MODE_ENCODER, 0x1804, 0, trigger);
+}
+
 /* PRESCALE 2 in effect at the compare of bx 300 makes bx 301 the first crossing not selected,
    and one cycle later bx 302 */
 static void test_flight_prescale(void)
 {
   lanes_t lanes = {0, -1, 0};
   long phase_nine = 10L * 200 + 13;
-  long sample = phase_nine + 10 + SPEC_TRIGGER_SAMPLE;
+  long sample = phase_nine + 1 + SPEC_TRIGGER_SAMPLE;
   sae_model_t *start = flight_start(&lanes, SAE_MODE_ENCODER, phase_nine - 80);
 
   sae_model_write(start, 0x1804, 0, 0xF);
@@ -712,9 +811,8 @@ static void test_flight_prescale(void)
   sae_model_free(start);
 }
 
-/* THR_HI around the compare of the last full crossing before a move. After a move to a later
-   schedule the compare follows the next full period, and after short periods it stays ten
-   cycles after the crossing's own phase 9. */
+/* THR_HI around the comparison of the last full crossing before a move. It follows phase 0 of
+   the next full period if that comes within the wait, and stays at phase 9 plus 41 if not. */
 static void test_flight_move(int lag, int earlier)
 {
   lanes_t lanes = {lag, 1500, earlier ? 0xFE : 0xFF};
@@ -724,6 +822,7 @@ static void test_flight_move(int lag, int earlier)
   long moved_nine = -1;
   long next_nine = -1;
   int shorts = 0;
+  long next_start;
   int full = 0;
   unsigned bx = 0;
   char what[120];
@@ -762,7 +861,11 @@ static void test_flight_move(int lag, int earlier)
 
   snprintf(what, sizeof what, "THR_HI at a move %s by %d", earlier ? "earlier" : "later", lag);
   if (next_nine > 0) {
-    long sample = (earlier ? moved_nine + 10 : next_nine) + SPEC_TRIGGER_SAMPLE;
+    long sample;
+    next_start = next_nine - 9;
+    if (next_start > moved_nine + SPEC_LAYER_TWO_WAIT)
+      next_start = moved_nine + 1;
+    sample = next_start + SPEC_TRIGGER_SAMPLE;
     land_write(what, start, &lanes, bx, 0x1800, 0, SPEC_TRIGGER_EFFECT, sample);
     printf("move %s by %d after bx %u: trigger compare at T+%ld, next full phase 9 at T+%ld\n",
            earlier ? "earlier" : "later", lag, bx, sample - moved_nine, next_nine - moved_nine);
@@ -810,10 +913,12 @@ int main(void)
   /* registers that crossings meet in flight */
   test_history();
   test_flight_points();
+  test_first_crossings();
   test_flight_prescale();
   test_flight_move(9, 0);
   test_flight_move(3, 0);
   test_flight_move(1, 1);
+  test_flight_move(10, 1);
   test_flight_move(25, 1);
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
