@@ -624,7 +624,8 @@ static void compute_frame(sae_model_t *m, xing_t *x)
   x->computed = 1;
 }
 
-/* The next full period is not known yet only when it starts after the wait */
+/* Cycle of the trigger comparison. A next full period still unknown at phase 9 plus the wait
+   starts after it. */
 static long trigger_cycle(const xing_t *x)
 {
   long start = x->t_last + 1;
@@ -1164,8 +1165,6 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
     if (frame_cycle == 0) {
       if (x->is_short)
         short_frame(m, x);
-      else if (!x->finished)
-        finish_frame(m, x);
       m->last_frame_lanes = x->n_out;
     }
     if (frame_cycle >= 0 && frame_cycle < length) {
