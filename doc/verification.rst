@@ -285,14 +285,14 @@ A write here means one landing of one to three registers, and its change
 window lasts until 130 cycles after its response. Every run prints how many
 frames it compared with the model in change windows and fails with fewer
 than ten per write (at least 13 frames start in each window). The encoder run
-ends by reading ``CNT_HI`` and ``CNT_LO``, which must equal both the trigger
-bits that its frames carried and the model's counts.
+reads ``CNT_HI`` and ``CNT_LO`` before its ``PRESCALE`` writes and at its
+end, and both must equal the model's counts. ``CNT_HI`` must also equal the
+high bits that the frames carried. ``CNT_LO`` counts every crossing at or
+above ``THR_LO``, selected or not, so it must equal the low bits before the
+``PRESCALE`` writes and be at least their number after them.
 
 ``op_back_to_back`` writes ``MODE`` and ``OUT_LANES`` two or three cycles
-apart, also during schedule moves. ``top.op_config_flight`` fails and is
-listed, because the model takes a ``QOFFSET``, ``THR_HI``, ``THR_LO`` or
-``PRESCALE`` write that comes into effect at or just before the crossing's
-sampling cycle one crossing later than the design does.
+apart, also during schedule moves.
 
 The ``sc_`` runs check slow control against the same document: the response
 and read data of all 16,384 word addresses (``sc_map``), the holding

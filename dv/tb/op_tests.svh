@@ -262,10 +262,9 @@
 
   // Trigger thresholds, QOFFSET, one pedestal and one gain written on every phase of
   // an encoder crossing, alone, twice in a row and next to another register, then
-  // calibration writes with the lanes apart and PRESCALE. The trigger counters must
-  // count exactly the bits that the frames carry.
+  // calibration writes with the lanes apart, and PRESCALE. The trigger counters are
+  // read before the PRESCALE writes and at the end.
   task automatic op_flight_encoder();
-    sae_axi_op counter_read[2];
     config_write(32'h0008, 32'h1);
     wait_crossings(IDLE_DRAIN);
     write_reg(32'h180C, 32'h0);
@@ -289,30 +288,44 @@
               1);
     end
     op_flight_skewed('{0}, 0);
+    op_trigger_counters(1);
 
     // PRESCALE on every phase, alone and with THR_LO. The frame monitor checks the
     // low bit only while PRESCALE is 1, so from here on the model alone decides it.
+    config_write(32'h0008, 32'h0);
+    wait_crossings(10);
     op_prescale_one = 0;
     for (int phase = 0; phase < 10; phase++) begin
       op_pattern();
       op_land(phase, '{32'h1808}, '{$urandom_range(4, 2)}, 0);
       op_land(phase, '{32'h1808, 32'h1804}, '{$urandom_range(3, 0), op_pick_threshold()}, phase % 2);
     end
+    op_trigger_counters(0);
+  endtask
+
+  // CNT_HI and CNT_LO read in zero suppression, where they stand still, and compared
+  // with the model and with the trigger bits of the frames. CNT_LO counts every
+  // crossing at or above THR_LO, selected or not, so it equals the low bits only
+  // while PRESCALE is 1.
+  task automatic op_trigger_counters(bit prescale_one);
+    sae_axi_op counter_read[2];
     config_write(32'h0008, 32'h1);
     wait_crossings(IDLE_DRAIN);
     while (cycle < op_settle_cycle) wait_cycles(1);
 
-    // both reads are compared with the model as well, which must predict every bit
     counter_read[0] = post(0, 32'h180C);
     counter_read[1] = post(0, 32'h1810);
     drain_axi();
-    sae_checks::check(int'(counter_read[0].rdata) == op_high_bits && int'(counter_read[1].rdata) == op_low_bits,
+    sae_checks::check(int'(counter_read[0].rdata) == op_high_bits &&
+                      (prescale_one ? int'(counter_read[1].rdata) == op_low_bits
+                                    : int'(counter_read[1].rdata) >= op_low_bits),
                       $sformatf("CNT_HI %0d and CNT_LO %0d, frames carried %0d high and %0d low bits",
                                 counter_read[0].rdata, counter_read[1].rdata, op_high_bits, op_low_bits));
     foreach (counter_read[i])
       sae_checks::check(counter_read[i].exp_mask == 32'hFFFF_FFFF,
                         $sformatf("model predicts bits %h of counter %h", counter_read[i].exp_mask,
                                   counter_read[i].addr));
+    $display("op CNT_HI %0d, CNT_LO %0d", counter_read[0].rdata, counter_read[1].rdata);
   endtask
 
   // One pedestal and one gain on every phase in both bypass modes, then with the lanes apart
