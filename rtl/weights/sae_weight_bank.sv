@@ -2,7 +2,7 @@
 // Each slice is a register file with one read and one write port. Writers
 // are ranked init, array write-back, maintenance. The swap state keeps the
 // array and the maintenance pipeline on different banks, so the last two
-// never meet on one slice (checked below). The word gates of every slice hang
+// never meet on one slice (checked in each slice). The word gates of every slice hang
 // below one write gate of the bank, which is open only in cycles that write it,
 // and the read registers below one read gate in the same way.
 module sae_weight_bank
@@ -39,14 +39,29 @@ module sae_weight_bank
     output codeword_t [SLICES-1:0] rd_data
 );
 
-  logic [SLICES-1:0] maint_rd_hit;
-  logic [SLICES-1:0] maint_wr_hit;
-  logic [SLICES-1:0] maint_wr_pick;
-  logic [SLICES-1:0] slice_wr_en;
-  logic [SLICES-1:0] slice_rd_en;
-  logic              write_clk;
-  logic              read_en;
-  logic              read_clk;
+  // Shared buses reach the slices in branches of eight, each through its own
+  // gate. Synthesis does not buffer a net that runs straight into kept
+  // modules, and a gate that no other branch shares is neither merged nor
+  // removed. Each gate clears its bus only where no slice of the branch can
+  // use it, so every file sees the same address and data as from the bus.
+  localparam int unsigned BRANCH_SLICES = 8;
+  localparam int unsigned BRANCHES = SLICES / BRANCH_SLICES;
+
+  logic      [  SLICES-1:0] maint_rd_hit;
+  logic      [  SLICES-1:0] maint_wr_hit;
+  logic      [  SLICES-1:0] array_wr_en;
+  logic      [  SLICES-1:0] array_wr_sel;
+  logic      [  SLICES-1:0] maint_wr_pick;
+  logic      [  SLICES-1:0] slice_wr_en;
+  logic      [  SLICES-1:0] slice_rd_en;
+  word_t     [BRANCHES-1:0] branch_array_rd_word;
+  word_t     [BRANCHES-1:0] branch_maint_rd_word;
+  word_t     [BRANCHES-1:0] branch_array_wr_word;
+  word_t     [BRANCHES-1:0] branch_maint_wr_word;
+  codeword_t [BRANCHES-1:0] branch_maint_wr_data;
+  logic                     write_clk;
+  logic                     read_en;
+  logic                     read_clk;
 
   sae_clock_gate u_gate_write (
       .clk (clk),
@@ -62,87 +77,90 @@ module sae_weight_bank
       .gclk(read_clk)
   );
 
-  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+  // Slice decode. Init excludes the other writers and is folded into the
+  // array side, which writes zero data during init.
+  for (genvar s = 0; s < SLICES; s++) begin : g_decode
     localparam int unsigned WORDS = slice_words(s);
-    localparam int unsigned ADDR_W = $clog2(WORDS);
 
-    logic                   rd_en;
-    logic      [ADDR_W-1:0] rd_addr;
-    logic                   wr_en;
-    logic      [ADDR_W-1:0] wr_addr;
-    codeword_t              wr_data;
-    logic      [ADDR_W-1:0] array_word;
-    logic      [ADDR_W-1:0] wb_word;
+    logic init_hit;
 
+    assign init_hit         = init_en && int'(init_word) < WORDS;
     assign maint_rd_hit[s]  = maint_rd_en && (maint_rd_slice == slice_t'(s));
     assign maint_wr_hit[s]  = maint_wr_en && (maint_wr_slice == slice_t'(s));
-    assign maint_wr_pick[s] = maint_wr_sel && (maint_wr_slice == slice_t'(s));
+    assign maint_wr_pick[s] = !init_en && maint_wr_sel && (maint_wr_slice == slice_t'(s));
+    assign array_wr_en[s]   = init_hit || array_wb_en[s];
+    assign array_wr_sel[s]  = !init_en && array_wb_en[s];
 
-    if (s < WT_SLICES) begin : g_weight
+    assign slice_rd_en[s]   = array_rd_en[s] || maint_rd_hit[s];
+    assign slice_wr_en[s]   = array_wr_en[s] || maint_wr_hit[s];
+  end
+
+  // Branch buses
+  for (genvar g = 0; g < BRANCHES; g++) begin : g_branch
+    localparam int unsigned FIRST = g * BRANCH_SLICES;
+    localparam int unsigned WORDS = slice_words(FIRST);
+
+    logic  array_read;
+    logic  array_read_all;
+    logic  init_hit;
+    logic  array_write;
+    logic  maint_write;
+    word_t array_word;
+    word_t wb_word;
+
+    if (FIRST < WT_SLICES) begin : g_weight
       assign array_word = array_wt_word;
       assign wb_word    = array_wb_wt_word;
     end else begin : g_bias
-      assign array_word = array_bias_word;
-      assign wb_word    = array_wb_bias_word;
+      assign array_word = word_t'(array_bias_word);
+      assign wb_word    = word_t'(array_wb_bias_word);
     end
 
-    // Read port. The address is picked by the array's read enable, which
-    // follows the registered read request of the encoder. The maintenance
-    // grant depends on the encoder clock enable of this cycle and is too late
-    // to steer the address of every file.
-    assign rd_en = array_rd_en[s] || maint_rd_hit[s];
-    assign rd_addr = array_rd_en[s] ? array_word : ADDR_W'(maint_rd_word);
+    assign array_read              = array_rd_en[FIRST+:BRANCH_SLICES] != '0;
+    assign array_read_all          = &array_rd_en[FIRST+:BRANCH_SLICES];
+    assign init_hit                = init_en && int'(init_word) < WORDS;
+    assign array_write             = array_wr_sel[FIRST+:BRANCH_SLICES] != '0;
+    assign maint_write             = maint_wr_pick[FIRST+:BRANCH_SLICES] != '0;
 
-    assign slice_rd_en[s] = rd_en;
+    // A slice takes the maintenance read word whenever the array does not
+    // read it, so this bus is cleared only while the whole branch reads for
+    // the array.
+    assign branch_array_rd_word[g] = array_read ? array_word : '0;
+    assign branch_maint_rd_word[g] = array_read_all ? '0 : maint_rd_word;
+    assign branch_array_wr_word[g] = init_hit ? init_word : array_write ? wb_word : '0;
+    assign branch_maint_wr_word[g] = maint_write ? maint_wr_word : '0;
+    assign branch_maint_wr_data[g] = maint_write ? maint_wr_data : '0;
+  end
 
-    // Write port. Address and data stay at zero outside the slice's write
-    // cycles, so the word flops do not see the traffic of other slices. The
-    // maintenance source is picked before its kill is known, so its address
-    // and data can also appear in a killed cycle, with wr_en low.
-    logic init_hit;
+  // Slices
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    localparam int unsigned WORDS = slice_words(s);
+    localparam int unsigned ADDR_W = $clog2(WORDS);
+    localparam int unsigned BRANCH = s / BRANCH_SLICES;
 
-    assign init_hit = init_en && int'(init_word) < WORDS;
-
-    always_comb begin
-      wr_addr = '0;
-      wr_data = '0;
-      if (init_en) begin
-        wr_addr = init_hit ? ADDR_W'(init_word) : '0;
-      end else if (array_wb_en[s]) begin
-        wr_addr = wb_word;
-        wr_data = array_wb_data[s];
-      end else if (maint_wr_pick[s]) begin
-        wr_addr = ADDR_W'(maint_wr_word);
-        wr_data = maint_wr_data;
-      end
-    end
-
-    // Init excludes the other writers
-    assign wr_en = init_hit || array_wb_en[s] || maint_wr_hit[s];
-
-    assign slice_wr_en[s] = wr_en;
-
-    sae_regfile #(
-        .WORDS      (WORDS),
-        .WIDTH      (CODE_W),
-        .WRITE_CLOCK(1'b1)
-    ) u_regfile (
-        .clk    (read_clk),
-        .wr_clk (write_clk),
-        .wr_en  (wr_en),
-        .wr_addr(wr_addr),
-        .wr_data(wr_data),
-        .rd_en  (rd_en),
-        .rd_addr(rd_addr),
-        .rd_data(rd_data[s])
+    sae_weight_bank_slice #(
+        .WORDS(WORDS)
+    ) u_slice (
+        .read_gclk    (read_clk),
+        .write_gclk   (write_clk),
+        .rst_n        (rst_n),
+        .array_rd_en  (array_rd_en[s]),
+        .array_rd_word(ADDR_W'(branch_array_rd_word[BRANCH])),
+        .maint_rd_en  (maint_rd_hit[s]),
+        .maint_rd_word(ADDR_W'(branch_maint_rd_word[BRANCH])),
+        .array_wr_en  (array_wr_en[s]),
+        .array_wr_sel (array_wr_sel[s]),
+        .array_wr_word(ADDR_W'(branch_array_wr_word[BRANCH])),
+        .array_wr_data(array_wb_data[s]),
+        .maint_wr_en  (maint_wr_hit[s]),
+        .maint_wr_sel (maint_wr_pick[s]),
+        .maint_wr_word(ADDR_W'(branch_maint_wr_word[BRANCH])),
+        .maint_wr_data(branch_maint_wr_data[BRANCH]),
+        .rd_data      (rd_data[s])
     );
   end
 
 `ifndef SYNTHESIS
-  a_rd_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (array_rd_en & maint_rd_hit) == '0);
-  a_wr_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (array_wb_en & maint_wr_hit) == '0);
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     init_en |-> array_rd_en == '0 && array_wb_en == '0 && !maint_rd_en && !maint_wr_en);
