@@ -240,9 +240,12 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
    * - ``secded_dec``
      - ``sae_secded_dec``
      - weight array port slice, its decoder
+   * - ``weight_bank_slice``
+     - ``sae_weight_bank_slice``
+     - weight bank, one of 64 weight slices with its read and write choice
    * - ``regfile``
      - ``sae_regfile``
-     - weight bank, at 16 words instead of 10 or 6
+     - weight bank slice, at 16 words instead of 10 or 6
    * - ``zero_sup``
      - ``sae_zero_sup``
      - bypass
@@ -915,8 +918,13 @@ The units below have no layout on the current RTL.
    * - ``weight_maintenance``
      - 15,876 and 6,034 ports
      - none completed
+   * - ``weight_bank_slice``
+     - 2,326 and 241 ports
+     - not run yet
 
-Cell counts are those of ``make synth`` on 19fc361.
+Cell counts are those of ``make synth`` on 19fc361, except for
+``weight_bank_slice``, which was counted in a synthesis of one bank
+(``sae_weight_bank`` as the top) with the same settings.
 
 Units laid out by their parts
 -----------------------------
@@ -948,15 +956,22 @@ laid-out parts (a module that synthesis does not keep, such as
    * - ``sae_weight_store`` with ``sae_weight_bank`` and
        ``sae_weight_array_port``
      - 15,952
-     - the write choice of the 80 bank slices (read address and write
-       source), the root gate, the bank write enables and wiring
+     - the bank gates, the slice decode, the branch gates of the shared buses,
+       the bank write enables and wiring
 
-The write choice of the banks is the one block of logic without a layout.
-As a part per slice it made the init engine's enable and the maintenance
-write data nets into 80 kept modules, which synthesis does not buffer
-across, and ``make synth`` then missed the period by 1,032.9 ps on the init
-path. A part per bank would have about 6,300 ports, more than
-``weight_maintenance``, which has never completed.
+Each bank slice is a part of its own (``sae_weight_bank_slice``) that holds
+its register file with the read address and write source choice. We lay out
+the ten-word weight slice, and the six-word bias slice is the same logic on
+a smaller file. Synthesis does not buffer a net that runs from one driver
+straight into kept modules, and a first cut with 80 kept slices missed the
+period by 1,032.9 ps in ``make synth`` on the init enable. The bank therefore
+feeds every shared bus (the init, write-back and maintenance words, the
+maintenance write data and the array read word) to the slices in branches of
+eight, each through a gate of its own that clears the bus while no slice of
+the branch can take it. These gates do not change what a file sees, and
+synthesis neither merges nor removes them. The init engine's enable reaches
+the slices only through their own decoded enables. The 15,952 cells were
+counted before the split, when the whole write choice stayed in the store.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a
