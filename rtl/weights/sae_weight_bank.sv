@@ -44,24 +44,28 @@ module sae_weight_bank
   // modules, and a gate that no other branch shares is neither merged nor
   // removed. Each gate clears its bus only where no slice of the branch can
   // use it, so every file sees the same address and data as from the bus.
+  // The read words go out in pairs instead, because their gates wait for the
+  // array read enables, which come late from the capture logic.
   localparam int unsigned BRANCH_SLICES = 8;
   localparam int unsigned BRANCHES = SLICES / BRANCH_SLICES;
+  localparam int unsigned READ_BRANCH_SLICES = 2;
+  localparam int unsigned READ_BRANCHES = SLICES / READ_BRANCH_SLICES;
 
-  logic      [  SLICES-1:0] maint_rd_hit;
-  logic      [  SLICES-1:0] maint_wr_hit;
-  logic      [  SLICES-1:0] array_wr_en;
-  logic      [  SLICES-1:0] array_wr_sel;
-  logic      [  SLICES-1:0] maint_wr_pick;
-  logic      [  SLICES-1:0] slice_wr_en;
-  logic      [  SLICES-1:0] slice_rd_en;
-  word_t     [BRANCHES-1:0] branch_array_rd_word;
-  word_t     [BRANCHES-1:0] branch_maint_rd_word;
-  word_t     [BRANCHES-1:0] branch_array_wr_word;
-  word_t     [BRANCHES-1:0] branch_maint_wr_word;
-  codeword_t [BRANCHES-1:0] branch_maint_wr_data;
-  logic                     write_clk;
-  logic                     read_en;
-  logic                     read_clk;
+  logic      [       SLICES-1:0] maint_rd_hit;
+  logic      [       SLICES-1:0] maint_wr_hit;
+  logic      [       SLICES-1:0] array_wr_en;
+  logic      [       SLICES-1:0] array_wr_sel;
+  logic      [       SLICES-1:0] maint_wr_pick;
+  logic      [       SLICES-1:0] slice_wr_en;
+  logic      [       SLICES-1:0] slice_rd_en;
+  word_t     [READ_BRANCHES-1:0] branch_array_rd_word;
+  word_t     [READ_BRANCHES-1:0] branch_maint_rd_word;
+  word_t     [     BRANCHES-1:0] branch_array_wr_word;
+  word_t     [     BRANCHES-1:0] branch_maint_wr_word;
+  codeword_t [     BRANCHES-1:0] branch_maint_wr_data;
+  logic                          write_clk;
+  logic                          read_en;
+  logic                          read_clk;
 
   sae_clock_gate u_gate_write (
       .clk (clk),
@@ -95,38 +99,48 @@ module sae_weight_bank
     assign slice_wr_en[s]   = array_wr_en[s] || maint_wr_hit[s];
   end
 
-  // Branch buses
+  // Read branch buses. A slice takes the maintenance read word whenever the
+  // array does not read it, so that bus is cleared only while both slices of
+  // the pair read for the array.
+  for (genvar g = 0; g < READ_BRANCHES; g++) begin : g_read_branch
+    localparam int unsigned FIRST = g * READ_BRANCH_SLICES;
+
+    logic  array_read;
+    logic  array_read_all;
+    word_t array_word;
+
+    if (FIRST < WT_SLICES) begin : g_weight
+      assign array_word = array_wt_word;
+    end else begin : g_bias
+      assign array_word = word_t'(array_bias_word);
+    end
+
+    assign array_read              = array_rd_en[FIRST+:READ_BRANCH_SLICES] != '0;
+    assign array_read_all          = &array_rd_en[FIRST+:READ_BRANCH_SLICES];
+    assign branch_array_rd_word[g] = array_read ? array_word : '0;
+    assign branch_maint_rd_word[g] = array_read_all ? '0 : maint_rd_word;
+  end
+
+  // Write branch buses
   for (genvar g = 0; g < BRANCHES; g++) begin : g_branch
     localparam int unsigned FIRST = g * BRANCH_SLICES;
     localparam int unsigned WORDS = slice_words(FIRST);
 
-    logic  array_read;
-    logic  array_read_all;
     logic  init_hit;
     logic  array_write;
     logic  maint_write;
-    word_t array_word;
     word_t wb_word;
 
     if (FIRST < WT_SLICES) begin : g_weight
-      assign array_word = array_wt_word;
-      assign wb_word    = array_wb_wt_word;
+      assign wb_word = array_wb_wt_word;
     end else begin : g_bias
-      assign array_word = word_t'(array_bias_word);
-      assign wb_word    = word_t'(array_wb_bias_word);
+      assign wb_word = word_t'(array_wb_bias_word);
     end
 
-    assign array_read              = array_rd_en[FIRST+:BRANCH_SLICES] != '0;
-    assign array_read_all          = &array_rd_en[FIRST+:BRANCH_SLICES];
     assign init_hit                = init_en && int'(init_word) < WORDS;
     assign array_write             = array_wr_sel[FIRST+:BRANCH_SLICES] != '0;
     assign maint_write             = maint_wr_pick[FIRST+:BRANCH_SLICES] != '0;
 
-    // A slice takes the maintenance read word whenever the array does not
-    // read it, so this bus is cleared only while the whole branch reads for
-    // the array.
-    assign branch_array_rd_word[g] = array_read ? array_word : '0;
-    assign branch_maint_rd_word[g] = array_read_all ? '0 : maint_rd_word;
     assign branch_array_wr_word[g] = init_hit ? init_word : array_write ? wb_word : '0;
     assign branch_maint_wr_word[g] = maint_write ? maint_wr_word : '0;
     assign branch_maint_wr_data[g] = maint_write ? maint_wr_data : '0;
@@ -137,6 +151,7 @@ module sae_weight_bank
     localparam int unsigned WORDS = slice_words(s);
     localparam int unsigned ADDR_W = $clog2(WORDS);
     localparam int unsigned BRANCH = s / BRANCH_SLICES;
+    localparam int unsigned READ_BRANCH = s / READ_BRANCH_SLICES;
 
     sae_weight_bank_slice #(
         .WORDS(WORDS)
@@ -145,9 +160,9 @@ module sae_weight_bank
         .write_gclk   (write_clk),
         .rst_n        (rst_n),
         .array_rd_en  (array_rd_en[s]),
-        .array_rd_word(ADDR_W'(branch_array_rd_word[BRANCH])),
+        .array_rd_word(ADDR_W'(branch_array_rd_word[READ_BRANCH])),
         .maint_rd_en  (maint_rd_hit[s]),
-        .maint_rd_word(ADDR_W'(branch_maint_rd_word[BRANCH])),
+        .maint_rd_word(ADDR_W'(branch_maint_rd_word[READ_BRANCH])),
         .array_wr_en  (array_wr_en[s]),
         .array_wr_sel (array_wr_sel[s]),
         .array_wr_word(ADDR_W'(branch_array_wr_word[BRANCH])),
