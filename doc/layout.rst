@@ -965,11 +965,12 @@ the ten-word weight slice, and the six-word bias slice is the same logic on
 a smaller file. Synthesis does not buffer a net that runs from one driver
 straight into kept modules, and a first cut with 80 kept slices missed the
 period by 1,032.9 ps in ``make synth`` on the init enable. The bank therefore
-feeds every shared bus (the init, write-back and maintenance words, the
-maintenance write data and the array read word) to the slices in branches of
-eight, each through a gate of its own that clears the bus while no slice of
-the branch can take it. These gates do not change what a file sees, and
-synthesis neither merges nor removes them. The init engine's enable reaches
+feeds every shared bus (the init, write-back and maintenance words and the
+maintenance write data) to the slices in branches of eight, each through a
+gate of its own that clears the bus while no slice of the branch can take it.
+The two read words go out in pairs, because their gates wait for the array
+read enables, which arrive late. These gates do not change what a file sees,
+and synthesis neither merges nor removes them. The init engine's enable reaches
 the slices only through their own decoded enables. The 15,952 cells were
 counted before the split, when the whole write choice stayed in the store.
 
