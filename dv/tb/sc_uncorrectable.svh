@@ -8,11 +8,11 @@
     @(negedge clk);
     #1.1ns;
     if (which == 0)
-      u_dut.u_weight_store.g_bank[1].u_bank.g_slice[33].u_regfile.g_word[1].word_q[bit_index] =
-          ~u_dut.u_weight_store.g_bank[1].u_bank.g_slice[33].u_regfile.g_word[1].word_q[bit_index];
+      u_dut.u_weight_store.g_bank[1].u_bank.g_slice[33].u_slice.u_regfile.g_word[1].word_q[bit_index] =
+          ~u_dut.u_weight_store.g_bank[1].u_bank.g_slice[33].u_slice.u_regfile.g_word[1].word_q[bit_index];
     else
-      u_dut.u_weight_store.g_bank[1].u_bank.g_slice[5].u_regfile.g_word[0].word_q[bit_index] =
-          ~u_dut.u_weight_store.g_bank[1].u_bank.g_slice[5].u_regfile.g_word[0].word_q[bit_index];
+      u_dut.u_weight_store.g_bank[1].u_bank.g_slice[5].u_slice.u_regfile.g_word[0].word_q[bit_index] =
+          ~u_dut.u_weight_store.g_bank[1].u_bank.g_slice[5].u_slice.u_regfile.g_word[0].word_q[bit_index];
     void'(sae_dpi_bank_flip(1, sc_flip_slice[which], sc_flip_word[which], bit_index));
   endtask
 

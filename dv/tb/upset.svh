@@ -110,7 +110,7 @@
   int    upset_enable_changes;
 
   function automatic bit upset_word_mapped(string name, output int bank, output int slice, output int word);
-    if ($sscanf(name, "u_dut.u_weight_store.g_bank[%d].u_bank.g_slice[%d].u_regfile.g_word[%d].word_q", bank, slice,
+    if ($sscanf(name, "u_dut.u_weight_store.g_bank[%d].u_bank.g_slice[%d].u_slice.u_regfile.g_word[%d].word_q", bank, slice,
                 word) != 3) begin
       sae_checks::check(0, {"weight target with an unexpected name: ", name});
       return 0;

@@ -146,11 +146,11 @@
   // The word flop is clocked only when written, so it keeps the forced value
   // after the release.
   task automatic flip_stored_bit(int bit_index);
-    flip_value = u_dut.u_weight_store.g_bank[0].u_bank.g_slice[FLIP_SLICE].u_regfile.g_word[FLIP_WORD].word_q;
+    flip_value = u_dut.u_weight_store.g_bank[0].u_bank.g_slice[FLIP_SLICE].u_slice.u_regfile.g_word[FLIP_WORD].word_q;
     flip_value[bit_index] = !flip_value[bit_index];
-    force u_dut.u_weight_store.g_bank[0].u_bank.g_slice[FLIP_SLICE].u_regfile.g_word[FLIP_WORD].word_q = flip_value;
+    force u_dut.u_weight_store.g_bank[0].u_bank.g_slice[FLIP_SLICE].u_slice.u_regfile.g_word[FLIP_WORD].word_q = flip_value;
     #0.1ns;
-    release u_dut.u_weight_store.g_bank[0].u_bank.g_slice[FLIP_SLICE].u_regfile.g_word[FLIP_WORD].word_q;
+    release u_dut.u_weight_store.g_bank[0].u_bank.g_slice[FLIP_SLICE].u_slice.u_regfile.g_word[FLIP_WORD].word_q;
     void'(sae_dpi_bank_flip(0, FLIP_SLICE, FLIP_WORD, bit_index));
   endtask
 

@@ -210,12 +210,12 @@ module tb_weights #(
   for (genvar b = 0; b < 2; b++) begin : g_pb
     for (genvar s = 0; s < SLICES; s++) begin : g_ps
       for (genvar w = 0; w < ((s < WEIGHT_SLICES) ? WEIGHT_WORDS : BIAS_WORDS); w++) begin : g_pw
-        assign peek[b][s][w] = dut.g_bank[b].u_bank.g_slice[s].u_regfile.g_word[w].word_q;
+        assign peek[b][s][w] = dut.g_bank[b].u_bank.g_slice[s].u_slice.u_regfile.g_word[w].word_q;
         always @(negedge clk) begin
           if (inject_go && inject_bank == b && inject_slice == s && inject_word == w) begin
-            force dut.g_bank[b].u_bank.g_slice[s].u_regfile.g_word[w].word_q = inject_value;
+            force dut.g_bank[b].u_bank.g_slice[s].u_slice.u_regfile.g_word[w].word_q = inject_value;
             #1;
-            release dut.g_bank[b].u_bank.g_slice[s].u_regfile.g_word[w].word_q;
+            release dut.g_bank[b].u_bank.g_slice[s].u_slice.u_regfile.g_word[w].word_q;
           end
         end
       end
