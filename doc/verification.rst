@@ -48,9 +48,15 @@ cycles, which is the input link and the schedule:
 Everything else works per crossing. At phase 9 of a period the model collects
 the used frames of the crossing, five cycles later (the read-out) it samples
 the mode, the output lane count and the lane enables, and 40 cycles after phase 9 it
-computes the frame from the bank that was active at the period start. The
-calibration registers, ``QOFFSET`` and ``ZS_THR`` are taken at the read-out,
-the thresholds and the prescaler at the computation. The
+computes the network from the bank that was active at the period start. The
+calibration and trigger registers are kept as short histories of the values
+with the cycle each takes effect, and each is looked up where the
+specification says the design takes it: pedestal and gain per channel word
+three cycles after the word is on ``lane_data``, ``QOFFSET`` at phase 9 plus
+8, ``ZS_THR`` at phase 9 plus 11, and the thresholds and the prescaler at the
+trigger comparison, 40 cycles after phase 0 of the next full period (phase 9
+plus 41 without a move). The trigger bits and counters are settled at that
+comparison. The
 frame leaves in the ten cycles ending at phase 9 plus 62. A lowered
 ``PRESCALE`` can leave the selection count at or above it. The next encoder
 crossing then reads a nonzero count and is not selected, and its count
@@ -1510,8 +1516,8 @@ itself and checks it against the C model's.
 Layer two of the crossing before a schedule move has little slack. Nine added
 cycles delay it by nine cycles, and its frame is kept because the formatter
 takes an encoder result up to one cycle late at the frame read. After a move
-to an earlier schedule, one empty deskew beat runs the pending layer two on
-time.
+to an earlier schedule that leaves no full period on the ten-cycle grid, one
+empty deskew beat runs the pending layer two on time.
 
 SECDED corrections, uncorrectable words, the staging register and the
 scrubber cannot be reached through the ports without an upset. Apart from
