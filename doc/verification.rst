@@ -297,6 +297,24 @@ high bits that the frames carried. ``CNT_LO`` counts every crossing at or
 above ``THR_LO``, selected or not, so it must equal the low bits before the
 ``PRESCALE`` writes and be at least their number after them.
 
+``op_trigger_move`` lands the trigger and zero-suppression thresholds around
+schedule moves, where the comparison cycle of the last crossing before a move
+can shift. The lanes are placed 1, 3, 9, 10, 25 and 49 cycles apart, and
+resyncs move the schedule back and forth. In every move to a later schedule by
+1, 3 or 9 cycles and every move to an earlier one by 1, 10, 25 or 49 cycles,
+one write is posted in the first cycles of the move and another so that it
+takes effect within ten cycles of the comparison of the last crossing before
+the move (for ``ZS_THR``, of the sampling cycle of the first crossing after
+it). Six rounds write ``THR_HI`` or ``THR_LO`` with ``PRESCALE`` at 1, four
+write ``PRESCALE`` between 1 and 2 with ``THR_LO`` at 0, and four write
+``ZS_THR`` in zero suppression, 98 moves in all. The scoreboard compares the
+frames and the trigger port with the model as above. A new threshold is taken
+from recent scores on the other side of the old one, and the run counts the
+crossings on either side of each write's first cycle in effect whose trigger
+bit or hit map differs between the two values. It fails with fewer than 60
+such trigger bits, 10 of them on the last crossing before a move, or fewer
+than 10 such hit maps.
+
 ``op_back_to_back`` writes ``MODE`` and ``OUT_LANES`` two or three cycles
 apart, also during schedule moves.
 

@@ -489,3 +489,328 @@
     wait_crossings(15);
     op_report();
   endtask
+
+  // Trigger and zero-suppression thresholds landed around schedule moves
+
+  int op_move_phase[int];
+  int op_move_bx[int];
+  int op_move_score[int];
+  bit [1:0] op_move_bits[int];
+  int op_move_least_hit[int];
+  int op_move_prescale = 1;
+  int op_move_landings;
+  int op_move_dependent;
+  int op_move_dependent_moved;
+  int op_move_zs_dependent;
+  int op_move_late_posts;
+  int op_move_offsets[string];
+
+  sae_axi_op op_move_ops[$];
+  int op_move_olds[$];
+  int op_move_moved_bx;
+  string op_move_name;
+
+  // Scores, trigger bits and the least hit energy of every frame, by BX
+  task automatic op_move_frames();
+    logic [15:0] words[40];
+    int n = 0;
+    int count = 0;
+    bit inside = 0;
+    forever begin
+      wait_cycles(1);
+      if (out_sof) begin
+        inside = 1;
+        n = $countones(out_valid);
+        count = 0;
+      end
+      if (inside) begin
+        for (int lane = 0; lane < 4; lane++)
+          if (lane < n && count < 10) words[count * n + lane] = out_data[lane];
+        count++;
+        if (out_eof) begin
+          int bx = int'(words[0][11:0]);
+          inside = 0;
+          if (count == 10 && words[1][7:6] == 2'd0) begin
+            op_move_score[bx] = int'(words[10]) | (int'(words[11][3:0]) << 16);
+            op_move_bits[bx] = words[11][15:14];
+          end
+          if (count == 10 && words[1][7:6] == 2'd1) begin
+            int kept = int'(words[2]) < 10 * n - 8 ? int'(words[2]) : 10 * n - 8;
+            op_move_least_hit[bx] = 65536;
+            for (int i = 0; i < kept; i++)
+              if (int'(words[7 + i]) < op_move_least_hit[bx]) op_move_least_hit[bx] = int'(words[7 + i]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // A threshold on the other side of most recent scores from the old one
+  function automatic int op_move_pick(int old);
+    int above[$];
+    int below[$];
+    foreach (op_scores[i])
+      if (op_scores[i] >= old) above.push_back(op_scores[i]);
+      else below.push_back(op_scores[i]);
+    if (above.size() >= below.size() && above.size() > 0) return above[$urandom_range(above.size() - 1, 0)] + 1;
+    if (below.size() > 0) return below[$urandom_range(below.size() - 1, 0)];
+    return op_pick_threshold();
+  endfunction
+
+  function automatic int op_move_value(logic [31:0] addr);
+    if (addr == 32'h1800) return op_versions[$].thr_hi;
+    if (addr == 32'h1804) return op_versions[$].thr_lo;
+    if (addr == 32'h1814) return op_versions[$].zs_thr;
+    return op_move_prescale;
+  endfunction
+
+  function automatic int op_move_new_value(logic [31:0] addr);
+    if (addr == 32'h1808) return 3 - op_move_prescale;
+    if (addr == 32'h1814) return $urandom_range(400, 0);
+    return op_move_pick(op_move_value(addr));
+  endfunction
+
+  // Sample cycles of the full periods in the trace, by the specification's rule. They
+  // only pick the crossings on either side of a write, the model decides the frames.
+  function automatic void op_move_samples(bit zero_suppression, ref int bx[$], ref int at[$]);
+    foreach (op_move_phase[t])
+      if (op_move_phase[t] == 9 && op_move_phase.exists(t - 2) && op_move_phase[t - 1] == 8 &&
+          op_move_phase[t - 2] == 7) begin
+        int start = -1;
+        for (int s = t + 1; s <= t + 30 && op_move_phase.exists(s); s++)
+          if (op_move_phase[s] == 0) begin
+            start = s;
+            break;
+          end
+        if (start < 0) continue;
+        bx.push_back(op_move_bx[t]);
+        if (zero_suppression) at.push_back(t + 11);
+        else at.push_back(start <= t + 10 ? start + 40 : t + 41);
+      end
+  endfunction
+
+  // Posts one landing write and keeps the old value for the dependency count
+  function automatic void op_move_post(logic [31:0] addr);
+    sae_axi_op op;
+    op_move_olds.push_back(op_move_value(addr));
+    op = op_post(addr, op_move_new_value(addr));
+    if (addr == 32'h1808) op_move_prescale = int'(op.data);
+    timed_ops.push_back(op);
+    op_move_ops.push_back(op);
+  endfunction
+
+  // Crossings on either side of each write's first cycle in effect whose trigger bit,
+  // or in zero suppression whose hit map, differs between the old and the new value.
+  // With PRESCALE 1 or 2 and THR_LO 0, the low bit of the crossing after one depends
+  // on which PRESCALE it took exactly when its own counter is 0, that is, its low bit is set.
+  function automatic void op_move_count(bit zero_suppression);
+    int bx[$];
+    int at[$];
+    op_move_samples(zero_suppression, bx, at);
+    foreach (op_move_ops[w]) begin
+      sae_axi_op op = op_move_ops[w];
+      int effect = op.pass + 1;
+      int old_value = op_move_olds[w];
+      int new_value = int'(op.data);
+      int low = old_value < new_value ? old_value : new_value;
+      int high = old_value < new_value ? new_value : old_value;
+      string log = "";
+      for (int i = 1; i < bx.size(); i++)
+        if (at[i - 1] < effect && at[i] >= effect)
+          for (int k = i - 1; k <= i; k++) begin
+            bit dependent = 0;
+            if (op.addr == 32'h1814) begin
+              dependent = op_move_least_hit.exists(bx[k]) && op_move_least_hit[bx[k]] <= high &&
+                          op_move_least_hit[bx[k]] > low;
+              op_move_zs_dependent += dependent;
+            end else if (op_move_bits.exists(bx[k])) begin
+              int score = op_move_score[bx[k]];
+              if (op.addr == 32'h1808) dependent = old_value != new_value && op_move_bits[bx[k]][0];
+              else dependent = (score >= old_value) != (score >= new_value);
+              op_move_dependent += dependent;
+              if (dependent && bx[k] == op_move_moved_bx) op_move_dependent_moved++;
+            end
+            log = {log, $sformatf(" bx %0d sample %0d%s", bx[k], at[k], dependent ? " dependent" : "")};
+          end
+      $display("op move %s: %s %0d to %0d, handshake %0d phase %0d, in effect %0d, moved bx %0d,%s", op_move_name,
+               op_register_name(op.addr), old_value, new_value, op.accepted,
+               op_move_phase.exists(op.accepted) ? op_move_phase[op.accepted] : -1, effect,
+               op_move_moved_bx, log);
+    end
+  endfunction
+
+  // A resync with the given lanes enabled, and one write in the first cycles of the
+  // move and one whose first cycle in effect lies near the sample cycle of the last
+  // crossing before the move, or for ZS_THR of the first one after it. The phase
+  // reads 10 in an added cycle.
+  task automatic op_move_land(bit [7:0] enabled, string move, logic [31:0] addr);
+    bit saved_rush = rush;
+    bit zero_suppression = addr == 32'h1814;
+    int early_wait = $urandom_range(9, 0);
+    int late_offset = int'($urandom_range(19, 0)) - 9;
+    int start_move;
+    op_begin();
+    op_move_phase.delete();
+    op_move_bx.delete();
+    op_move_score.delete();
+    op_move_bits.delete();
+    op_move_least_hit.delete();
+    op_move_ops.delete();
+    op_move_olds.delete();
+    op_move_moved_bx = -1;
+    op_move_name = move;
+    op_window_label = {op_register_name(addr), " ", move};
+    config_write(32'h0010, 32'(enabled));
+    latency_armed = 0;
+    reference_lanes = enabled;
+    wait_cycles($urandom_range(9, 0));
+    start_move = sae_dpi_info(INFO_LAST_MOVE);
+    rush = 1;
+    fork
+      begin
+        fast_command(1);
+        wait_aligned();
+      end
+      begin
+        int limit = cycle + 3000;
+        int first_move_cycle = -1;
+        int new_start = -1;
+        int last_before = -1;
+        int late_post = -1;
+        bit early_done = 0;
+        bit late_done = 0;
+        while (cycle < limit) begin
+          int q;
+          wait_cycles(1);
+          q = sae_dpi_info(INFO_CYCLE);
+          op_move_phase[q] = sae_dpi_info(INFO_PHASE);
+          op_move_bx[q] = sae_dpi_info(INFO_BX);
+          if (first_move_cycle < 0 && op_move_phase.exists(q - 1) &&
+              (op_move_phase[q] == 10 || (op_move_phase[q] == 8 && op_move_phase[q - 1] == 9)))
+            first_move_cycle = q;
+          if (new_start < 0 && sae_dpi_info(INFO_LAST_MOVE) != start_move) begin
+            int target;
+            new_start = sae_dpi_info(INFO_LAST_MOVE);
+            for (int t = new_start - 1; t > new_start - 40 && last_before < 0; t--)
+              if (op_move_phase.exists(t - 2) && op_move_phase[t] == 9 && op_move_phase[t - 1] == 8 &&
+                  op_move_phase[t - 2] == 7)
+                last_before = t;
+            sae_checks::check(last_before >= 0, $sformatf("%s: no full period before the move at %0d", move,
+                                                          new_start));
+            op_move_moved_bx = op_move_bx[last_before];
+            if (zero_suppression) target = new_start + 9 + 11;
+            else target = new_start <= last_before + 10 ? new_start + 40 : last_before + 41;
+            // the write is posted in the cycle before its handshake
+            late_post = target + late_offset - 3 - 1;
+            if (late_post < q) begin
+              late_post = q;
+              op_move_late_posts++;
+            end
+            op_window_log = $sformatf(" %s, last full period %0d (bx %0d), new schedule from %0d, lane delays %p",
+                                      move, last_before, op_move_moved_bx, new_start, lanes.delay);
+          end
+          if (!early_done && first_move_cycle >= 0 && q >= first_move_cycle + early_wait) begin
+            op_move_post(addr);
+            early_done = 1;
+          end
+          if (!late_done && late_post >= 0 && q >= late_post) begin
+            op_move_post(addr);
+            late_done = 1;
+          end
+          if (late_done && q >= new_start + 90) break;
+        end
+        sae_checks::check(early_done && late_done, $sformatf("%s: move not seen by cycle %0d", move, cycle));
+        if (early_done && late_done) begin
+          op_move_offsets[$sformatf("%s early %0d", move, op_move_ops[0].accepted - first_move_cycle)]++;
+          op_move_offsets[$sformatf("%s late %0d", move, late_offset)]++;
+        end
+      end
+    join
+    op_end();
+    rush = saved_rush;
+    op_move_landings++;
+    wait_crossings(3);
+    op_move_count(zero_suppression);
+  endtask
+
+  // Moves there and back on lanes placed distance cycles apart. Writes land on the
+  // earlier move when landing_earlier is set, and on the later one when landing_later is.
+  task automatic op_move_rounds(int distance, bit landing_earlier, bit landing_later, logic [31:0] addr, int rounds);
+    int latest;
+    bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
+    bit [7:0] without_latest;
+    place_lanes(distance, latest);
+    without_latest = all_lanes & ~(8'(1) << latest);
+    for (int round = 0; round < rounds; round++) begin
+      logic [31:0] target = addr;
+      if (addr == 32'h1800 && round % 2 != 0) target = 32'h1804;
+      if (landing_earlier) op_move_land(without_latest, $sformatf("earlier by %0d", distance), target);
+      else resync_with(without_latest);
+      if (landing_later) op_move_land(all_lanes, $sformatf("later by %0d", distance), target);
+      else resync_with(all_lanes);
+    end
+  endtask
+
+  task automatic op_move_distances(logic [31:0] addr, int rounds);
+    op_move_rounds(1, 1, 1, addr, rounds);
+    op_move_rounds(3, 0, 1, addr, rounds);
+    op_move_rounds(9, 0, 1, addr, rounds);
+    op_move_rounds(10, 1, 0, addr, rounds);
+    op_move_rounds(25, 1, 0, addr, rounds);
+    op_move_rounds(49, 1, 0, addr, rounds);
+  endtask
+
+  // THR_HI and THR_LO with PRESCALE 1, then PRESCALE between 1 and 2 with THR_LO 0, then
+  // ZS_THR, each landing in and after moves to a later schedule by 1, 3 and 9 cycles and
+  // to an earlier one by 1, 10, 25 and 49. Frames and the trigger port are compared
+  // with the model, which takes each write at the cycle the specification names.
+  task automatic test_op_trigger_move();
+    bring_up(30);
+    op_setup();
+    lanes.pattern.kind = 2;
+    lanes.pattern.occupancy = 100;
+    op_raw_check = 0;
+    fork
+      op_move_frames();
+    join_none
+    wait_crossings(10);
+
+    op_move_distances(32'h1800, 6);
+
+    op_land($urandom_range(9, 0), '{32'h1804}, '{0}, 0);
+    op_prescale_one = 0;
+    op_move_distances(32'h1808, 4);
+    if (op_move_prescale != 1) begin
+      op_begin();
+      write_reg(32'h1808, 32'h1);
+      op_end();
+      op_move_prescale = 1;
+    end
+    wait_crossings(10);
+    op_prescale_one = 1;
+
+    config_write(32'h0008, 32'h1);
+    wait_crossings(10);
+    op_move_distances(32'h1814, 4);
+    config_write(32'h0008, 32'h0);
+
+    while (cycle < op_settle_cycle) wait_cycles(1);
+    wait_crossings(10);
+    drain_axi();
+    op_report();
+    $display("op move landings %0d, late writes posted at once %0d, offsets %p", op_move_landings,
+             op_move_late_posts, op_move_offsets);
+    $display("op move crossings with a trigger bit depending on the value taken %0d (%0d of them the last before a move), with a hit map depending on ZS_THR %0d",
+             op_move_dependent, op_move_dependent_moved, op_move_zs_dependent);
+
+    // seven landing moves in each of six THR, four PRESCALE and four ZS_THR rounds
+    sae_checks::check(op_move_landings == 7 * 14, $sformatf("%0d landing moves", op_move_landings));
+    sae_checks::check(change_frames >= OP_WINDOW_FRAMES * op_windows,
+                      $sformatf("%0d change windows, %0d frames in them compared with the model", op_windows,
+                                change_frames));
+    sae_checks::check(op_move_dependent >= 60 && op_move_dependent_moved >= 10 && op_move_zs_dependent >= 10,
+                      "too few crossings near a move depended on which value they took");
+    foreach (outstanding[i])
+      sae_checks::check(outstanding[i].done, $sformatf("AXI %h posted in cycle %0d still open", outstanding[i].addr,
+                                                       outstanding[i].posted));
+  endtask

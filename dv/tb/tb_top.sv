@@ -1545,6 +1545,7 @@ module tb_top
       "op_frame_format": test_op_frame_format();
       "op_config_flight": test_op_config_flight();
       "op_back_to_back": test_op_back_to_back();
+      "op_trigger_move": test_op_trigger_move();
       default: upset_run(name);
     endcase
     finish();
