@@ -515,21 +515,21 @@
     logic [15:0] words[40];
     int n = 0;
     int count = 0;
-    bit inside = 0;
+    bit in_frame = 0;
     forever begin
       wait_cycles(1);
       if (out_sof) begin
-        inside = 1;
+        in_frame = 1;
         n = $countones(out_valid);
         count = 0;
       end
-      if (inside) begin
+      if (in_frame) begin
         for (int lane = 0; lane < 4; lane++)
           if (lane < n && count < 10) words[count * n + lane] = out_data[lane];
         count++;
         if (out_eof) begin
           int bx = int'(words[0][11:0]);
-          inside = 0;
+          in_frame = 0;
           if (count == 10 && words[1][7:6] == 2'd0) begin
             op_move_score[bx] = int'(words[10]) | (int'(words[11][3:0]) << 16);
             op_move_bits[bx] = words[11][15:14];
@@ -545,16 +545,15 @@
     end
   endtask
 
-  // A threshold on the other side of most recent scores from the old one
+  // A threshold from recent scores on the other side of their median from the old one
   function automatic int op_move_pick(int old);
-    int above[$];
-    int below[$];
-    foreach (op_scores[i])
-      if (op_scores[i] >= old) above.push_back(op_scores[i]);
-      else below.push_back(op_scores[i]);
-    if (above.size() >= below.size() && above.size() > 0) return above[$urandom_range(above.size() - 1, 0)] + 1;
-    if (below.size() > 0) return below[$urandom_range(below.size() - 1, 0)];
-    return op_pick_threshold();
+    int sorted[$] = op_scores;
+    int half;
+    if (sorted.size() < 2) return op_pick_threshold();
+    sorted.sort();
+    half = sorted.size() / 2;
+    if (old <= sorted[half]) return sorted[$urandom_range(sorted.size() - 1, half)] + 1;
+    return sorted[$urandom_range(half - 1, 0)];
   endfunction
 
   function automatic int op_move_value(logic [31:0] addr);
