@@ -256,6 +256,19 @@ so both sides keep the same margin. A bus with less than 100 ps left to share
 is split into single bits, and a bit that still has less than 100 ps is
 listed with B = F rounded up and left failing, with a comment in the table.
 
+When only some units change, the table of the earlier netlist can be kept
+for the others, so that their layouts stand::
+
+   python3 scripts/derive_budgets.py build/synth/units.rpt --commit 953700b \
+     --keep syn/budgets.tcl --modules sae_weight_bank_slice,sae_axil_decoder
+
+The named modules get their budgets from the new netlist. Every port of the
+other modules keeps its listed budget, or the SDC's value, and where a net
+joins a kept port to a named module, only the end in the named module moves
+to meet it. Such a bus of a named module is split into single bits, so that
+each bit meets its own neighbour. The first line of the table names both
+sources.
+
 Both ends of a net between two units must agree as well. The driving output
 must be ready at 2500 ps less its budget, and the receiving input is laid
 out for an arrival at its own budget, so the two layouts fit together only if

@@ -95,8 +95,11 @@ def worst(pairs):
     return max(far for far, _ in pairs), max(near for _, near in pairs)
 
 
-def derive(sides, links, pins, through, default, period):
+def derive(sides, links, pins, through, default, period, fixed=None):
     """Budget of every listed port bit, and the bits left short of the minimum slack.
+
+    Ports of the modules in fixed (module to its kept budgets per (key, index))
+    keep those budgets, and only the other end of each of their nets moves.
 
     We work with the time at which the signal is due at the port: the period
     less the budget for an output, the budget itself for an input. A group of
@@ -118,9 +121,31 @@ def derive(sides, links, pins, through, default, period):
         if source in bus_far and target in bus_far:
             if period - bus_far[source] - delay - bus_far[target] < MINIMUM_SLACK:
                 split.update((source, target))
+    fixed = fixed or {}
+    pinned = set()
+    # A bus that meets pinned ports goes bit by bit, so each bit can meet its own
+    for driver_pin, receiver_pin in links:
+        if driver_pin in pins and receiver_pin in pins:
+            ends = (pins[driver_pin][0], pins[receiver_pin][0])
+            for key, other in (ends, ends[::-1]):
+                if other[0] in fixed and key[0] not in fixed:
+                    split.add(key)
     for key, bits in sides.items():
         module, direction, bus = key
         limit = default[direction]
+        if module in fixed:
+            for index in bits:
+                name = (key, index)
+                members[name] = [name]
+                group_of[name] = name
+                far, near = worst(bits[index])
+                bounds[name] = (near, period - far) if direction == "output" else (far, period - near)
+                budget = fixed[module].get(name, limit)
+                due[name] = period - budget if direction == "output" else budget
+                pinned.add(name)
+                if name in fixed[module]:
+                    listed.add(name)
+            continue
 
         # Rule: one budget for the bus while it leaves 100 ps to share, else one per bit
         far, near = worst([pair for pairs in bits.values() for pair in pairs])
@@ -165,10 +190,14 @@ def derive(sides, links, pins, through, default, period):
     latest = {}
     earliest = {}
     limited = set()
+    # Ends moved to meet a pinned port, which the paths through their unit no longer move
+    tied = set()
 
     def share_through():
         moved = False
         for (source, target), delay in sorted(pairs.items(), key=str):
+            if source in pinned or target in pinned or source in tied or target in tied:
+                continue
             far_in = bounds[source][0]
             far_out = period - bounds[target][1]
             inside = due[target] - due[source]
@@ -213,6 +242,19 @@ def derive(sides, links, pins, through, default, period):
                     continue
                 if due[driver] <= due[receiver]:
                     continue
+                if driver in pinned and receiver in pinned:
+                    continue
+                if driver in pinned or receiver in pinned:
+                    if driver in pinned:
+                        due[receiver] = due[driver]
+                        tied.add(receiver)
+                    else:
+                        due[driver] = due[receiver]
+                        tied.add(driver)
+                    listed.update((driver, receiver))
+                    changed = True
+                    moved = True
+                    continue
                 low = max(bounds[driver][0], bounds[receiver][0])
                 high = min(bounds[driver][1], bounds[receiver][1])
                 if high - low < MINIMUM_SLACK:
@@ -253,7 +295,7 @@ def derive(sides, links, pins, through, default, period):
             short.add(name)
 
     budgets = {}
-    for name in listed:
+    for name in listed - pinned:
         direction = name[0][1]
         for unit in members[name]:
             budgets[unit] = int(period - due[name] if direction == "output" else due[name])
@@ -276,21 +318,62 @@ def table_rows(budgets):
     return rows
 
 
+def read_table(path):
+    """Entries and source commit of a table that this script wrote."""
+    text = path.read_text()
+    commit = re.search(r"of commit (\w+)", text.splitlines()[0])
+    if not commit:
+        sys.exit(f"derive_budgets: {path} does not name its commit")
+    rows = []
+    for number, line in enumerate(text.splitlines(), 1):
+        entry = re.match(r"^  \{(\S+) (input|output) (\S+) (\S+) (\S+) (\d+)\}$", line)
+        if entry:
+            module, direction, bus, first, last, budget = entry.groups()
+            rows.append((module, direction, bus, first, last, int(budget)))
+        elif line.startswith("  {"):
+            sys.exit(f"derive_budgets: {path}:{number}: unparsed line: {line}")
+    return {"commit": commit.group(1), "rows": rows}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("report", type=Path, help="units.rpt of make synth, with its link lines")
     parser.add_argument("--commit", required=True, help="commit of the synthesized netlist")
     parser.add_argument("--output", type=Path, default=ROOT / "syn" / "budgets.tcl")
+    parser.add_argument("--keep", type=Path,
+                        help="earlier table whose entries stay for every module not in --modules")
+    parser.add_argument("--modules", default="",
+                        help="comma-separated modules whose entries are derived again (with --keep)")
     args = parser.parse_args()
+    derived_modules = {name for name in args.modules.split(",") if name}
+    if bool(args.keep) != bool(derived_modules):
+        sys.exit("derive_budgets: --keep and --modules go together")
 
     (budget_in, budget_out, period), sides, pins, links, through = read_report(args.report)
+    fixed = {}
+    if args.keep:
+        kept = read_table(args.keep)
+        for module in {key[0] for key in sides} - derived_modules:
+            fixed[module] = {}
+        for module, direction, bus, first, last, budget in kept["rows"]:
+            if module in fixed:
+                indices = [None] if first == "-" else range(int(first), int(last) + 1)
+                for index in indices:
+                    fixed[module][((module, direction, bus), index)] = budget
     budgets, short = derive(sides, links, pins, through,
-                            {"input": budget_in, "output": budget_out}, period)
+                            {"input": budget_in, "output": budget_out}, period, fixed)
     rows = table_rows(budgets)
+    source = f"units.rpt of the netlist of commit {args.commit}"
+    if args.keep:
+        rows = sorted([row for row in rows if row[0] in derived_modules] +
+                      [row for row in kept["rows"] if row[0] not in derived_modules],
+                      key=lambda row: (row[0], row[1], row[2],
+                                             -1 if str(row[3]) == "-" else int(row[3])))
+        source = (f"{source} for {', '.join(sorted(derived_modules))}, and from the table of "
+                  f"{kept['commit']} for every other module")
 
     lines = [
-        f"# Generated by scripts/derive_budgets.py from units.rpt of the netlist of commit "
-        f"{args.commit}, do not edit",
+        f"# Generated by scripts/derive_budgets.py from {source}, do not edit",
         "#",
         "# Budget outside the unit in ps per module and port, input or output. The bits",
         "# are a range, or - for a scalar port. Ports not listed keep the SDC's values.",
