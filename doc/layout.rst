@@ -265,18 +265,25 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
 Results
 -------
 
-The table below gives every ``make pnr`` run on the current RTL with the
-budget table derived from the netlist of 19fc361. The runs used 3853afe,
-whose ``rtl/`` is that of 19fc361, except ``encoder_period`` and
-``bypass_booking``, which ran on 7683857 with the table of 913fc16. Their
-module files are the same in both commits and their entries are the same in
-both tables, so those runs stand. Slack is in picoseconds, area in square
-micrometres, peak memory in GB and the run time in minutes. The small units
-ran on one thread each, four or five at a time beside ``calib`` on four
-threads, ``make synth`` and test runs, so their run times are those of a
-loaded machine. Cells are the synthesized count, and utilization is the cell
-area over the core area after placement and timing repair. Every signal net
-of every unit in the table is routed.
+The table below gives every ``make pnr`` run on the current RTL. The table
+of 2d63691 keeps the budgets of 19fc361 for every unit except the
+weight-store parts, the bank slice and the decoder (see "Unit port budgets"
+in the implementation document). A run stands where its module files are
+those of 953700b and its entries in the current table are the same as, or
+looser than, in the table it ran with. Most runs used 3853afe, whose
+``rtl/`` differs from 953700b only in ``sae_calib``, ``sae_zero_sup`` and the
+weight bank, with the table of 19fc361. ``encoder_period`` and
+``bypass_booking`` ran on 7683857 with the table of 913fc16, whose entries
+for them are the same. ``zero_sup`` ran again on 953700b, and the units whose
+entries the current table tightens (``axil_decoder``, ``weight_init``,
+``weight_port_slice``, ``weight_port_ctrl`` and the new ``weight_bank_slice``)
+ran on 2d63691, one thread each, beside ``calib``, ``make ci``, ``make gate``
+and ``make power``. Slack is in picoseconds, area in square micrometres,
+peak memory in GB and the run time in minutes. The small units ran on one
+thread each, several at a time beside larger runs, so their run times are
+those of a loaded machine. Cells are the synthesized count, and utilization
+is the cell area over the core area after placement and timing repair.
+Every signal net of every unit in the table is routed.
 
 ``encoder_column``, ``quant``, ``axil_decoder``, ``clock_ctrl``,
 ``trigger``, ``regfile`` and ``top_merge`` ran later on two threads each,
@@ -287,17 +294,21 @@ times are those of the resumed part. The final report of ``clock_ctrl``
 stopped once in the CRPR search and passed when it was repeated on one
 thread, as ``make pnr`` does after such a stop.
 
-``calib`` ran on five threads. Its first run with the current table was
-killed by the machine's memory limit in detailed routing, with test builds
-beside it, and the flow was then started again from its global route in the
-same work folder, so its run time is that of the resumed part.
-It meets setup but fails hold by 192.0 ps at WC and 97.0 ps at BC, on paths
-from the slow-control write request (``wr_req``) through two gates to the
-enable latches of its register gates (for example that of the pedestal
-register of channel 18). The latch clock arrives 446 ps after the edge at WC,
-while the port delays are measured from a reference flop at 66 ps, and the
-flow's hold repair did not fix these paths. This is the second attempt on
-this RTL, so ``calib`` is listed as a miss with this figure.
+The ``calib`` row is that of 3853afe, where it met setup but failed hold by
+192.0 ps at WC and 97.0 ps at BC, on paths from the slow-control write
+request (``wr_req``) through two gates to the enable latches of its register
+gates, whose clock arrives 446 ps after the edge at WC against 66 ps at the
+reference flop. The RTL of 953700b drives those enables from a triplicated
+write stage on the unit clock instead. The first ``calib`` run on 953700b,
+on four threads beside the sign-off runs, was still in detailed routing when
+these figures were recorded (its first pass ended at 8,892 violations and
+its first repair pass at 673, at a peak of 14.5 GB), so
+``calib`` has no figure on the current RTL yet.
+
+The ``axil_decoder`` row is that of the table of 19fc361, which the current
+table tightens for it. Its run with the current table was still in detailed
+routing when these figures were recorded, so this row does not stand for the
+current table.
 
 .. list-table:: ``make pnr`` with the budget table of 19fc361
    :header-rows: 1
@@ -319,15 +330,15 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 67
      - 14
      - 60.4 %
-     - +203.3
-     - +383.1
-     - +35.1
-     - +41.1
+     - +194.9
+     - +373.4
+     - +34.5
+     - +41.0
      - 0
      - 0.9
-     - 3
+     - 4
      - pass
-     - ``3853afe``
+     - ``2d63691``
    * - ``encoder_period``
      - 166
      - 34
@@ -434,17 +445,17 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - ``3853afe``
    * - ``weight_port_slice``
      - 1,271
-     - 206
-     - 53.8 %
+     - 205
+     - 53.6 %
      - 0.0 (1)
-     - +204.1
-     - +51.2
-     - +45.2
+     - +104.8
+     - +49.0
+     - +44.1
      - 0
      - 1.1
-     - 9
+     - 13
      - pass
-     - ``3853afe``
+     - ``2d63691``
    * - ``encoder_seq``
      - 1,637
      - 328
@@ -568,13 +579,13 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - 51.5 %
      - 0.0 (1)
      - 0.0
-     - +30.6
-     - +43.0
+     - +29.3
+     - +42.8
      - 0
      - 2.1
-     - 35
+     - 34
      - pass
-     - ``3853afe``
+     - ``2d63691``
    * - ``axil_decoder``
      - 5,377
      - 1,087
@@ -589,18 +600,18 @@ this RTL, so ``calib`` is listed as a miss with this figure.
      - pass
      - ``3853afe``
    * - ``zero_sup``
-     - 5,441
-     - 815
+     - 5,240
+     - 802
      - 48.8 %
-     - +900.4
-     - +1245.4
-     - +32.9
-     - +40.2
+     - +793.7
+     - +1178.8
+     - +36.0
+     - +40.5
      - 0
-     - 2.1
-     - 45
+     - 3.2
+     - 56
      - pass
-     - ``3853afe``
+     - ``953700b``
    * - ``encoder_column``
      - 5,815
      - 660
@@ -907,10 +918,15 @@ The units below have no layout on the current RTL.
      - State
    * - ``deskew``
      - 48,461
-     - first attempt on 3853afe stopped for time in detailed routing, 117
-       minutes after its start on four threads, at about 17.5 GB: the first
-       routing pass ended at 17,774 violations after about 60 minutes, and
-       the first repair pass stood at 10,449 at 60%
+     - two attempts, both stopped for time in detailed routing, so listed as
+       a miss. The second, on 3e58fd1 with the same ``sae_deskew`` module and
+       table as the first, ran on eight threads, for its last 45 minutes
+       beside ``make synth`` and test builds. Its first routing pass ended at 17,774
+       violations after 41 minutes and its first repair pass at 3,533 after
+       57 more, at a peak of 20.0 GB, and it was then stopped to free the
+       machine for ``calib`` and the sign-off runs. The first attempt, on
+       3853afe on four threads, reached 10,449 violations at 60% of its first
+       repair pass after 117 minutes
    * - ``weight_csr``
      - 24,058 and 3,118 ports
      - stopped on e8ca857 after 72 minutes at 5,235 routing violations, not
@@ -920,7 +936,8 @@ The units below have no layout on the current RTL.
      - none completed
    * - ``weight_bank_slice``
      - 2,326 and 241 ports
-     - not run yet
+     - first run, with the current table on 2d63691, still in detailed
+       routing when these figures were recorded
 
 Cell counts are those of ``make synth`` on 19fc361, except for
 ``weight_bank_slice``, which was counted in a synthesis of one bank

@@ -48,6 +48,9 @@ documents under `doc/`. Software takes the register map from `sw/sae_regs.h`.
 - Trigger with a score, two thresholds, a data-independent prescaler and rate
   counters, plus zero-suppression and top-12 bypass formats.
 - Output frames on two to four lanes with CRC at a fixed latency of 62 cycles.
+- Configuration written while crossings flow applies to whole crossings from
+  a crossing that the interface specification gives for every register, and
+  the `op_` runs compare every frame after such writes with the model.
 - AXI4-Lite decoder with ordered responses and DECERR in queue position, proved
   at queue depth 2 by `make formal` and checked by bound SVA in simulation.
 - Triplicated control state and configuration with voter refresh, three reset
@@ -102,70 +105,73 @@ outside CI.
 
 ## Measured results
 
-The current RTL is that of 19fc361, where the weight store takes the
-array's quiet flag last in its maintenance reads and scrubs, which changes
-timing but not behaviour. 3853afe adds the budget table derived from the
-netlist of 19fc361, and 827df7e changes only the testbench, which keeps
-assertions off until the first release of reset. 5ee9576 adds the `op_`
-and `sc_` runs to the testbench and gives DECERR in the model for a bank
-address with bit 1 or 0 set, as the register map says. `make ci` (lint, elab, test, formal,
-mutants, coverage) ran on 5ee9576, where the mutant stage was run again
-after the disk filled in its first run, `make synth` and
-`make format` on 19fc361, `make gate` and `make onnx` on 3853afe, and
-`make test-full` on 19fc361, where its one failing run was fixed in the
-testbench of 827df7e, after which its 27 `full:` runs passed again.
-`make power` ran on 3853afe with the netlist of 19fc361. The unit layouts
-ran on the commits named in their row.
+The current RTL is that of 953700b. There the calibration unit applies a
+register write from a triplicated stage one cycle after it accepts it, zero
+suppression takes its threshold once per crossing, and each weight bank
+slice holds its register file and write choice in a module of its own.
+`make ci`, `make synth`, `make gate`, `make onnx` and the 27 `full:` runs of
+`make test-full` (run apart from `make test`, without coverage) ran on
+953700b, and `make format` on 483db7d, whose `rtl/` is the same. The budget
+table of 2d63691 keeps the table of 19fc361 for every unit except the
+weight-store parts, the bank slice and the decoder, whose entries come from
+the netlist of 953700b, and the budget check of `make synth` passes with it.
+`make power` on 953700b failed because the machine's memory limit stopped its three replays beside the `calib` layout, so the power rows are those of the netlist of 19fc361 (3853afe). Later commits change the testbench, the known
+issues and the documents only. They add `top.op_trigger_move`, which passed
+on its own on 0c564d0 and has not run in `make ci`. The unit layouts ran on
+the commits named in the layout document.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 111 of 112 pass, and `top.op_zs_thr_flight` fails as listed | all pass | `make test` | 5ee9576 |
-| Unit testbench runs | 18 of 18 pass | all pass | `make test` | 5ee9576 |
-| Longer and further-seed runs | 134 of 134 pass on 827df7e (`make test` in `make ci` and the 27 `full:` runs, run apart without coverage); `make test-full` on 19fc361 gave 133 of 134, where `top.bitexact_seed9` stopped at the first clock edge on a register-file address check of random start state, which the testbench of 827df7e leaves to reset | all pass | `make test-full` | 827df7e, 19fc361 |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 827df7e |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 827df7e |
-| Latency | 62 cycles in all 127,752 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | 19fc361 |
-| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | 827df7e |
-| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 827df7e |
-| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 827df7e |
-| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 827df7e |
-| Line coverage of `rtl/` | 99.6% (832 of 835) | 90% | `make coverage` | 5ee9576 |
-| Branch coverage of `rtl/` | 97.5% (810 of 831) | 90% | `make coverage` | 5ee9576 |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 5ee9576 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 5ee9576 |
-| Verible formatting | 61 of 61 files of `rtl/` match | every file | `make format` | 19fc361 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 5ee9576 |
-| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 5ee9576 |
-| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 3853afe |
-| Cells and area, 64/16 | 747,020 cells, 112,356 um2 | none | `make synth` | 19fc361 |
-| Worst setup slack at WC, ideal clock, no wires | +702.6 ps to flops, 0 ps to latches (time borrowing), +721.0 ps at the clock-gating checks | no negative slack | `make synth` | 19fc361 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 19fc361 |
-| Redundant copies kept | every copy of 413 triplicated registers (21,783 flops), 2,267 gates (6,801 latches) and both banks (52,992 flops) | every copy | `make synth` | 19fc361 |
-| Unit port budgets | with the table derived from this netlist (395 entries on 19,036 bits, none short of its 100 ps margin), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 53.2 ps, `sae_weight_maintenance` from `read_valid` to `bank_rd_slice`) | none over | `make synth` (table check on its netlist) | 19fc361 |
-| Unit layouts | 29 units and parts pass with the table derived from 19fc361, with 0 DRC, every net routed and no negative slack, among them all twelve new parts (the closest, `regfile`, keeps +12.8 ps at WC at flops behind its borrowing latches). `calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt, on paths from the slow-control write request to clock-gate enable latches, and is listed as a miss. `link_align` stands from 0f5298b. `link_rx` and `formatter` have layouts only with the table of 6262199. The first `deskew` attempt on this RTL was stopped for time in detailed routing at 10,449 violations, and `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | 3853afe, 7683857 (`encoder_period`, `bypass_booking`), 0f5298b (`link_align`) |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus | bit-exact | `make gate` | 3853afe |
-| Power at 5% occupancy | 44.4% of full occupancy (22.87 mW against 51.56 mW), ideal clock | at most 45% | `make power` | 3853afe |
-| Power in zero suppression | 20.7% of encoder mode (10.65 mW), ideal clock | at most 30% | `make power` | 3853afe |
-| `make ci` duration | 39.4 minutes with three jobs (lint 41 s, elab 35 s, test 1,545 s, formal 41 s, mutants 701 s, coverage 3 s), beside layouts on up to nine threads and test runs, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | 827df7e |
+| Top-level runs | 112 of 112 pass | all pass | `make test` | 953700b |
+| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` | 953700b |
+| Further-seed and long runs | 24 of the 27 `full:` runs pass, and `top.bitexact_seed4`, `top.bitexact_seed12` and `top.reset_mid_seed4` stop at the new zero-suppression threshold assertion early in the run (listed) | all pass | `make test-full` | 953700b |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 953700b |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 953700b |
+| Latency | 62 cycles in all 158,069 latency checks of the top-level runs, in every build, mode and lane count | at most 80, constant | `make test` | 953700b |
+| Configuration written in flight | 410 change windows of `PED`, `GAIN`, `QOFFSET`, `ZS_THR`, `THR_HI`, `THR_LO` and `PRESCALE` at every phase and with lanes far apart, 5,688 frames after the writes compared in full with the model, 0 differing | every frame as the specification gives it | `make test` (`top.op_config_flight*`, `top.op_zs_thr_flight`) | 953700b |
+| Schedule moves | earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9 in every mode, in 64/16, 48/12 and 32/8, one frame per crossing, frames and trigger port match the model | one frame per crossing | `make test` (`top.moves_*`) | 953700b |
+| Bank swaps with moves and clock changes in the drain window | `top.swap_move` and `top.swap_window*` in each of 64/16 and 32/8, with nine added cycles starting in each period of the 43-cycle drain, frames, STATUS reads and old-bank writes at D and D+1 match the model | release after the last old read | `make test` | 953700b |
+| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 953700b |
+| Upset runs, every flop class | 18 upset runs pass, including 60 flips aimed at the bias read-ahead rows, the requantization stages and the hidden buffer (`top.upset_readahead`) | only the crossing in flight may differ | `make test` (`top.upset*`) | 953700b |
+| Line coverage of `rtl/` | 99.6% (846 of 849) | 90% | `make coverage` | 953700b |
+| Branch coverage of `rtl/` | 97.6% (831 of 851) | 90% | `make coverage` | 953700b |
+| Cover points | 39 of 39 hit | every point | `make coverage` | 953700b |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 953700b |
+| Verible formatting | 62 of 62 files of `rtl/` match | every file | `make format` | 483db7d |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, covers reached | proved | `make formal` | 953700b |
+| Mutants | 33 of 34 caught, 1 waived as equivalent (31 drawn rows, 3 written by hand) | 30 caught, at most 2 waived | `make mutants` | 953700b |
+| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 953700b |
+| Cells and area, 64/16 | 753,731 cells, 113,248 um2 | none | `make synth` | 953700b |
+| Worst setup slack at WC, ideal clock, no wires | +575.1 ps to flops, 0 ps to latches (time borrowing), +543.3 ps at the clock-gating checks | no negative slack | `make synth` | 953700b |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 953700b |
+| Redundant copies kept | every copy of 414 triplicated registers (21,867 flops), 2,268 gates (6,804 latches) and both banks (52,992 flops) | every copy | `make synth` | 953700b |
+| Unit port budgets | with the table of 2d63691 (entries of 19fc361 kept for every unit but the weight-store parts, the bank slice and the decoder), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 43.1 ps, `sae_weight_csr` from `wt_bank` to `capture_wt`) | none over | `make synth` (table check on its netlist) | 953700b, 2d63691 |
+| Unit layouts | with the table of 2d63691, `zero_sup`, `weight_init`, `weight_port_slice` and `weight_port_ctrl` pass again, and 25 further units and parts stand from 3853afe and 7683857, all with 0 DRC, every net routed and no negative slack. `deskew` is a miss after two attempts stopped for time (3,533 violations after the first repair pass). The first `calib` run on this RTL, and the `axil_decoder` and `weight_bank_slice` runs with the current table, were still in detailed routing at these figures. `weight_csr` and `weight_maintenance` have no layout on this RTL, and `link_rx` and `formatter` only with the table of 6262199 | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start in Icarus, and the RTL from X matches the model over the same cycles. The 1,000-cycle replay of the netlist from X was stopped by the machine's memory limit beside the `calib` layout, so `make gate` failed and the outputs after reset were not checked on this netlist | bit-exact | `make gate` | 953700b |
+| Power at 5% occupancy | 44.4% of full occupancy (22.87 mW against 51.56 mW), ideal clock, on the netlist of 19fc361 | at most 45% | `make power` | 3853afe |
+| Power in zero suppression | 20.7% of encoder mode (10.65 mW), ideal clock, on the netlist of 19fc361 | at most 30% | `make power` | 3853afe |
+| `make ci` duration | 65.8 minutes with three jobs (lint 59 s, elab 43 s, test 2,570 s, formal 68 s, mutants 1,200 s, coverage 7 s), beside `make synth`, unit layouts on up to eight threads and the `full:` runs, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | 953700b |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, and every sign-off run
-ran on it, but the unit layouts are incomplete. `calib`
-misses hold in its second attempt, `deskew`, `weight_csr` and
-`weight_maintenance` have no layout on this RTL, `link_rx` and `formatter`
-were laid out only with the budget table of 6262199, which the current table
-tightens (see the layout document), and the write choice of the weight banks
-has no layout. A zero-suppression frame can also mix two thresholds when
-`ZS_THR` is written during its crossing (see the known issues).
+requirements and no known data corruption or hang, and `make ci`,
+`make synth`, `make onnx` and the `full:` runs ran on it, but `make gate`
+failed when its replay from X was stopped by the memory limit,
+three `full:` runs stop at a new assertion, `make power` did not complete on it and the
+unit layouts are incomplete. `deskew` is listed as a miss after two attempts
+stopped for time, `calib` has no layout on the new RTL yet, `weight_csr` and
+`weight_maintenance` have no layout on this RTL, and `link_rx` and
+`formatter` were laid out only with the budget table of 6262199, which the
+current table tightens (see the layout document).
 
 ## Known issues
 
-- `weight_maintenance` and `weight_csr` have no layout on this RTL, and the first `deskew` attempt (3853afe) was stopped for time in detailed routing after 117 minutes on four threads at about 17.5 GB, with its first repair pass at 10,449 violations, because its routing needs the machine alone for more than the part of a session that was left beside the other units.
-- `sae_calib` misses hold by 192.0 ps at WC and 97.0 ps at BC in its second attempt (3853afe), on paths from the slow-control write request input to the enable latches of its register gates, whose clock arrives 446 ps after the edge against 66 ps at the port reference flop, because the flow's hold repair left these input-to-latch paths; its first attempt missed WC setup by 54.7 ps on the RTL before the upset report was registered (f693692).
+- `deskew` is listed as a miss after two attempts stopped for time in detailed routing, the second (3e58fd1, eight threads, peak 20.0 GB) with 3,533 violations after its first repair pass, because its routing needs the machine alone for longer than a session leaves beside the sign-off runs.
+- `weight_maintenance` and `weight_csr` have no layout on this RTL, because the large layouts ran one at a time and these were not reached.
+- `sae_calib` has no layout on the current RTL, because its first run on 953700b, which drives the gate enables from a write stage after the 192.0 ps hold miss of 3853afe, was still in detailed routing (673 violations after its first repair pass) when the session's figures were recorded.
 - `link_rx` and `formatter` have layouts only with the budget table of 6262199, which the table of 19fc361 tightens, because each needs about 11 GB and could not run beside `deskew`; a `link_rx` run with the current table, started after `deskew` was stopped, was still in detailed routing (6,057 violations after its first pass) when these figures were recorded.
-- The write choice of the weight banks (15,952 cells of `sae_weight_store` in `make synth`) has no layout, because as 80 slice parts its shared nets missed the period by 1,032.9 ps in synthesis, which cannot buffer them across kept modules, and a part per bank would have about 6,300 ports.
+- The write choice of the weight banks sits in the 80 `sae_weight_bank_slice` parts, whose shared buses reach the slices in gated branches of eight or two, and its first layout had not finished when these figures were recorded.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are more pessimistic than a full analysis.
 - The block is 747,020 cells (`make synth`, 19fc361), three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization take 518,000 of them.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget once the clock tree is in.
@@ -188,7 +194,7 @@ has no layout. A zero-suppression frame can also mix two thresholds when
 - `a_no_old_read_after_release` counts its six cycles on the gated store clock, so if that clock stops right after a release a much later read would be checked against a stale crossing, which no run has shown.
 - Modules whose RTL did not change synthesize slightly differently when other modules change (`sae_axil_decoder` 5,212 cells on 913fc16 and 5,272 on 19fc361), so a table derived again can tighten entries of unchanged units, here by up to 150 ps, and their layouts must then run again.
 - The top-level testbench keeps every assertion off until reset is first released, because a reset synchronizer that starts low at time zero gives its flops no reset edge in simulation, so the first reset window is not checked by assertions.
-- A `ZS_THR` write that takes effect while a crossing's lanes pass the zero-suppression stage applies to its later lanes only, so one frame mixes the old and the new threshold (`top.op_zs_thr_flight`, listed as failing), because each lane is compared in its own cycle against the register's value then.
-- The interface specification gives no first crossing for `THR_HI`, `THR_LO`, `QOFFSET`, `PED`, `GAIN` and `ZS_THR`, so the `op_config_flight` runs accept the old or the new value for 130 cycles after a write and do not check the model's sampling points there, where model and design differ in 18 and 6 frames.
-- A top-level run does not fail on an AXI request left unanswered at its end, because only the 4,000-cycle watchdog catches one, and counter saturation at `0xFFFFFFFF` is not reached by any run.
 - A gated triplicated register whose three copies start equal and whose gate stays shut is never reset in simulation when all three synchronizers start low, which no run has shown.
+- `LOCK_GOOD` and `LOCK_BAD` writes reach the model untimed, so the first frame verdict that uses a new value is not checked exactly, because no run writes them while lanes lock.
+- `top.bitexact_seed4`, `top.bitexact_seed12` and `top.reset_mid_seed4` stop at `a_threshold_held` of the zero-suppression unit early in the run, which points to a beat left by random start state, but it has not been traced.
+- The per-crossing sampling rules for thresholds near a schedule move are checked by `top.op_trigger_move` only, which has not run inside `make ci` on the sign-off commit.
