@@ -147,7 +147,7 @@ the commits named in the layout document.
 | Redundant copies kept | every copy of 414 triplicated registers (21,867 flops), 2,268 gates (6,804 latches) and both banks (52,992 flops) | every copy | `make synth` | 953700b |
 | Unit port budgets | with the table of 2d63691 (entries of 19fc361 kept for every unit but the weight-store parts, the bank slice and the decoder), 0 ports over budget, 0 late nets between units and every path straight through a unit fits (least room 43.1 ps, `sae_weight_csr` from `wt_bank` to `capture_wt`) | none over | `make synth` (table check on its netlist) | 953700b, 2d63691 |
 | Unit layouts | with the table of 2d63691, `zero_sup`, `weight_init`, `weight_port_slice` and `weight_port_ctrl` pass again, and 25 further units and parts stand from 3853afe and 7683857, all with 0 DRC, every net routed and no negative slack. `deskew` is a miss after two attempts stopped for time (3,533 violations after the first repair pass). The first `calib` run on this RTL, and the `axil_decoder` and `weight_bank_slice` runs with the current table, were still in detailed routing at these figures. `weight_csr` and `weight_maintenance` have no layout on this RTL, and `link_rx` and `formatter` only with the table of 6262199 | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start in Icarus, and the RTL from X matches the model over the same cycles. The 1,000-cycle replay of the netlist from X was stopped by the machine's memory limit beside the `calib` layout, so `make gate` failed and the outputs after reset were not checked on this netlist | bit-exact | `make gate` | 953700b |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, in Icarus (passed when run again after a first run was stopped by the memory limit) | bit-exact | `make gate` | 953700b |
 | Power at 5% occupancy | 44.4% of full occupancy (22.87 mW against 51.56 mW), ideal clock, on the netlist of 19fc361 | at most 45% | `make power` | 3853afe |
 | Power in zero suppression | 20.7% of encoder mode (10.65 mW), ideal clock, on the netlist of 19fc361 | at most 30% | `make power` | 3853afe |
 | `make ci` duration | 65.8 minutes with three jobs (lint 59 s, elab 43 s, test 2,570 s, formal 68 s, mutants 1,200 s, coverage 7 s), beside `make synth`, unit layouts on up to eight threads and the `full:` runs, so not a figure of a quiet machine | half an hour on 8 cores | `make ci` | 953700b |
@@ -156,8 +156,7 @@ the commits named in the layout document.
 
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and `make ci`,
-`make synth`, `make onnx` and the `full:` runs ran on it, but `make gate`
-failed when its replay from X was stopped by the memory limit,
+`make synth`, `make gate`, `make onnx` and the `full:` runs ran on it, but
 three `full:` runs stop at a new assertion, `make power` did not complete on it and the
 unit layouts are incomplete. `deskew` is listed as a miss after two attempts
 stopped for time, `calib` has no layout on the new RTL yet, `weight_csr` and
