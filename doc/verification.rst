@@ -148,16 +148,16 @@ the falling edge and the outputs and handshakes are sampled 1 ns later, just
 before the rising edge, so combinational READY signals are seen correctly.
 
 Every run starts the design from random flop and latch values
-(``+verilator+rand+reset+2``), and the testbench drops ``rst_n`` at 0.5 ns so
-that the reset synchronizers see a falling edge. A synchronizer output that is
-already low at time zero never falls, so in simulation the flops behind it
-keep their random value up to their first clock edge, while in silicon the
-reset holds them from the start. The testbench therefore keeps every
-assertion off from time zero to the first release of ``rst_n``. In
-``top.bitexact_seed9``, for example, all three synchronizers start low, the
-write-back tags of the array port start with a write of word 15 to slice 31
-of bank 0, and the read gate of that bank is open at the first rising edge
-(1.25 ns), where the address check of ``sae_regfile`` would fire.
+(``+verilator+rand+reset+2``), and the testbench drops ``rst_n`` at 0.5 ns.
+In silicon a flop is cleared while its asynchronous reset is low, but in
+simulation only on the falling edge, so a synchronizer whose stages come up
+low would leave the flops behind it at their random values until their first
+clock edge, which for a gated flop can come late. The testbench therefore
+forces the stages of the three synchronizers high until 0.3 ns, so that every
+reset net falls with ``rst_n``, checks at 0.4 ns and 0.6 ns that they started
+high and fell, and switches the assertions on at 0.6 ns. Without the forced
+start, ``top.bitexact_seed4`` showed zero suppression a valid later beat with
+no first beat before it, left over from the random start state.
 
 .. list-table::
    :header-rows: 1

@@ -597,12 +597,28 @@ module tb_top
     #0.5ns rst_n = 1'b0;
   end
 
-  // A synchronizer output that starts low never falls either, so the flops
-  // behind it keep their random start value up to their first clock edge, which
-  // for a gated flop can come late. Assertions stay off until the first release.
+  // Silicon clears a flop while its asynchronous reset is low, but simulation
+  // clears it only on the falling edge. Each synchronizer therefore starts
+  // released and falls with the first reset, so that every flop behind it is
+  // cleared however its stages came up.
+  for (genvar copy = 0; copy < 3; copy++) begin : g_reset_start
+    initial begin
+      force u_dut.g_reset[copy].u_reset_sync.stage1 = 1'b1;
+      force u_dut.g_reset[copy].u_reset_sync.stage2 = 1'b1;
+      #0.3ns;
+      release u_dut.g_reset[copy].u_reset_sync.stage1;
+      release u_dut.g_reset[copy].u_reset_sync.stage2;
+    end
+  end
+
+  // Assertions start with the first reset, once every reset net has fallen
   initial begin
     $assertoff;
-    @(posedge rst_n);
+    #0.4ns;
+    sae_checks::check(u_dut.rst_tmr_n == '1, "a reset synchronizer started low");
+    @(negedge rst_n);
+    #0.1ns;
+    sae_checks::check(u_dut.rst_tmr_n == '0, "a reset synchronizer did not fall with the first reset");
     $asserton;
   end
 
