@@ -265,52 +265,29 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
 Results
 -------
 
-The table below gives every ``make pnr`` run on the current RTL. The table
-of 2d63691 keeps the budgets of 19fc361 for every unit except the
-weight-store parts, the bank slice and the decoder (see "Unit port budgets"
-in the implementation document). A run stands where its module files are
-those of 953700b and its entries in the current table are the same as, or
-looser than, in the table it ran with. Most runs used 3853afe, whose
-``rtl/`` differs from 953700b only in ``sae_calib``, ``sae_zero_sup`` and the
-weight bank, with the table of 19fc361. ``encoder_period`` and
-``bypass_booking`` ran on 7683857 with the table of 913fc16, whose entries
-for them are the same. ``zero_sup`` ran again on 953700b, and the units whose
-entries the current table tightens (``axil_decoder``, ``weight_init``,
-``weight_port_slice``, ``weight_port_ctrl`` and the new ``weight_bank_slice``)
-ran on 2d63691, one thread each, beside ``calib``, ``make ci``, ``make gate``
-and ``make power``. Slack is in picoseconds, area in square micrometres,
-peak memory in GB and the run time in minutes. The small units ran on one
-thread each, several at a time beside larger runs, so their run times are
-those of a loaded machine. Cells are the synthesized count, and utilization
-is the cell area over the core area after placement and timing repair.
-Every signal net of every unit in the table is routed.
+The table below gives the ``make pnr`` runs that hold for the current RTL,
+whose ``rtl/`` is that of 953700b, and the budget table of 2d63691. That
+table keeps the budgets of 19fc361 for every unit except the weight-store
+parts, the bank slice and the decoder (see "Unit port budgets" in the
+implementation document). A run holds where its module files are those of
+953700b and its entries in the current table are the same as, or looser
+than, in the table it ran with. Most runs used 3853afe, whose ``rtl/``
+differs from 953700b only in ``sae_calib``, ``sae_zero_sup`` and the weight
+bank, with the table of 19fc361. ``encoder_period`` and ``bypass_booking``
+ran on 7683857 with the table of 913fc16, whose entries for them are the
+same. ``calib`` and ``zero_sup`` ran on 953700b, and the units whose entries
+the current table tightens (``axil_decoder``, ``weight_init``,
+``weight_port_slice``, ``weight_port_ctrl`` and ``weight_bank_slice``) on
+2d63691.
 
-``encoder_column``, ``quant``, ``axil_decoder``, ``clock_ctrl``,
-``trigger``, ``regfile`` and ``top_merge`` ran later on two threads each,
-one to three at a time beside the ``deskew`` run and ``make power``.
-``axil_decoder`` and ``clock_ctrl`` were stopped in detailed routing to free
-memory for ``deskew`` and then resumed from their global route, so their run
-times are those of the resumed part. The final report of ``clock_ctrl``
-stopped once in the CRPR search and passed when it was repeated on one
-thread, as ``make pnr`` does after such a stop.
+Slack is in picoseconds, area in square micrometres, peak memory in GB and
+the run time in minutes. Most units ran on one or two threads, several at a
+time beside larger runs, so their run times are those of a loaded machine.
+Cells are the synthesized count, and utilization is the cell area over the
+core area after placement and timing repair. Every signal net of every unit
+in the table is routed.
 
-The ``calib`` row is that of 3853afe, where it met setup but failed hold by
-192.0 ps at WC and 97.0 ps at BC, on paths from the slow-control write
-request (``wr_req``) through two gates to the enable latches of its register
-gates, whose clock arrives 446 ps after the edge at WC against 66 ps at the
-reference flop. The RTL of 953700b drives those enables from a triplicated
-write stage on the unit clock instead. The first ``calib`` run on 953700b,
-on four threads beside the sign-off runs, was still in detailed routing when
-these figures were recorded (its first pass ended at 8,892 violations and
-its first repair pass at 673, at a peak of 14.5 GB), so
-``calib`` has no figure on the current RTL yet.
-
-The ``axil_decoder`` row is that of the table of 19fc361, which the current
-table tightens for it. Its run with the current table was still in detailed
-routing when these figures were recorded, so this row does not stand for the
-current table.
-
-.. list-table:: ``make pnr`` with the budget table of 19fc361
+.. list-table:: ``make pnr`` on the current RTL
    :header-rows: 1
 
    * - Unit
@@ -588,17 +565,30 @@ current table.
      - ``2d63691``
    * - ``axil_decoder``
      - 5,377
-     - 1,087
-     - 53.8 %
+     - 1,084
+     - 53.7 %
      - 0.0 (1)
      - 0.0
-     - +49.1
-     - +47.7
+     - +43.3
+     - +42.4
      - 0
-     - 2.7
-     - 17
+     - 3.2
+     - 51
      - pass
-     - ``3853afe``
+     - ``2d63691``
+   * - ``weight_bank_slice``
+     - 2,328
+     - 493
+     - 49.0 %
+     - 0.0 (1)
+     - 0.0
+     - +92.9
+     - +60.1
+     - 0
+     - 1.4
+     - 43
+     - pass
+     - ``2d63691``
    * - ``zero_sup``
      - 5,240
      - 802
@@ -704,18 +694,18 @@ current table.
      - pass
      - ``3853afe``
    * - ``calib``
-     - 39,707
-     - 7,129
-     - 54.0 %
+     - 39,957
+     - 7,145
+     - 53.6 %
      - 0.0 (1)
      - 0.0
-     - -192.0
-     - -97.0
+     - +8.2
+     - +1.5
      - 0
-     - 14.2
-     - 71
-     - fail (hold)
-     - ``3853afe``
+     - 13.9
+     - 116
+     - pass
+     - ``953700b``
 
 (1) The worst setup path ends at the enable latch of a clock gate, which
 borrows time from the gating check behind it and so reports 0.0 ps. The
@@ -784,9 +774,13 @@ one keeps positive slack:
      - +22.5 / +416.3
      - +199.1 / +380.7
    * - ``axil_decoder``
-     - +261.0 / +518.7
-     - +201.8 / +485.8
-     - +292.1 / +530.2
+     - +276.0 / +537.5
+     - +222.5 / +506.2
+     - +335.7 / +532.1
+   * - ``weight_bank_slice``
+     - +39.7 / +398.8
+     - +399.2 / +591.6
+     - +220.1 / +301.1
    * - ``clock_ctrl``
      - +435.4 / +759.9
      - +244.6 / +660.1
@@ -796,9 +790,9 @@ one keeps positive slack:
      - +632.2 / +975.9
      - +405.9 / +467.9
    * - ``calib``
-     - +268.7 / +846.9
-     - +442.8 / +939.3
-     - +114.7 / +221.2
+     - +273.1 / +892.7
+     - +281.7 / +1062.9
+     - +141.0 / +232.8
 
 The closest are the flops of ``regfile``, with +12.8 ps at WC behind its
 borrowing latches, and the flops and gating checks of ``weight_port_ctrl``,
@@ -934,14 +928,8 @@ The units below have no layout on the current RTL.
    * - ``weight_maintenance``
      - 15,876 and 6,034 ports
      - none completed
-   * - ``weight_bank_slice``
-     - 2,326 and 241 ports
-     - first run, with the current table on 2d63691, still in detailed
-       routing when these figures were recorded
 
-Cell counts are those of ``make synth`` on 19fc361, except for
-``weight_bank_slice``, which was counted in a synthesis of one bank
-(``sae_weight_bank`` as the top) with the same settings.
+Cell counts are those of ``make synth`` on 19fc361.
 
 Units laid out by their parts
 -----------------------------
