@@ -936,7 +936,7 @@ Units laid out by their parts
 
 The large units are laid out through their parts. What stays in the unit's
 own module is only timed by ``make synth``. The table gives these modules
-with the cells that ``make synth`` on 19fc361 keeps in them outside their
+with the cells that ``make synth`` on 953700b keeps in them outside their
 laid-out parts (a module that synthesis does not keep, such as
 ``sae_encoder_array`` or ``sae_weight_bank``, is counted in its unit).
 
@@ -960,7 +960,7 @@ laid-out parts (a module that synthesis does not keep, such as
      - the unit gate and two second-level gates
    * - ``sae_weight_store`` with ``sae_weight_bank`` and
        ``sae_weight_array_port``
-     - 15,952
+     - 2,018
      - the bank gates, the slice decode, the branch gates of the shared buses,
        the bank write enables and wiring
 
