@@ -13,14 +13,14 @@ Reference model
 The model (``dv/model/sae_model.c``) is stepped once per clock cycle with the
 lane words, the lane valid bits and the fast command of that cycle, and returns
 the port values it expects in the same cycle. Register accesses are separate
-calls. Cycle 0 is the first cycle after the internal reset releases, so its
+calls. Cycle 0 is the first cycle after the internal reset releases. Its
 inputs are sampled at the third rising edge after ``rst_n`` rises, and it is
 phase 0 of BX 0.
 
 Inside, the model works per cycle only where the specification is written in
 cycles, which is the input link and the schedule:
 
-* Each lane runs the word-lock rules on its own word stream. After a bad frame
+* Each lane runs the word-lock rules on its word stream. After a bad frame
   in hunt the lane drops one word, which moves its candidate one word later.
   The BX expected from a locked lane advances by one per frame whatever the
   verdict, so one frame with a bad CRC does not spoil the next.
@@ -47,22 +47,21 @@ cycles, which is the input link and the schedule:
 
 Everything else works per crossing. At phase 9 of a period the model collects
 the used frames of the crossing, five cycles later (the read-out) it samples
-the mode, the output lane count and the lane enables, and 40 cycles after phase 9 it
-computes the network from the bank that was active at the period start. The
-calibration and trigger registers are kept as short histories of the values
-with the cycle each takes effect, and each is looked up where the
-specification says the design takes it: pedestal and gain per channel word
-three cycles after the word is on ``lane_data``, ``QOFFSET`` at phase 9 plus
-8, ``ZS_THR`` at phase 9 plus 11, and the thresholds and the prescaler at the
-trigger comparison, 40 cycles after phase 0 of the next full period (phase 9
-plus 41 without a move). The trigger bits and counters are settled at that
-comparison. The
-frame leaves in the ten cycles ending at phase 9 plus 62. A lowered
+the mode, the output lane count and the lane enables, and 40 cycles after phase
+9 it computes the network from the bank that was active at the period start.
+The calibration and trigger registers are kept as short histories of the values
+with the cycle each takes effect, and each is looked up where the specification
+says the design takes it: pedestal and gain per channel word three cycles after
+the word is on ``lane_data``, ``QOFFSET`` at phase 9 plus 8, ``ZS_THR`` at
+phase 9 plus 11, and the thresholds and the prescaler at the trigger
+comparison, 40 cycles after phase 0 of the next full period (phase 9 plus 41
+without a move). The trigger bits and counters are settled at that comparison.
+The frame leaves in the ten cycles ending at phase 9 plus 62. A lowered
 ``PRESCALE`` can leave the selection count at or above it. The next encoder
-crossing then reads a nonzero count and is not selected, and its count
-step returns the count to 0, which selects the crossing after it.
+crossing then reads a nonzero count and is not selected, and its count step
+returns the count to 0, which selects the crossing after it.
 
-A short period is not read out and never reaches the encoder, so the
+A short period is not read out and does not reach the encoder, and the
 prescaler and the trigger counters do not see it. Its frame is built when it
 leaves, in the two cycles ending 62 cycles after the period's last cycle, on
 the lane count of the frame just before it. For example, after an earlier
@@ -77,7 +76,7 @@ table, earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9, the
 release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
 encoder mode and with the encoder clock off, and ``PRESCALE`` lowered from 7
 to every smaller value at every count). ``make model-test`` builds and runs
-it, and ``make test`` and ``make test-full`` start with it, so a fault in the
+it. ``make test`` and ``make test-full`` start with it, and a fault in the
 model stops the runs that take their expected values from it.
 
 The encoder arithmetic is one function, ``sae_network``, which the network
@@ -91,13 +90,13 @@ back corrections, writes merge into the corrected word, and the staging
 register for full-strobe halves of uncorrectable words is kept as in the
 specification. The old bank drains up to cycle D, the 43rd cycle after the
 cutoff C that belongs to a full period, in every mode and whatever the encoder
-clock does. The model counts the added cycles and short periods of its own
+clock does. The model counts the added cycles and short periods of its
 schedule, so D is C+43 without a move and, for example, C+52 after nine added
 cycles behind C+40. Until D is reached the model reports it as if no further
-such cycle came. Every crossing takes the bank that was active at the start of its
-period, so the crossings up to the cutoff's own use the old bank. In the
-cutoff cycle itself the three STATUS registers still show the old roles,
-while a bank write passed in that cycle already meets the new ones.
+such cycle came. Every crossing takes the bank that was active at the start of
+its period, so the crossings up to the cutoff's own use the old bank. In the
+cutoff cycle itself the three STATUS registers still show the old roles, while
+a bank write passed in that cycle already meets the new ones.
 
 Pass cycles
 ~~~~~~~~~~~
@@ -150,14 +149,14 @@ before the rising edge, so combinational READY signals are seen correctly.
 Every run starts the design from random flop and latch values
 (``+verilator+rand+reset+2``), and the testbench drops ``rst_n`` at 0.5 ns.
 In silicon a flop is cleared while its asynchronous reset is low, but in
-simulation only on the falling edge, so a synchronizer whose stages come up
-low would leave the flops behind it at their random values until their first
+simulation only on the falling edge. A synchronizer whose stages come up low
+would leave the flops behind it at their random values until their first
 clock edge, which for a gated flop can come late. The testbench therefore
-forces the stages of the three synchronizers high until 0.3 ns, so that every
-reset net falls with ``rst_n``, checks at 0.4 ns and 0.6 ns that they started
-high and fell, and switches the assertions on at 0.6 ns. Without the forced
-start, ``top.bitexact_seed4`` showed zero suppression a valid later beat with
-no first beat before it, left over from the random start state.
+forces the stages of the three synchronizers high until 0.3 ns, so that all
+reset nets fall with ``rst_n``. It checks at 0.4 ns and 0.6 ns that they
+started high and fell, and switches the assertions on at 0.6 ns. Without the
+forced start, zero suppression can see a valid later beat with no first beat
+before it, left over from the random start state.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +190,7 @@ model:
   it. A short frame lasts two cycles and starts in the cycle after the frame
   before it ends.
 * Once the schedule is aligned, the last word of the full frame for BX b
-  leaves exactly 62 cycles after the latest reference lane delivered the CRC
+  leaves 62 cycles after the latest reference lane delivered the CRC
   word of b. Reference lanes are the enabled lanes that have not been
   slipped.
 * Outputs and READY/VALID signals stay low during reset.
@@ -204,8 +203,8 @@ Two watchdogs end a run. An AXI access unanswered for 4000 cycles fails, and
 so does a gap of more than 60 cycles between frames once the first frames
 are due. A request that is still unanswered when the run ends fails it too,
 and the message gives its direction, address and handshake cycles. A reset
-drops the requests it finds, as the design does, so a test drains the bus
-before it ends rather than leave a request behind.
+drops the requests it finds, as the design does. A test therefore drains the
+bus before it ends rather than leave a request behind.
 
 Weights are loaded into bank 1 while bank 0 is active, a swap is armed, and
 the senders start at BX 3480 so that the first alignment puts the schedule
@@ -251,15 +250,15 @@ CRC-16 of every frame, the encoder payload (latent count, score, exponent and
 energy sum), the hit map and energies of zero suppression, the top-12 order,
 short frames and the trigger port.
 
-The configuration runs write calibration and trigger registers while
-crossings are in flight, with the write handshakes on every phase of the
-period. Each of these registers applies to whole crossings, or for pedestals
-and gains to whole channel words, from the point that the interface
-specification names, and the model follows the same rules from the pass cycle
-of each write. The scoreboard therefore compares every frame and the trigger
-port with the model exactly, right after a write as anywhere else. The frame checker keeps a looser check of its own, in which a
-frame must take one value of each register, old or new, and the new one at
-the latest 130 cycles after the write.
+The configuration runs write calibration and trigger registers while crossings
+are in flight, with the write handshakes on every phase of the period. Each of
+these registers applies to whole crossings, or for pedestals and gains to whole
+channel words, from the point that the interface specification names, and the
+model follows the same rules from the pass cycle of each write. The scoreboard
+therefore compares every frame and the trigger port with the model, right after
+a write as anywhere else. The frame checker keeps a looser check, in which a
+frame must take one value of each register, old or new, and the new one at the
+latest 130 cycles after the write.
 
 In the second half of each run one lane is placed 22 to 38 cycles after the
 others, never a whole number of periods, and pedestals and gains of a channel
@@ -345,22 +344,7 @@ and plusargs, and ``dv/tb/c_files.txt`` lists the C files of the build.
 environment makes the model print lock changes, fast commands, alignments,
 schedule moves and the calibrated energies of every crossing.
 
-``make test-full`` on cdfb5c3 passed all 134 runs: the 89 top-level and 18
-unit testbench runs of ``make test`` and the 27 runs that only
-``make test-full`` starts. The 89 top-level runs of ``make test`` made 127,752
-latency checks between them, all at 62 cycles. ``top.full_bitexact``
-compared 20,380 frames, none of them short, without a differing output cycle,
-and made 20,103 latency checks on its full frames.
-
-``make test-full`` on 0f5298b, with the same RTL, passed 133 of the 134 runs.
-``top.upset_datapath_long`` stopped on the hold assertion ``a_held`` of a
-``sae_gated_reg`` in the bypass top-12 merge tree
-(``u_bypass.g_level[2].u_merge.g_stage[0].u_stage``) about 480 cycles after
-its bit 81 was flipped. The flip had landed while the bypass root gate was
-open but the tree's second-level gate (``u_gate_top``) was shut, so the
-register saw no clock edge inside the assertion window. Since cdfb5c3 the
-testbench flips a tree or zero-suppression flop only while that gate opens
-too (see `Datapath upsets`_), and the run passes.
+The top-level runs are listed below without their ``top.`` prefix.
 
 .. list-table::
    :header-rows: 1
@@ -514,26 +498,27 @@ the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
 ``LANE_EN`` and ``CLK_EN`` get the pattern only outside their fields.
 Pedestals and gains are written only while the lanes are disabled, ``ZS_THR``
 in zero suppression and ``QOFFSET`` in encoder mode likewise. The two trigger
-thresholds get bit 19 as the inverse of bit 18, so both the pattern and its
-complement lie above the largest score (16 x 128^2) and no trigger bit or
-count depends on when they land. ``SWAP`` is written without byte 0, so no
-swap is armed. Before the saved values return, ``PRESCALE`` is set to 1 for
+thresholds get bit 19 as the inverse of bit 18. Both the pattern and its
+complement then lie above the largest score (16 x 128^2), and no trigger bit
+or count depends on when they land. ``SWAP`` is written without byte 0, which
+arms no swap. Before the saved values return, ``PRESCALE`` is set to 1 for
 three encoder crossings, which brings the selection counter of the design and
 of the model back to 0 after pattern writes that may have reached them a
 crossing apart.
 
 The pattern generator's 5% occupancy gives 5% of channels a small nonzero
-energy, and most of those energies fall below their pedestals, so they never
-reach the array. ``sparse`` therefore writes its own pedestals (20 to 80),
-gains and ``QOFFSET`` in a bypass mode and builds every crossing itself. A hit
+energy, and most of those energies fall below their pedestals and do not
+reach the array. ``sparse`` therefore sets the pedestals (20 to 80), gains
+and ``QOFFSET`` in a bypass mode and builds each crossing itself. A hit
 channel gets 1,500 to 4,000 counts above its pedestal, and a quiet channel
-gets zero or a value at or below its pedestal, so about half of the quiet
+gets zero or a value at or below its pedestal. About half of the quiet
 channels still carry a nonzero energy. The testbench computes each activation
 with the formulas of the specification and fails the run when the share of
 nonzero activations is outside 2.5% to 7.5%. With about three hits in 64
 channels, most layer-one operand cycles are all zero, and about one crossing
-in 27 is empty (one in 5 in the 32/8 build). The lone channel sits in the first layer-one cycle, so its product is
-followed by seven all-zero cycles (three in the 32/8 build). The run prints
+in 27 is empty (one in 5 in the 32/8 build). The lone channel sits in the
+first layer-one cycle, and its product is followed by seven all-zero cycles
+(three in the 32/8 build). The run prints
 the share of nonzero activations and the longest run of all-zero operand
 cycles, which must span at least two crossings.
 
@@ -558,25 +543,21 @@ its 12 rounds resets the links, arms a swap, changes to a bypass mode zero to
 two crossings before the cutoff and returns to encoder mode one to six
 crossings after it. One shadow-bank write is passed in D, which must end in
 SLVERR, or in D+1, which must end in OKAY, and every frame is compared with
-the model. An earlier design released the old bank only at the first read of
-an encoder crossing on the new bank, so it answered SLVERR up to C+89 and,
-after four bypass crossings, took the first encoder crossing for an old one
-and computed three frames on the old bank (``mode_phase`` on 64/16 showed it).
+the model.
 
 The ``swap_window`` runs check the release rule where the schedule or the
 encoder clock changes between C and D. Each round plans its STATUS reads and
-old-bank writes around the release that it expects from its own moves, and
-fails when the model's release differs. For example, an earlier move by 25
-whose four short periods start in C+31 and whose seven added cycles follow
-them gives D = C+58. Both banks hold random
-images, so a crossing that takes the wrong bank shows in its frame. Every
-crossing up to the cutoff's own must use the old bank, including one that a
-MODE or ``CLK_EN`` write in C+1 to C+5 turns into an encoder crossing after
-the cutoff.
+old-bank writes around the release that it expects from its moves, and fails
+when the model's release differs. For example, an earlier move by 25 whose four
+short periods start in C+31 and whose seven added cycles follow them gives D =
+C+58. Both banks hold random images, and a crossing that takes the wrong bank
+shows in its frame. Every crossing up to the cutoff's own must use the old
+bank, including one that a MODE or ``CLK_EN`` write in C+1 to C+5 turns into an
+encoder crossing after the cutoff.
 
 In ``swap_window_clock`` the encoder runs in encoder mode with ``CLK_EN`` bit
 2 clear until the write. The frames of the encoder crossings read out before
-the bit is set are not defined, so the testbench compares only their header
+the bit is set are not defined. The testbench compares only their header
 words, except the weight and truncation flags, and checks their CRC against
 the words sent. The run sets ``PRESCALE`` to 1 first, so that the trigger
 selection cannot depend on these crossings, and clears ``CNT_HI`` and
@@ -676,8 +657,8 @@ Upset injection
 ---------------
 
 The upset runs flip single bits of design state while the scoreboard keeps
-comparing every port with the model, which is never told about a flip. They
-use their own build, ``top.upset_64_16``, which adds ``--vpi``,
+comparing every port with the model, which is not told about flips. They
+use a separate build, ``top.upset_64_16``, which adds ``--vpi``,
 ``dv/upset/upset.vlt`` and a generated list of public datapath flops to the
 normal top-level build. The RTL has no injection port or switch.
 
@@ -685,83 +666,69 @@ Targets
 ~~~~~~~
 
 ``dv/upset/gen_targets.py`` runs ``verilator --json-only`` on ``sae_top`` when
-the build starts and walks the elaborated instance tree, so a register added
-later is picked up without editing any list. It writes ``upset_targets.txt``
-(class and path of every target) and ``upset_datapath.vlt`` into the build
-directory. A triplicated register counts as configuration when its instance
-name is one of the RW registers of the register map (``u_mode``, ``u_gain``,
-``u_scrub`` and so on), and as control state otherwise. The elaboration
-defines ``SYNTHESIS``, so flops that only feed assertions are not targets.
-Untriplicated flops outside the datapath units are classed by the module that
-holds them, and a flop that falls in no class stops the script, so that new
-unprotected state cannot go without upsets unnoticed. The register inside a
-``sae_gated_reg`` counts as state of the module around it.
+the build starts and walks the elaborated instance tree. A register added later
+is therefore picked up without editing any list. It writes
+``upset_targets.txt`` (class and path of every target) and
+``upset_datapath.vlt`` into the build directory. A triplicated register counts
+as configuration when its instance name is one of the RW registers of the
+register map (``u_mode``, ``u_gain``, ``u_scrub`` and so on), and as control
+state otherwise. The elaboration defines ``SYNTHESIS``, which leaves out flops
+that only feed assertions. Untriplicated flops outside the datapath units are
+classed by the module that holds them, and a flop that falls in no class stops
+the script, so that new unprotected state cannot go without upsets unnoticed.
+The register inside a ``sae_gated_reg`` counts as state of the module around
+it.
 
 The upset build runs the script before it compiles, and every upset run
-prints the counts. The counts below are those of the 64/16 build in
-``make test-full`` on cdfb5c3. For comparison, ``make synth`` on 6262199 keeps
-412 triplicated registers and 2,267 gates.
+prints the number of targets in each class.
 
-.. list-table:: Targets of the 64/16 build (cdfb5c3)
+.. list-table:: Target classes
    :header-rows: 1
 
    * - Class
      - What is flipped
-     - Targets
    * - weight
      - A codeword bit (data or check) of a mapped word of either bank
-     - 736 words of 72 bits
    * - config
      - One copy of a triplicated configuration register
-     - 423 copies of 141 registers
    * - control
      - One copy of any other ``sae_tmr_reg``: timing, alignment, lane lock,
        decoder holding registers and queues, tags, swap, refresh and scrub
        state, maintenance pipeline, init engine, counters
-     - 813 copies of 271 registers
    * - reset
      - ``stage1`` or ``stage2`` of one of the three ``sae_reset_sync``
-     - 6 flops
    * - gate
      - One of the three enable latches of any ``sae_clock_gate``, or the
        hold flop of a ``sae_unit_gate`` in a unit without a class of its own
-     - 6,804 targets
    * - datapath
      - A flop of the deskew, quantization, encoder, requantization, trigger,
        bypass or formatter unit outside the common cells, including the
-       deskew and formatter register files
-     - 1,259 variables, where each ``sae_gated_reg`` counts as one
+       deskew and formatter register files. A ``sae_gated_reg`` counts as
+       one target.
    * - calib
      - A pedestal, gain or product stage of one calibration lane, or the hold
        flop of one of the unit's two gates
-     - 26 variables
    * - link
      - The input word, valid flag, CRC accumulator, stage B word or beat
        energy of one link lane
-     - 40 variables
    * - port
      - A weight or bias data word of the array port
-     - 40 words
    * - writeback
      - A write-back codeword of the array port
-     - 40 codewords
    * - maint
      - The raw, fixed or written codeword of the maintenance pipeline
-     - 3 codewords
    * - hold
      - The response payload of a register slave (``rd_hold``, ``wr_hold``,
-       and the read data of the weight store's queue)
-     - None in this build, because these registers are triplicated and
-       listed as control
+       and the read data of the weight store's queue). The default build has
+       none, because these registers are triplicated and listed as control.
    * - response
      - Any flop or register copy inside a ``sae_csr_slave``, the weight
        store's ``sae_weight_csr`` or the decoder's two ``sae_axil_queue``
-       instances that is already listed as hold or control. These targets are
-       listed a second time under this class, so the campaign's draw is not
-       changed.
-     - 126 copies of 42 registers (the slaves' hold registers and pending
-       flags, the weight store's queue entries and rings, and the decoder's
-       slots, queue state and output registers)
+       instances that is already listed as hold or control (the slaves' hold
+       registers and pending flags, the weight store's queue entries and
+       rings, and the decoder's slots, queue state and output registers).
+       These targets are listed a second time under this class and leave the
+       campaign's draw unchanged.
 
 The response class is chosen by the module that holds a flop, not by its
 name. A copy of a triplicated hold register added later inside one of these
@@ -785,18 +752,17 @@ Campaign
 
 ``top.upset`` and ``top.upset_full`` load random weights and swap as the other
 runs do, then run two processes side by side. The injector waits a random
-eighth to a quarter of the flip interval, flips a random bit of a random
-target of one class, waits out the interval and then reads the counters. The
-first five flips take each class once in shuffled order, and later flips draw
-the class at random. For configuration, control state and gates a unit is
-drawn first and then a target in it, so that small units such as
-requantization get flips too. Meanwhile the scenario changes the mode, the output lane
-count or the lane enables every 40 to 150 crossings, switches between noise,
-shower, pile-up, saturating and mixed patterns at 5%, 30% and 100%
-occupancy, and about once per orbit loads the shadow bank over AXI and arms a
-swap. No weight flip goes into a bank while it is being loaded, because a
-write-back of the load could overwrite the flipped word before any read had
-seen it.
+eighth to a quarter of the flip interval, flips a random bit of a random target
+of one class, waits out the interval and then reads the counters. The first
+five flips take each class once in shuffled order, and later flips draw the
+class at random. For configuration, control state and gates a unit is drawn
+first and then a target in it, so that small units such as requantization get
+flips too. Meanwhile the scenario changes the mode, the output lane count or
+the lane enables every 40 to 150 crossings, switches between noise, shower,
+pile-up, saturating and mixed patterns at 5%, 30% and 100% occupancy, and about
+once per orbit loads the shadow bank over AXI and arms a swap. No weight flip
+goes into a bank while it is being loaded, because a write-back of the load
+could overwrite the flipped word before any read had seen it.
 
 Each checkpoint compares the counters with the flips so far:
 
@@ -807,15 +773,14 @@ Each checkpoint compares the counters with the flips so far:
 * Each unit's upset counter must equal the number of configuration and
   control flips into that unit, because a flipped copy disagrees with the
   other two for exactly one cycle.
-* A reset flip resets one copy of every triplicated register, so the counters
-  after it are taken as read and the run prints how many units moved.
+* A reset flip resets one copy of every triplicated register. The counters
+  after it are taken as read, and the run prints how many units moved.
 
 At the end both banks are read back against the model. A class without a
 flip, a run that never set each mode and each lane count, never changed the
 lane enables or saw no swap, or fewer latency checks than crossings fails the
-run. Disabled
-lanes keep sending, so the latency reference stays the set of lanes that were
-aligned.
+run. Disabled lanes keep sending, and the latency reference stays the set of
+lanes that were aligned.
 
 ``top.upset_full`` is also the 100,000-crossing latency run: every frame after
 the alignment is checked against L = 62 while the mode, the lane count, the
@@ -838,11 +803,10 @@ aimed by ``+sites`` at the registers that hold one crossing's data between
 layer one and layer two: the bias read-ahead rows and their weight flags, the
 requantization stages and the hidden buffer, ten flips per group. A site is a
 name prefix, in which ``*`` stands for any run of characters, so that
-``u_dut.u_requant.g_lane[*].u_lane.g_live`` picks the live flags of all
-sixteen lanes. A flip
-under a requantization stage gate or a hidden-buffer write gate is sampled by
-the register's hold check only at that gate's next edge, so the assertions
-stay off for two crossings after it.
+``u_dut.u_requant.g_lane[*].u_lane.g_live`` picks the live flags of all sixteen
+lanes. A flip under a requantization stage gate or a hidden-buffer write gate
+is sampled by the register's hold check only at that gate's next edge, so the
+assertions stay off for two crossings after it.
 
 A flop is flipped only while the root gate of its unit is open, and in the
 bypass unit's top-12 tree and zero suppression also the second-level gate
@@ -866,7 +830,7 @@ Unprotected flops outside the datapath
 
 Some flops outside the datapath units are neither triplicated nor covered by
 SECDED. For each class we take the allowed effect of one flip from the
-radiation part of the specification and check exactly that. Note that the
+radiation part of the specification and check that. Note that the
 specification's list of datapath flops names neither the calibration pipeline
 nor the link lanes. We hold them to the datapath rule anyway, since they
 carry nothing but crossing data.
@@ -907,7 +871,7 @@ carry nothing but crossing data.
 data words reach a frame. The frame of the crossing in flight is excused as in
 ``top.upset_datapath``. The counters of the flipped lane are read after each
 link flip, and those of every lane at the start and at the end, where each
-must equal its start value plus the CRC errors that its own flips counted.
+must equal its start value plus the CRC errors that the flips into it counted.
 ``make test`` runs 30 flips and ``make test-full`` runs 600
 (``top.upset_stream_full``), because 10 flips per class reach only a few of
 the 40 link and 40 port targets. Port data flips seldom change a frame,
@@ -930,37 +894,33 @@ checks each answer against the model. After 200 crossings, enough for a full
 scrub pass of both banks, ``DED`` must be unchanged and ``CORR`` may have
 risen by at most the number of flips. Both banks are then read back.
 
-``top.upset_hold`` takes every target of the response class, four rounds for
-an untriplicated register and one for a register copy. A round on an
-untriplicated register first flips it while no access is outstanding and
-reads the register behind it. Then the testbench holds BREADY and RREADY low
-and posts three accesses of the target's direction: a weight-bank access
-first, because the weight store is the slowest child, and two accesses to
-the target's own register (SCRATCH for the decoder, SCRUB or a bank word for
-the weight store). The responses therefore wait in the slave and in the
-decoder. The flip lands at the first
-falling edge at which the target has loaded, which for a slave's hold
-register is the edge at which its pending flag is set and for any other
-target the first change of its value. A target that has not loaded after 80
-cycles is flipped anyway while the three responses are still waiting, and an
-untriplicated register that never loads in its four rounds fails the run.
-READY is then released, every response is compared with the model, and the
-register is read back.
+``top.upset_hold`` takes every target of the response class, four rounds for an
+untriplicated register and one for a register copy. A round on an untriplicated
+register first flips it while no access is outstanding and reads the register
+behind it. Then the testbench holds BREADY and RREADY low and posts three
+accesses of the target's direction: a weight-bank access first, because the
+weight store is the slowest child, and two accesses to the target's own
+register (SCRATCH for the decoder, SCRUB or a bank word for the weight store).
+The responses therefore wait in the slave and in the decoder. The flip lands at
+the first falling edge at which the target has loaded, which for a slave's hold
+register is the edge at which its pending flag is set and for any other target
+the first change of its value. A target that has not loaded after 80 cycles is
+flipped anyway while the three responses are still waiting, and an
+untriplicated register that never loads in its four rounds fails the run. READY
+is then released, every response is compared with the model, and the register
+is read back.
 
-Every assertion is off for the two edges after a flip in these runs. The
-port, write-back, maintenance and hold registers have hold or stability
-assertions that report the flip itself. Turning off only the flipped instance
-would be better, but Verilator 5.052 applies ``$assertoff`` to the whole
-model. In a small harness with two instances of one module, both
-``$assertoff(0, t.u1)`` and a plain ``$assertoff`` in a task of ``t.u1`` also
-silenced the assertion of ``t.u2``. Link word flips are the exception and
-run with every assertion on. Note that Verilator takes the assertion samples
-at the start of a time step, before it evaluates the logic behind a flop
-written through VPI, so a flip placed in the last step before the clock edge
-is sampled as the old ``d`` while the register loads the flipped value, and
-``a_write`` fires. The testbench therefore places a link flip one 0.05 ns step
-ahead of the edge, and ``top.upset_link_stage`` replays such a flip (a
-word-valid flip at lane 5's CRC word, seed 3).
+Every assertion is off for the two edges after a flip in these runs. The port,
+write-back, maintenance and hold registers have hold or stability assertions
+that report the flip itself. Turning off only the flipped instance would be
+better, but Verilator 5.052 applies ``$assertoff`` to the whole model. Link
+word flips are the exception and run with all assertions on. Note that
+Verilator takes the assertion samples at the start of a time step, before it
+evaluates the logic behind a flop written through VPI, so a flip placed in the
+last step before the clock edge is sampled as the old ``d`` while the register
+loads the flipped value, and ``a_write`` fires. The testbench therefore places
+a link flip one 0.05 ns step ahead of the edge, and ``top.upset_link_stage``
+replays such a flip (a word-valid flip at lane 5's CRC word, seed 3).
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -998,9 +958,9 @@ the root of each unit, with further gates for register files, weight banks
 and the array tree, a vote that only runs on a clock edge could leave a
 flipped copy in place until the unit wakes up. Meanwhile a second upset in
 another copy of the same bit would win the vote. These runs check the cases
-where that could happen. The model is never told about a flip, so each run
-reads the counters without comparing them with the model and checks them
-against its own count of flips instead.
+where that could happen. The model is not told about flips. Each run
+therefore reads the counters without comparing them with the model and
+checks them against its count of flips.
 
 .. list-table::
    :header-rows: 1
@@ -1066,173 +1026,22 @@ against its own count of flips instead.
        never reached the case. The words seen by both, and about one in 24 of
        the others, are read back against the model.
 
-Results
-~~~~~~~
+Run lengths
+~~~~~~~~~~~
 
 To keep CI within its time, ``make test`` runs shorter variants of four upset
-runs: ``top.upset_datapath`` with 70 flips (10 per unit), ``top.upset_writeback``
-with 12 rounds, ``top.upset_maint`` with 100 rounds and
+runs: ``top.upset_datapath`` with 70 flips (10 per unit),
+``top.upset_writeback`` with 12 rounds, ``top.upset_maint`` with 100 rounds and
 ``top.upset_bypass_tree`` with 20 flips. Every flop class of each run still
 gets flips, and every check is the same. The longer lengths run in
-``make test-full`` as ``top.upset_datapath_long``, ``top.upset_writeback_long``,
-``top.upset_maint_long`` and ``top.upset_bypass_tree_long``.
+``make test-full`` as ``top.upset_datapath_long``,
+``top.upset_writeback_long``, ``top.upset_maint_long`` and
+``top.upset_bypass_tree_long``.
 
 ``top.upset`` keeps its 4,000 crossings. The bank swap that the campaign arms
 takes effect only at the next orbit wrap (an orbit is 3,564 crossings), so a
-shorter campaign ends before its swap and fails its own check that a swap
+shorter campaign ends before its swap and fails its check that a swap
 happened under traffic.
-
-All 27 upset runs passed in ``make test-full`` on cdfb5c3, the 18 of
-``make test`` and nine that only ``make test-full`` starts. The table below
-is from that run (seed 1, 64/16 build).
-
-.. list-table:: Upset runs
-   :header-rows: 1
-
-   * - Run
-     - Flips
-     - Result
-     - Commit
-   * - ``top.upset_full`` (``make test-full``)
-     - 200 over 100,565 crossings: weight 29 (13 into bank 0, 16 into
-       bank 1), configuration 43, control 45, reset synchronizer 38, gate
-       latch 45
-     - 100,907 frames and 0 differing output cycles, 100,628 latency checks,
-       26 bank swaps under traffic, correction and upset counters reconciled
-       at 202 checkpoints
-     - cdfb5c3
-   * - ``top.upset_datapath``
-     - 70 drawn, 23 skipped under a shut gate (bypass 5, encoder 6,
-       requantization 6, trigger 6). Of the 47 that landed, deskew,
-       formatter and quantizer took 10 each, bypass 5, and encoder,
-       requantization and trigger 4 each
-     - 8 frames excused (bypass 3, formatter 4, quantizer 1), no other
-       difference among 4,033 frames
-     - cdfb5c3
-   * - ``top.upset_datapath_long`` (``make test-full``)
-     - 140 drawn, 45 skipped under a shut gate (bypass 9, encoder 12,
-       requantization 12, trigger 12). Of the 95 that landed, deskew,
-       formatter and quantizer took 20 each, bypass 11, and encoder,
-       requantization and trigger 8 each
-     - 14 frames excused (bypass 5, deskew 2, formatter 4, quantizer 3), no
-       other difference among 7,596 frames
-     - cdfb5c3
-   * - ``top.upset_readahead``
-     - 60 in encoder mode, 10 into each site group: the read-ahead rows
-       (``u_readahead.g_row``) and their flags (``u_readahead.u_row_ded``),
-       and in every lane module the stage registers, the live flags
-       (``g_live``) and the output register (``out``), and the encoder's
-       hidden buffer
-     - 11 frames excused (``u_row_ded`` 7, ``g_live`` 3, ``g_row`` 1), no
-       other difference among 2,128 frames
-     - cdfb5c3
-   * - ``top.upset_stream``
-     - 30 (calibration 10, link 10, port 10) over 703 crossings
-     - 10 frames excused (calibration 2, link 7, port 1), no other
-       difference among 1,045 frames, 6 link flips counted as one CRC error
-       of their own lane, no other link counter moved
-     - cdfb5c3
-   * - ``top.upset_stream_full`` (``make test-full``)
-     - 600 (calibration 200, link 200, port 200) over 12,619 crossings
-     - 195 frames excused (calibration 45, link 148, port 2), no other
-       difference among 12,961 frames, 107 link flips counted as CRC errors
-     - cdfb5c3
-   * - ``top.upset_writeback``
-     - 12 rounds, all 12 write-back flips landed before their write, then
-       12 idle flips
-     - 24 corrections counted as expected, ``DED`` unchanged, active bank
-       equal to the model
-     - cdfb5c3
-   * - ``top.upset_writeback_long`` (``make test-full``)
-     - 24 rounds, 23 write-back flips landed before their write and one word
-       was corrected elsewhere first, then 24 idle flips
-     - 47 corrections counted as expected, ``DED`` unchanged, active bank
-       equal to the model
-     - cdfb5c3
-   * - ``top.upset_maint``
-     - 92 in 3 maintenance codewords
-     - Every answer and both banks equal to the model, ``CORR0`` up by 18
-       and ``CORR1`` by 0, ``DED`` unchanged
-     - cdfb5c3
-   * - ``top.upset_maint_long`` (``make test-full``)
-     - 186 in 3 maintenance codewords
-     - Every answer and both banks equal to the model, ``CORR0`` up by 35
-       and ``CORR1`` by 0, ``DED`` unchanged
-     - cdfb5c3
-   * - ``top.upset_hold``
-     - 126, one into each of the 126 targets (all register copies), 54 into
-       a loaded response and 72 while the responses waited elsewhere
-     - 0 responses changed, every read-back equal to the model
-     - cdfb5c3
-   * - ``top.upset_bypass_tree``
-     - 20 into the top-12 tree over 589 crossings
-     - 3 frames excused, no other difference among 951 frames
-     - cdfb5c3
-   * - ``top.upset_bypass_tree_long`` (``make test-full``)
-     - 40 into the top-12 tree over 1,127 crossings
-     - 9 frames excused, no other difference among 1,490 frames
-     - cdfb5c3
-   * - ``top.upset_idle_config``
-     - 24, two into each of 12 registers
-     - Every flipped copy repaired within two cycles and through the idle
-       stretch, each flip counted once in its own unit only, every frame and
-       read-back after the units woke equal to the model
-     - cdfb5c3
-   * - ``top.upset_idle_units``
-     - 60 (calibration 12, global 12, trigger 10, link 6, weight store 4,
-       and 2 each in the decoder, bypass, deskew, encoder, formatter,
-       quantizer, requantization and timing units)
-     - Each repaired within two cycles and counted once in its own unit,
-       22 read-backs equal to the model, 246 frames without a difference
-     - cdfb5c3
-   * - ``top.upset_idle_units_long`` (``make test-full``)
-     - 292 (link 93, calibration 46, weight store 41, trigger 18, global 17,
-       deskew 15, decoder 14, timing 14, encoder 12, quantizer 7,
-       formatter 6, requantization 6, bypass 3)
-     - Each repaired within two cycles and counted once in its own unit,
-       26 read-backs equal to the model, 1,281 frames without a difference
-     - cdfb5c3
-   * - ``top.upset_scrub_bypass``
-     - 32, 16 per bank, over 599 bypass crossings with ``SCRUB`` at 2
-     - ``CORR0`` and ``CORR1`` rose by exactly 16 each within the limits
-       above, ``DED`` stayed at 0, every flipped word read back as the model
-       has it
-     - cdfb5c3
-   * - ``top.upset_mode_return``
-     - 4 rounds of 368 words of bank 1
-     - In each round the scrubber read 6 to 10 flipped words and the array
-       wrote back 351 to 353, with 7 words read by both in all. ``CORR1``
-       rose by exactly 368 per round, ``DED`` stayed at 0, no frame differed
-     - cdfb5c3
-
-The register sweeps and the low-occupancy runs gave these figures in the
-same run:
-
-.. list-table:: Register sweeps and sparse runs
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Commit
-   * - ``top.registers_modes``
-     - 12 steps over the three modes, 3,232 writes and 3,528 reads of 227
-       addresses, every response and read equal to the model, 1,815 frames
-       without a difference
-     - cdfb5c3
-   * - ``top.registers_modes_32_8``
-     - The same 12 steps, 2,284 writes and 2,592 reads of 140 addresses,
-       1,369 frames without a difference
-     - cdfb5c3
-   * - ``top.sparse``
-     - 3,267 nonzero activations among 76,800 (4.3%) in 1,200 crossings,
-       86 empty crossings, 6,832 of 9,600 layer-one operand cycles all zero
-       and at most 22 of them in a row, 1,664 frames without a difference
-     - cdfb5c3
-   * - ``top.sparse_32_8``
-     - 1,705 nonzero activations among 38,400 (4.4%) in 1,200 crossings,
-       241 empty crossings, 3,330 of 4,800 layer-one operand cycles all zero
-       and at most 22 of them in a row, 1,534 frames without a difference
-     - cdfb5c3
 
 Network check
 -------------
@@ -1285,51 +1094,13 @@ that are neither zero nor saturated, and a set with fewer than 5% of them
 fails the run with a message that names it. In a set of 1,000 inputs at
 latent 8 that is 400 values.
 
-``make onnx`` installs the packages and runs the check. On 6998e0e it
-compared 10,000 inputs without a difference, and the sets gave these shares:
-
-.. list-table:: Latent values neither zero nor saturated (6998e0e)
-   :header-rows: 1
-
-   * - Set
-     - Build
-     - Share
-   * - 0
-     - 64/16
-     - 47%
-   * - 1
-     - 64/12
-     - 73%
-   * - 2
-     - 64/8
-     - 42%
-   * - 3
-     - 48/12
-     - 56%
-   * - 4
-     - 32/8
-     - 50%
-   * - 5
-     - 64/16
-     - 70%
-   * - 6
-     - 64/12
-     - 54%
-   * - 7
-     - 64/8
-     - 65%
-   * - 8
-     - 48/12
-     - 12%
-   * - 9
-     - 32/8
-     - 70%
+``make onnx`` installs the packages and runs the check.
 
 Coverage
 --------
 
 ``make test`` builds every testbench with Verilator line and user coverage
-(``--coverage-line --coverage-user``), and each run writes its own coverage
+(``--coverage-line --coverage-user``), and each run writes a coverage
 file to ``build/test/coverage``. ``make coverage`` does not simulate. It merges
 those files with ``verilator_coverage``, writes an lcov file and annotated
 sources to ``build/coverage``, and checks the figures and the cover points.
@@ -1346,13 +1117,13 @@ the figures of every file.
 A line that no test can reach is listed in ``dv/coverage/exclusions.txt``
 with a piece of its source text and the reason, for example the default of a
 ``case`` that already lists every value. An entry whose text no longer
-matches its line fails the check, so the list cannot drift when the RTL moves.
+matches its line fails the check, which keeps the list in step with the RTL.
 No unit is excluded as a whole.
 
 The cover points are SVA cover properties in
-``dv/coverage/sae_cov_points.sv``. They are bound into the design, so the RTL
-carries none of them, and every build compiles them. A point bound into a
-unit also counts when that unit's own testbench hits it. Every point must be
+``dv/coverage/sae_cov_points.sv``. They are bound into the design, and the
+RTL carries none of them. All builds compile them. A point bound into a unit
+also counts when that unit's testbench hits it. Every point must be
 hit at least once.
 
 .. list-table::
@@ -1401,13 +1172,10 @@ hit at least once.
      - Each SECDED outcome on array reads, scrub reads and slow-control reads
 
 The corrected and uncorrectable outcomes, and the scrub correction next to a
-write, need an upset in a stored word. The top-level runs cannot make one
-through the ports, and only the weight store testbench makes one (it forces
-flipped codewords into the bank registers).
-
-``make coverage`` in ``make ci`` on 7c42b8c counted 99.6% of lines (832 of
-835) and 97.5% of branches (804 of 825) with two exclusions, and hit all 39
-cover points.
+write, need an upset in a stored word, which the ports cannot make. The
+weight store testbench forces flipped codewords into the bank registers, and
+the top-level runs that flip stored bits by hierarchical reference are listed
+under `Known limits`_.
 
 Mutants
 -------
@@ -1423,7 +1191,7 @@ operators are tried in order and the first match on the line is changed, for
 example ``==`` to ``!=`` or the first ``||`` to ``&&``. The table is
 committed before its rows run, and a later draw only adds rows.
 
-``make mutants`` applies every row to its own copy under ``build/mutants``
+``make mutants`` applies each row to a separate copy under ``build/mutants``
 and runs the row's test in the quick build. A row counts as caught only when
 its own test fails. A survivor that is equivalent to the design is listed in
 ``dv/mutants/waivers.txt`` with the reason, at most two in all, and any other
@@ -1466,30 +1234,6 @@ its mode check was taken out of the formatter line, and so did M21 and M29,
 because the bias read moved from requantization to the encoder and the array
 port's repeat-read loop went with its second tag compare.
 
-The table now holds 31 drawn rows (18 control, 13 data) and three rows
-written by hand. ``make mutants`` in ``make ci`` on 7c42b8c caught 33 of the
-34 rows and waived M02 as equivalent. On f8e4abe the four rows that had just
-been changed or returned failed their tests as follows:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Test
-     - Result
-   * - M13
-     - ``unit.front``
-     - Caught, wrong crossing start tag and energies
-   * - M14
-     - ``unit.front``
-     - Caught, wrong partial sums
-   * - M27
-     - ``unit.weights``
-     - Caught, counter upset not reported
-   * - M30
-     - ``unit.weights``
-     - Caught by ``a_release_at_drain`` in ``sae_weight_swap``
-
 Known limits
 ------------
 
@@ -1518,10 +1262,9 @@ design:
 
 ``make test`` runs seed 1 only. ``make test-full`` adds seeds 2 to 12 of
 ``top.bitexact``, seeds 2 to 4 of ``top.first_cycle`` and ``top.reset_mid``,
-and seeds 2 and 3 of ``top.upset``. All 19 passed on cdfb5c3. The upset
-runs use their own build and run only in the 64/16 build. After a
-reset-synchronizer flip the upset counters are re-read as a new baseline
-instead of being checked for an exact count.
+and seeds 2 and 3 of ``top.upset``. The upset runs use a separate build and run
+only in the 64/16 build. After a reset-synchronizer flip the upset counters are
+re-read as a new baseline instead of being checked for an exact count.
 
 The unit testbenches take types, internal port widths and the configuration
 struct from ``sae_pkg``, and every expected address, reset value, count,
@@ -1538,17 +1281,29 @@ to an earlier schedule that leaves no full period on the ten-cycle grid, one
 empty deskew beat runs the pending layer two on time.
 
 SECDED corrections, uncorrectable words, the staging register and the
-scrubber cannot be reached through the ports without an upset. Apart from
-the upset runs, the top-level runs see only clean banks, with one exception.
-``weights_scrub_write`` flips one bit of one stored shadow-bank word with
-``force`` and ``release`` on its flop, and the same bit in the model. The model has no scrubber. It
-corrects and counts the word at the next access, so its word and its
-correction counter agree with the design once the test's write has
-completed, whichever of the scrubber and the write came first. The test
-therefore reads the counters only after the write, and it reads which came
-first from the design's maintenance grants, for coverage only. No run
-injects a double-bit error, so uncorrectable words are covered only by
-``unit.weights``.
+scrubber cannot be reached through the ports without an upset. Apart from the
+upset runs, two top-level runs change stored bits by hierarchical reference
+and flip the same bits in the model:
+
+* ``weights_scrub_write`` flips one bit of a stored shadow-bank word with
+  ``force`` and ``release`` on its flop, then times a write to that word
+  around the scrubber's visit.
+* ``sc_uncorrectable`` (64/16 and 32/8) flips one bit, and later two distinct
+  bits, of two stored shadow-bank words. It checks corrected reads and a
+  partial write over a single-bit error, SLVERR with the raw halves on reads
+  of an uncorrectable word, SLVERR on partial writes to it, the rebuild from
+  two staged full halves, and the loss of a staged half when a half of the
+  other uncorrectable word is staged.
+
+The model has no scrubber. It corrects and counts a word at its next access,
+and its word and correction counter agree with the design once the test's
+write has completed, whichever of the scrubber and the write came first.
+``weights_scrub_write`` therefore reads the counters only after the write,
+and it reads which came first from the design's maintenance grants, for
+coverage only. ``sc_uncorrectable`` sets ``SCRUB`` to 0xFFFF, so that at most
+one scrub read meets a flipped word. It checks ``CORR1`` and ``DED1`` against
+its own count of flips and reads instead of the model, and two reads of an
+uncorrectable word must raise ``DED1`` by two or three.
 
 Gate-level simulation and power
 -------------------------------
@@ -1569,8 +1324,8 @@ powers up with definite values, and the RTL runs start from random values for
 the same reason. From X, the cell models keep an X in registers that are
 never loaded, and in encoder mode such an X reaches the outputs (see
 `Netlist from X`_). The values come from Icarus's
-``$urandom`` with its fixed default seed, so every replay of one compiled
-netlist starts from the same state. The clock-gate latches are transparent
+``$urandom`` with its fixed default seed, and all replays of one compiled
+netlist start from the same state. The clock-gate latches are transparent
 while the clock is low at time zero, so they take their value from the
 seeded flops. The compare itself stays strict, and any X or difference fails.
 
@@ -1593,10 +1348,7 @@ The model is not cycle-accurate on the AXI handshakes, so the replay holds
 the netlist to the handshake cycles of the RTL run it was recorded from. This
 is an equivalence check against the RTL on those five ports only. It is
 needed because the replayed inputs are fixed and cannot follow a netlist that
-answers in another cycle. An X on a compared bit counts as a mismatch. We
-tried the known-value check on a copy of a netlist with ``out_sof``
-disconnected and ``s_axi_awready`` tied to X. The replay failed in every
-reset cycle, and from the first compared cycle on it named both ports.
+answers in another cycle. An X on a compared bit counts as a mismatch.
 
 Cell models
 ~~~~~~~~~~~
@@ -1626,12 +1378,11 @@ Two changes make the replay faster:
   (AO, OA, AOI and OAI groups, NAND, NOR, XOR, XNOR, MAJ), the cell becomes
   one continuous assignment such as ``~((A1 & A2) | (B1 & B2) | C)``. The
   few others (full and half adder, A2O1A1I and the like) become a UDP whose
-  table is the cell's own gate model evaluated on 0, 1 and X. The generator
-  then simulates each of the 110 rewritten cells against its platform model
-  on every 0/1/X/Z input vector (2,178,272 vectors in all). A formula that
-  differs falls back to its table, and a table that differs stops the
-  build, so the replay computes the same values, X included. All 104
-  formulas passed.
+  table is the cell's gate model evaluated on 0, 1 and X. The generator
+  then simulates each rewritten cell against its platform model on all
+  0/1/X/Z input vectors. A formula that differs falls back to its table, and
+  a table that differs stops the build, so the replay computes the same
+  values, X included.
 
 ``GATE_STOCK_CELLS=1`` selects the unmodified platform models for both
 targets.
@@ -1688,14 +1439,15 @@ row hold exactly 5% or 100%. Every hit is also above the zero-suppression
 threshold, which the random configuration keeps at 400 or less, so the
 zero-suppression window has all 64 channels hit.
 
-We count the occupancy in the testbench, not in the design. After the
-bring-up ``tb_top`` reads the pedestals, gains and QOFFSET from the model, and
-for every crossing that the senders start during the window it calibrates and
-quantizes the 64 energies itself and counts the nonzero activations. A
-crossing of the exact pattern with a count other than the one it was built
-with fails the run. The run prints the mean (``occupancy: 200 crossings, 3.200 of 64
-channels nonzero``), and ``make power`` fails when an exact window is more
-than 0.5 points away from its occupancy.
+We count the occupancy in the testbench, not in the design. After the bring-up
+``tb_top`` reads the pedestals, gains and QOFFSET from the model, and for every
+crossing that the senders start during the window it calibrates and quantizes
+the 64 energies itself and counts the nonzero activations. A crossing of the
+exact pattern with a count other than the one it was built with fails the run.
+The run prints the mean
+(``occupancy: 200 crossings, 3.200 of 64 channels nonzero``), and
+``make power`` fails when an exact window is more than 0.5 points away from its
+occupancy.
 
 ``make power`` also records the mixed pattern (``+pattern=mixed``, the
 shower, noise and pile-up mix of ``sae_pattern``) at 100% and 5% in the RTL
@@ -1704,28 +1456,26 @@ replay it on the netlist. Next to a shower most of the small energies
 quantize to zero, so that pattern feeds the array far fewer nonzero
 activations than its percentage says and is not used for the ratios.
 
-The three recordings are identical up to the mode write and the pattern
-change (the first 2,264 cycles for seed 1), so we replay that part once.
-``scripts/gate.sh`` finds the first line where the vector files differ and
-checks that no window starts before it. At that cycle ``tb_gate`` calls
-``$sae_fork`` (``dv/gate/sae_gate_fork.c``), which forks the simulator into
-one process per window, and each process reopens its own vector file at the
-same position. The operating system copies the simulator state, so every
-branch continues from exactly the state the netlist had reached.
+The three recordings are identical up to the mode write and the pattern change,
+and we replay that part once. ``scripts/gate.sh`` finds the first line where
+the vector files differ and checks that no window starts before it. At that
+cycle ``tb_gate`` calls ``$sae_fork`` (``dv/gate/sae_gate_fork.c``), which
+forks the simulator into one process per window, and each process reopens its
+vector file at the same position. The operating system copies the simulator
+state, and each branch continues from the state the netlist had reached.
 ``GATE_PARALLEL`` (default 2, at most 3) branches simulate at once, and the
-others wait. Each branch writes its own log. A replay stops after 200 failed
+others wait. Each branch writes a separate log. A replay stops after 200 failed
 checks (``GATE_MAX_FAILURES``), because a netlist that has gone wrong seldom
 recovers.
 
 Each branch dumps its window alone into a named pipe that ``gzip -1``
-compresses, so no plain VCD is written to disk, and OpenSTA reads the
-compressed file with ``read_vcd``. On a 100-cycle test window the compressed
-and the plain file gave the same report. ``report_power`` runs at the typical
-corner (ASAP7 RVT TT Liberty files, 0.7 V, 25 °C) with a 2.5 ns clock.
-OpenSTA measures only the windows whose replay matched the model. It starts on
-a window as soon as that branch has ended and fewer than ``GATE_PARALLEL``
-replays and OpenSTA runs are going on, so the two shorter windows are
-measured while the full-occupancy branch still runs.
+compresses, and OpenSTA reads the compressed file with ``read_vcd``. No plain
+VCD is written to disk. ``report_power`` runs at the typical corner (ASAP7 RVT
+TT Liberty files, 0.7 V, 25 °C) with a 2.5 ns clock. OpenSTA measures only the
+windows whose replay matched the model. It starts on a window as soon as that
+branch has ended and fewer than ``GATE_PARALLEL`` replays and OpenSTA runs are
+going on, so the two shorter windows are measured while the full-occupancy
+branch still runs.
 
 Power breakdown
 ~~~~~~~~~~~~~~~
@@ -1772,16 +1522,16 @@ more power update.
 The clock-pin column is also split over flops, latches and
 clock-driving cells for the whole design.
 
-The netlist has no clock tree before placement, so the clock is ideal. Clock
+The netlist has no clock tree before placement, and the clock is ideal. Clock
 buffers and the clock wiring are not counted, and neither is the switching of
-the clock port's own net, which has no driving cell. They add a term at the
-clock root that does not follow occupancy, so the ratios measured here will
-rise after clock-tree synthesis.
+the clock port's net, which has no driving cell. They add a term at the clock
+root that does not follow occupancy, and the ratios will rise after clock-tree
+synthesis.
 
 ``scripts/power_report.py`` reads the three reports and the five occupancy
 lines. It prints the totals and occupancies, the two ratios against their
 targets, and the breakdown per unit and kept second-level instance for every
-window, and it writes the same breakdown as tables for this document to
+window, and it writes the same breakdown as reStructuredText tables to
 ``build/power/breakdown.rst``. It fails when a window was not measured, a
 report section or occupancy line is missing, a line cannot be parsed, a cell
 type is not in the Liberty files, the rows add up to more than 0.1% away from
@@ -1797,7 +1547,7 @@ Work and activity
 ~~~~~~~~~~~~~~~~~
 
 Power is only worth measuring on a netlist when the RTL shows that the
-units follow their work, so ``make activity`` runs the three windows of
+units follow their work. ``make activity`` therefore runs the three windows of
 ``make power`` on the RTL in Verilator (``scripts/activity.py``, one 64/16
 build with assertions on, about five minutes). Bound counters in
 ``dv/activity/`` read the ports between units and the read enables for the
@@ -1806,317 +1556,22 @@ passes an edge, and Verilator's toggle coverage, switched on for flops only,
 counts the flop bit toggles of every instance. The run fails when a counter
 is missing, a line cannot be parsed or the window is not exactly one.
 
-The tables below are from ``make activity`` on db05a1e. That RTL predates the
-move of layer two into the next period. It had two hidden buffers and six
-requantization stages of eight lanes, which the rows below reflect, and the
-run has not been repeated on the current RTL. The work of the
-array at 5% occupancy is about a fifth of its work at full occupancy,
-because layer two takes the hidden values, which the biases keep as dense as
-at full occupancy. Bias words and requantization beats do not fall at all.
-
-.. list-table:: Work in the 200-crossing windows (db05a1e)
-   :header-rows: 1
-
-   * - Count
-     - Full
-     - 5%
-     - Zero suppression
-     - 5% over full
-   * - Layer-one nonzero operands
-     - 12,800
-     - 640
-     - 0
-     - 0.050
-   * - Layer-two nonzero half-rows
-     - 4,490
-     - 4,939
-     - 0
-     - 1.100
-   * - Weight words requested by the array
-     - 60,180
-     - 12,438
-     - 0
-     - 0.207
-   * - Weight words read, with refresh
-     - 60,242
-     - 13,206
-     - 0
-     - 0.219
-   * - Bias words read
-     - 9,600
-     - 9,600
-     - 0
-     - 1.000
-   * - Maintenance (scrub) reads
-     - 1,000
-     - 1,000
-     - 1,000
-     - 1.000
-   * - Requantized beats
-     - 1,200
-     - 1,200
-     - 0
-     - 1.000
-
-.. list-table:: Second-level gates of the encoder, the weight store and requantization, fraction of cycles open (db05a1e)
-   :header-rows: 1
-
-   * - Gate
-     - Full
-     - 5%
-     - 5% over full
-   * - Column pair sums (128)
-     - 0.975
-     - 0.265
-     - 0.272
-   * - Column accumulators (32)
-     - 1.000
-     - 0.548
-     - 0.548
-   * - Array tree
-     - 1.000
-     - 0.766
-     - 0.766
-   * - Operand groups (4) and sequencer operands
-     - 1.000
-     - 0.482
-     - 0.482
-   * - Array and sequencer tags
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Hidden buffer read
-     - 0.200
-     - 0.200
-     - 1.000
-   * - Output accumulators and serializers
-     - 0.3 to 0.9
-     - 0.3 to 0.9
-     - 1.000
-   * - Requantization stages (6)
-     - 0.600
-     - 0.600
-     - 1.000
-   * - Requantization multiply stages (3 per lane)
-     - 0.428
-     - 0.449
-     - 1.047
-   * - Active bank read registers (40)
-     - 0.873
-     - 0.285
-     - 0.327
-   * - Active bank read gate
-     - 1.000
-     - 0.756
-     - 0.756
-   * - Array port weight data (32)
-     - 0.940
-     - 0.194
-     - 0.207
-   * - Array port bias data (8)
-     - 0.600
-     - 0.600
-     - 1.000
-   * - Array port read tag
-     - 1.000
-     - 0.900
-     - 0.900
-   * - Maintenance stages and scrub pointer
-     - 0.500
-     - 0.500
-     - 1.000
-   * - Weight store root
-     - 1.000
-     - 1.000
-     - 1.000
-
-Flop bit toggles at 5% are 0.458 of full occupancy in the encoder (the
-columns 0.373, the operand registers 0.245), 0.308 in the weight store (the
-active bank 0.297, the array port 0.314) and 1.035 in requantization. What
-still does not follow the work at 5%:
+At 5% occupancy layer one has far less work than at full occupancy. Layer
+two takes the hidden values, which the biases keep as dense as at full
+occupancy, and the bias words and requantization beats do not fall at all.
+These parts do not follow the work at 5%:
 
 * Every nonzero layer-one row feeds all 32 columns, so the tree gate and the
   accumulators open whenever any row of a cycle is nonzero, although a pair
-  sum now opens only for its own two rows.
+  sum opens only for its own two rows.
 * The sequencer and array tags load in every issue cycle, and all eight
   layer-one beats are issued even when their operands are all zero.
 * Layer two, the hidden buffer, the output registers and requantization work
   per crossing. The biases keep the hidden values dense, so their work is
-  the same in both windows, and their toggles at 5% are 1.0 to 1.5 times
-  those at full occupancy.
+  the same in both windows.
 * The 48 bias words are read in every crossing, and the scrubber reads a
   shadow-bank word every second cycle at the reset value of ``SCRUB``, which
   keeps the weight store root and the maintenance stages open.
-
-Results
-~~~~~~~
-
-``make gate`` on cdfb5c3 replayed the netlist of ``make synth`` on 0f5298b,
-which is byte-identical to that of 6262199, and passed all three replays of
-``top.bitexact`` over 100 crossings. The netlist ran 1,000 cycles from X with
-every output known after reset (36 s) and 4,883 cycles bit-exact from the
-seeded start (519 s), and the RTL from X matched the model over the same
-4,883 cycles (108 s). The replays ran one after the other
-(``GATE_PARALLEL=1``) and took 773 s in all.
-
-``make power`` ran on 3853afe with the netlist of ``make synth`` on 19fc361,
-with layer two in the next period and requantization in its lane and
-read-ahead parts. Every window matched the model in every compared cycle of
-its replay and every pin was annotated. Both ratios meet their targets. The
-replays and OpenSTA took 4,323 s on one replay thread. Before the current
-gate tree, the netlist of 9e267c1 gave 49.5% at 5% occupancy (26.28 mW
-against 53.12 mW) and 21.9% in zero suppression.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Target
-   * - ``make power``, encoder at full occupancy (64.0 of 64 channels)
-     - 51.56 mW
-     -
-   * - ``make power``, encoder at 5% occupancy (3.2 of 64 channels)
-     - 22.87 mW
-     -
-   * - ``make power``, zero suppression at full occupancy
-     - 10.65 mW
-     -
-   * - ``make power``, 5% over full occupancy
-     - 44.4%, met
-     - At most 45%
-   * - ``make power``, zero suppression over encoder
-     - 20.7%, met
-     - At most 30%
-
-The figures take the clock as ideal, so clock buffers and wires are left
-out, and they will rise after clock-tree synthesis. The 5% window met its
-target by 0.6 points, so a clock tree that adds the same power to both
-windows can take it over 45%.
-
-Clock pins of flops draw 11.20 mW at full occupancy, 6.04 mW at 5% and
-3.95 mW in zero suppression, latch clock pins 0.86, 0.82 and 0.66 mW, and
-the clock-network cells (gate ANDs) 1.67, 1.00 and 0.63 mW. The table below
-is from the run on db05a1e. There, against 9e267c1
-the encoder at 5% fell from 10.90 mW to 8.99 mW (0.37 of its full power,
-against a work ratio of about 0.21), the weight store from 5.99 mW to
-5.32 mW (0.33, against 0.22 for the words read) and requantization from
-3.14 mW to 2.73 mW, which still works the same in both windows. The table
-folds generated instances into one row with their count.
-
-.. list-table:: Power per unit and kept instance on db05a1e (mW, clock pins in parentheses)
-   :header-rows: 1
-
-   * - Unit or instance
-     - Encoder, full
-     - Encoder, 5%
-     - Zero suppression
-     - 5% over full
-   * - ``u_encoder``
-     - 24.24 (3.81)
-     - 8.99 (1.85)
-     - 0.18 (0.02)
-     - 0.37
-   * - ``u_encoder/u_array.g_col[*].u_column`` (32)
-     - 22.24 (2.93)
-     - 7.38 (1.13)
-     - 0.03 (0.00)
-     - 0.33
-   * - ``u_encoder/u_out``
-     - 0.85 (0.25)
-     - 0.76 (0.27)
-     - 0.00 (0.00)
-     - 0.89
-   * - ``u_encoder/u_seq``
-     - 0.28 (0.22)
-     - 0.25 (0.18)
-     - 0.00 (0.00)
-     - 0.86
-   * - ``u_encoder/u_hidden``
-     - 0.26 (0.06)
-     - 0.27 (0.06)
-     - 0.12 (0.00)
-     - 1.03
-   * - ``u_weight_store``
-     - 15.94 (4.96)
-     - 5.32 (1.93)
-     - 1.37 (0.40)
-     - 0.33
-   * - ``u_weight_store/g_bank[*].u_bank.g_slice[*].u_regfile`` (80)
-     - 9.05 (2.64)
-     - 2.54 (0.90)
-     - 0.20 (0.08)
-     - 0.28
-   * - ``u_weight_store/u_array_port.g_decode[*].u_dec`` (40)
-     - 1.95 (0.00)
-     - 0.58 (0.00)
-     - 0.00 (0.00)
-     - 0.30
-   * - ``u_weight_store/u_csr``
-     - 0.91 (0.01)
-     - 0.30 (0.01)
-     - 0.02 (0.01)
-     - 0.33
-   * - ``u_weight_store/u_maintenance``
-     - 0.32 (0.11)
-     - 0.26 (0.11)
-     - 0.82 (0.12)
-     - 0.81
-   * - ``u_requant``
-     - 2.70 (0.91)
-     - 2.73 (0.94)
-     - 0.01 (0.00)
-     - 1.01
-   * - ``u_deskew``
-     - 2.47 (1.30)
-     - 1.22 (0.74)
-     - 2.47 (1.30)
-     - 0.50
-   * - ``u_calib``
-     - 2.16 (0.60)
-     - 1.05 (0.38)
-     - 2.16 (0.60)
-     - 0.49
-   * - ``u_link_rx``
-     - 2.01 (1.43)
-     - 1.93 (1.40)
-     - 2.01 (1.43)
-     - 0.96
-   * - ``u_formatter``
-     - 0.83 (0.52)
-     - 0.83 (0.52)
-     - 1.06 (0.64)
-     - 1.00
-   * - ``u_quant``
-     - 0.36 (0.22)
-     - 0.19 (0.13)
-     - 0.36 (0.24)
-     - 0.54
-   * - ``u_trigger``
-     - 0.35 (0.12)
-     - 0.37 (0.12)
-     - 0.01 (0.00)
-     - 1.07
-   * - ``u_timing``
-     - 0.08 (0.06)
-     - 0.08 (0.06)
-     - 0.08 (0.06)
-     - 1.00
-   * - ``u_axil_decoder``
-     - 0.02 (0.02)
-     - 0.02 (0.02)
-     - 0.02 (0.02)
-     - 1.00
-   * - ``u_bypass``
-     - 0.01 (0.00)
-     - 0.01 (0.00)
-     - 1.04 (0.57)
-     - 1.00
-   * - ``u_clock_ctrl``
-     - 0.01 (0.01)
-     - 0.01 (0.01)
-     - 0.01 (0.01)
-     - 1.00
 
 Netlist from X
 ~~~~~~~~~~~~~~
