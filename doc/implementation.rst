@@ -20,7 +20,7 @@ hierarchical, and ``syn/keep.tcl`` keeps the units and every laid-out module
 as modules of their own (see `Unit port budgets`_). The netlist is copied to
 ``build/synth/sae_top.v``, where the gate-level and power runs read it.
 
-OpenSTA then times the netlist in one session per corner:
+OpenSTA then times the netlist in a separate run per corner:
 
 .. list-table::
    :header-rows: 1
@@ -36,8 +36,8 @@ OpenSTA then times the netlist in one session per corner:
      - FF, 0.77 V, 25 C
      - hold (``hold_bc.rpt``), setup
 
-The two corners are not loaded into one session because the platform's FF and
-SS libraries disagree on the arcs of the XOR and XNOR cells, and OpenSTA would
+The two corners are not loaded into one run because the platform's FF and SS
+libraries disagree on the arcs of the XOR and XNOR cells, and OpenSTA would
 then time those cells at the fast corner with slow-corner arcs.
 
 Last, ``scripts/synth_report.py`` reads the reports and the netlist. It fails
@@ -188,18 +188,18 @@ A unit has ports in the netlist only if synthesis keeps it as a module.
 - every module whose definition is named by a ``DESIGN_NAME`` in
   ``syn/pnr/*.mk``, wherever it sits in the hierarchy
 
-The script reads the names from the ``syn/pnr`` folder next to itself, so a
-new layout configuration is kept without a change to the script. The slang
-frontend gives every instance a module of its own, named after the
-definition and its first instance (``sae_regfile$sae_top.u_formatter.u_enc_buf``),
-and adds no attribute with the definition name, so we take the name up to the
-first dollar sign. The same script also runs in the layout flow of each unit,
-where it keeps the laid-out parts inside that unit as well. The flow's own
-rule (``SYNTH_HIERARCHICAL=1``) then keeps every module above 1,000 gate
-equivalents and flattens the rest, and since it only adds the attribute, the
-small laid-out parts such as the SECDED decoders stay as well.
+The script reads the names from the ``syn/pnr`` folder next to itself, so a new
+layout configuration is kept without a change to the script. The slang frontend
+gives every instance a module of its own, named after the definition and its
+first instance (``sae_regfile$sae_top.u_formatter.u_enc_buf``), and adds no
+attribute with the definition name, so we take the name up to the first dollar
+sign. The same script also runs in the layout flow of each unit, where it keeps
+the laid-out parts inside that unit as well. The flow's own rule
+(``SYNTH_HIERARCHICAL=1``) then keeps every module above 1,000 gate equivalents
+and flattens the rest, and since it only adds the attribute, the small laid-out
+parts such as the SECDED decoders stay as well.
 
-``syn/unit_budget.tcl`` runs at the end of the WC session and writes two times
+``syn/unit_budget.tcl`` runs at the end of the WC run and writes two times
 for every port bit into ``units.rpt``:
 
 .. list-table::
@@ -301,16 +301,16 @@ nets between units are matched. Where two such units follow each other on
 one net and both limits cannot hold, the net's two ends meet in the middle of
 them. At the end the script lists as short every pair whose budgets leave
 less than T inside, every matched net whose driver is still late, and every
-budget outside the times that fit its own port. The ready handshake of the timing unit's
-register child is an example, with the figures of the table derived from an
-earlier netlist: ``wr_rsp_ready`` arrives at 679.4 ps, the unit
-adds 41.3 ps before ``wr_req_ready``, and the decoder needs 500.8 ps after
-that, so S is 1,278.5 ps. The input's limit is 1,100 ps and the output's
+budget outside the times that fit its port.
+
+The ready handshake of the timing unit's register child is an example, with
+the figures of an earlier netlist. ``wr_rsp_ready`` arrives at 679.4 ps, the
+unit adds 41.3 ps before ``wr_req_ready``, and the decoder needs 500.8 ps after
+that, which makes S 1,278.5 ps. The input's limit is 1,100 ps and the output's
 920 ps. The decoder's ``child_wr_rsp_ready`` that drives the input runs
-straight through the decoder too, so the net's two ends meet in the middle
-at 1,140 ps, and the pair gets 1,140 ps and 920 ps in place of 1,320 ps and
-1,140 ps, which leaves 440 ps inside. The current table gives the pair
-1,170 ps and 850 ps, which leaves 480 ps.
+straight through the decoder too, and the net's two ends meet in the middle at
+1,140 ps. The pair therefore gets 1,140 ps and 920 ps in place of 1,320 ps and
+1,140 ps, which leaves 440 ps inside.
 
 Note that a port over budget is not a failing path in the block. The path may
 still have slack in ``make synth``, but no layout covers it, because the unit
@@ -336,33 +336,30 @@ A few ports are treated apart:
 
 The report fails on a missing or truncated ``units.rpt``, a line it cannot
 parse, a module list that differs from ``syn/pnr``, an instance of the
-elaboration that is not in the netlist, every port over budget on either
-side, every net from one unit straight to another where the driver may be
-ready later than the receiver assumes, and every path straight through a
-unit whose delay inside does not fit in the period less its two budgets. A net with 500 ps at both ends is only
-counted, because the uniform values let the two layouts claim 1,500 ps of the
-same period and only the far-side check holds each of them to its share. Like
-the rest of ``make synth``, the times assume an ideal clock and no wires.
+elaboration that is not in the netlist, a port over budget on either side, a
+net from one unit straight to another where the driver may be ready later than
+the receiver assumes, or a path straight through a unit whose delay inside
+does not fit in the period less its two budgets. A net with 500 ps at both ends
+is only counted, because the uniform values let the two layouts claim 1,500 ps
+of the same period. Only the far-side check holds each of them to its share.
 
-The table in the repository was derived from the netlist of 19fc361 and has
-395 entries on 19,036 bits of module ports, with no bit short of its 100 ps
-margin. On that netlist the check gives no port over budget, no late net
-between units and no path straight through a unit that does not fit. The
-tightest path through a unit is in ``sae_weight_maintenance``, from
-``read_valid`` to ``bank_rd_slice``, with 326.8 ps inside and 53.2 ps left.
+Chains of control through several laid-out modules leave each module only a
+small share of the period, and the derivation cannot then give every module
+its 100 ps. The weight store keeps such chains short. The swap gives only
+``array_quiet``, instead of read and scrub permissions that would follow
+``array_en`` in the same cycle into the scrubber and the slow-control child,
+and the permissions are built where they are used. The scrubber asks for a
+word from ``draining`` alone, because outside a swap the shadow bank is free in
+every cycle, and ``array_quiet`` only chooses the bank of the address. The
+slow-control child picks the oldest read for both values of ``array_quiet``
+and chooses between the two requests last.
 
-Two chains through several laid-out modules of the weight store had no room
-until 19fc361. The swap's read and scrub permissions followed ``array_en`` in
-the same cycle and fed the scrubber's request and the slow-control child's
-pick of the oldest maintenance read, whose request then went on to the
-maintenance arbiter. The derivation could not give each module its 100 ps,
-and the check failed by up to 94.5 ps. The swap now gives only
-``array_quiet``, and the permissions are built where they are used. The
-scrubber asks for a word from ``draining`` alone, because outside a swap the
-shadow bank is free in every cycle, and ``array_quiet`` only chooses the bank
-of the address. The slow-control child picks the oldest read for both values
-of ``array_quiet`` and chooses between the two requests last. The behaviour
-is the same, and the top-level and unit runs pass unchanged.
+The first line of ``syn/budgets.tcl`` names the netlists that its entries
+were derived from. ``make synth`` checks the table against its own netlist.
+When the check fails after a change of the RTL, the table is derived again, in
+full or only for the changed modules as above. The Measured results section of
+the README gives the sources of the current table and the outcome of the
+check.
 
 The check can be run on an existing netlist without a new synthesis. From the
 repository root, with ``build/synth/libs.sh``, ``sae_top.v`` and ``elab.il``
@@ -376,128 +373,8 @@ from an earlier ``make synth`` (the Makefile's own steps)::
      --netlist build/synth/sae_top.v --elab build/synth/elab.il --top sae_top \
      --liberty $WC_LIB_FILES
 
-The summary then also fails on the missing BC reports unless the BC session
+The summary then also fails on the missing BC reports unless the BC timing
 is run as well (``SAE_CORNER=BC`` and ``$BC_LIB_FILES``).
-
-Results
-~~~~~~~
-
-``make synth`` on 19fc361 took 50 minutes on five threads, beside a unit
-layout and ``make test-full``. Every netlist check passed, and setup and hold
-met at both corners with an ideal clock and no wires. Its own budget check
-ran with the table of 913fc16 that was in the repository and failed on the
-ports that the change above moved. The table was then derived from this
-netlist, and the WC and BC timing and report steps were run again on the
-netlist with it (the steps above), which passed every check of the summary.
-
-.. list-table:: ``make synth`` on 19fc361
-   :header-rows: 1
-
-   * - Result
-     - Figure
-   * - Cells
-     - 747,020
-   * - Area
-     - 112,356 um2
-   * - Flops, latches
-     - 127,150 flops, 6,801 latches (all in clock gates)
-   * - Worst setup slack at WC
-     - +702.6 ps to flops, 0 ps to latches (met by borrowing), +721.0 ps at
-       the gating checks, +1,649.8 ps to outputs
-   * - Worst hold slack
-     - +32.3 ps at BC, +35.3 ps at WC
-   * - Worst setup slack at BC
-     - +383.2 ps
-   * - Redundant copies found
-     - all 21,783 register copies (413 ``sae_tmr_reg``, 7,261 bits), 3 x 2
-       synchronizer flops, 52,992 weight-store flops, 3 latches in each of
-       2,267 ``sae_clock_gate`` instances
-   * - Unit port bits over budget
-     - 0 with the table derived from this netlist
-
-.. list-table:: Cells, area, flops and latches per unit (``make synth``, 19fc361)
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Flops
-     - Latches
-   * - top level and reset synchronizers
-     - 17
-     - 3
-     - 6
-     - 0
-   * - ``u_axil_decoder``
-     - 5,272
-     - 906
-     - 1,290
-     - 42
-   * - ``u_bypass``
-     - 58,006
-     - 8,042
-     - 8,827
-     - 93
-   * - ``u_calib``
-     - 39,588
-     - 5,942
-     - 6,867
-     - 540
-   * - ``u_clock_ctrl``
-     - 6,716
-     - 1,155
-     - 1,558
-     - 63
-   * - ``u_deskew``
-     - 48,461
-     - 8,349
-     - 12,933
-     - 1,998
-   * - ``u_encoder``
-     - 176,672
-     - 20,919
-     - 5,045
-     - 561
-   * - ``u_formatter``
-     - 27,062
-     - 5,211
-     - 9,049
-     - 159
-   * - ``u_link_rx``
-     - 26,119
-     - 4,350
-     - 5,665
-     - 135
-   * - ``u_quant``
-     - 4,421
-     - 665
-     - 759
-     - 114
-   * - ``u_requant``
-     - 74,671
-     - 9,181
-     - 5,071
-     - 204
-   * - ``u_timing``
-     - 3,813
-     - 583
-     - 694
-     - 30
-   * - ``u_trigger``
-     - 10,413
-     - 1,425
-     - 1,280
-     - 48
-   * - ``u_weight_store``
-     - 265,789
-     - 45,625
-     - 68,106
-     - 2,814
-   * - total
-     - 747,020
-     - 112,356
-     - 127,150
-     - 6,801
 
 Limitations
 ~~~~~~~~~~~
