@@ -3,14 +3,14 @@ Sigtuna-AE architecture
 
 Sigtuna-AE is a statically scheduled pipeline on one 400 MHz clock. A bunch
 crossing lasts ten cycles, and the timing unit cuts time into periods of ten
-cycles, one per crossing. Nothing in the datapath waits for anything: every
-unit handles a crossing in a fixed number of cycles, so the latency is a
-property of the schedule and never of the data. Only slow control uses
+cycles, one per crossing. Nothing in the datapath waits for anything. Each
+unit handles a crossing in a fixed number of cycles, and the latency is a
+property of the schedule, not of the data. Only slow control uses
 handshakes.
 
 We triplicate control state and configuration and protect weights with SECDED.
 The datapath is a single copy, and nothing in it lives longer than the crossing
-it belongs to, so an upset there can spoil one crossing and never the next.
+it belongs to. An upset there can spoil that crossing but not the next.
 
 Block diagram
 -------------
@@ -42,8 +42,8 @@ nine cycles. A move to an earlier schedule cannot do that without losing a
 crossing, and the datapath cannot take a crossing in less than ten cycles
 either. So the crossings that no longer fit get short periods of two cycles,
 one after the other, until the requested schedule catches up, and the first
-full period after them is exactly on the requested schedule. A short crossing
-is never read out of the deskew buffer. The formatter sends a two-cycle short
+full period after them is on the requested schedule. A short crossing is not
+read out of the deskew buffer. The formatter sends a two-cycle short
 frame for it right after the frame before, so every crossing still gets one
 frame in order, and every full crossing keeps the latency. Only a real change
 of the BX sequence (an orbit-zero miss, a jump of the lanes' numbering, or a
@@ -52,7 +52,7 @@ crossings, and it sets the realign flag.
 
 Two counters follow the periods. The sequence number ``seq`` advances with
 every full period and tags a crossing through the datapath and the formatter's
-buffers, so it never has to cover more than the eight full crossings in flight.
+buffers, and it only has to cover the eight full crossings in flight.
 The slot number advances with every period, short ones included, so it moves in
 step with the BX. The link picks a lane frame's deskew slot from it, and the
 deskew read of a full period finds its frames in that slot even when short
@@ -93,8 +93,8 @@ just before the period start, for the same reason.
 
 Each lane also sums its eight calibrated energies while writing, and the sum is
 kept beside the slot. The read therefore needs only the partial sums to form
-the module sum and the exponent, and reads each energy register file exactly
-once, as the stream into the quantizer.
+the module sum and the exponent, and reads each energy register file once, as
+the stream into the quantizer.
 
 Encoder array
 -------------
@@ -118,8 +118,9 @@ Layer two of crossing N runs in cycles 8 and 9 of the next full period, the
 one that carries layer one of N+1. The encoder numbers the cycles of a period
 from the crossing's first act beat, which comes eleven cycles after phase 9,
 and in the default build layer one fills cycles 0 to 7. The hidden values of N
-must therefore be summed, requantized and read back within about one period. The table follows crossing N through the default build
-(64 channels, latent 16), with T the cycle of phase 9 of N's period.
+must therefore be summed, requantized and read back within about one period.
+The table follows crossing N through the default build (64 channels, latent
+16), with T the cycle of phase 9 of N's period.
 
 .. list-table:: Layer-two turnaround of crossing N
    :header-rows: 1
@@ -179,11 +180,11 @@ words in the same bias slice, which has a single read port, and fetching them
 one after the other would cost cycles that the schedule does not have. The
 encoder therefore reads them ahead, one word per bias slice per cycle:
 layer-one words 0 to 3 of a crossing in cycles 2 to 5 of its own period, and
-layer-two words 4 and 5 in the two layer-two issue cycles. Requantization holds each crossing's words in read-ahead registers for
-that crossing's own beats only, so an upset there spoils one crossing and
-never the next. These registers, the delay line of the bias reads and the
-choice of each lane's word from them form the module
-``sae_requant_readahead``.
+layer-two words 4 and 5 in the two layer-two issue cycles. Requantization holds
+each crossing's words in read-ahead registers for that crossing's beats only,
+and an upset there spoils one crossing but not the next. These registers, the
+delay line of the bias reads and the choice of each lane's word from them form
+the module ``sae_requant_readahead``.
 
 A move to a later schedule adds up to nine cycles before the period of N+1,
 and layer two of N moves with that period. The encoder result normally
@@ -191,10 +192,9 @@ arrives a few cycles before the formatter reads the records, and the formatter
 also takes a result that arrives in the read cycle or in the cycle after it,
 straight from the trigger unit. This late path absorbs the nine added cycles
 (``top.moves_9`` moves back by nine cycles), and L = 62 is the smallest
-latency for which it does. We ran ``top.moves_1`` and ``top.moves_9`` with
-``make test`` on a copy with L = 61 in the RTL, the model and the testbench,
-and no commit of that copy was kept. Both sent frames and trigger bits without the
-encoder result of the crossing before the move.
+latency for which it does. With L = 61 in the RTL, the model and the
+testbench, ``top.moves_1`` and ``top.moves_9`` in ``make test`` sent frames and
+trigger bits without the encoder result of the crossing before the move.
 
 A move to an earlier schedule can leave twenty or more cycles between full
 periods, and short periods have no layer one and no layer-two slot. When the
@@ -213,11 +213,11 @@ Weight store
 
 Weights live in 40 slices per bank, each a small register file of 72-bit Hsiao
 words. A weight word holds the eight weights that one operand meets in eight
-adjacent columns, so each operand reads exactly its own words. Every read is
+adjacent columns, so each operand reads only its own words. Every read is
 corrected on the way to the array, and a corrected word is written back. The
 bank that each kind of read uses (layer-one weights, layer-two weights, and the
 two kinds of bias reads) comes from triplicated swap state, so a swap at the
-orbit wrap moves each kind over exactly when the first crossing on the new bank
+orbit wrap moves each kind over when the first crossing on the new bank
 reaches it.
 
 The crossings before a swap keep reading the old bank for a while after the
@@ -248,11 +248,11 @@ before the swap (``swap_seq - 1``).
      - as the layer-two weights
      - 2
 
-Each kind takes as old exactly the crossings whose first read comes after the
-first period on the new bank has ended (C+10), which gives the counts in the
-last column. A single window of two would take the
-layer-one reads of the first crossing on the new bank for old ones, and they
-start at C+21, well before the release.
+Each kind takes as old the crossings whose first read comes after the first
+period on the new bank has ended (C+10), which gives the counts in the last
+column. A single window of two would take the layer-one reads of the first
+crossing on the new bank for old ones, and they start at C+21, well before the
+release.
 
 The old bank is released by a timer of 43 cycles that counts only the cycles
 of full periods. Added cycles and short periods both delay the periods that
@@ -263,9 +263,10 @@ keeps the same distance from them after any move, well clear of the six-cycle
 guard that the swap unit's assertions check. When a move leaves ten cycles or
 more without a full period, the deskew's empty beat keeps the old crossings on
 time and the timer simply waits longer than needed. The timer runs the same
-way whatever the mode and the encoder clock do. A kind also moves on a first read that comes while the
-encoder clock is off, because the sequencer still issues it, so a crossing
-that starts its reads before the clock returns stays on one bank.
+way whatever the mode and the encoder clock do. A kind also moves on a first
+read that comes while the encoder clock is off, because the sequencer still
+issues it. A crossing that starts its reads before the clock returns therefore
+stays on one bank.
 
 Slow control and the scrubber share one in-order maintenance pipeline on the
 shadow bank. Reads of the active bank in encoder mode borrow the array's own
@@ -424,22 +425,22 @@ it is written, and the read register of the file only when it is read
 (``rd_en``). A weight word therefore sees a clock edge only at initialization,
 at the write-back of a corrected word and at a slow-control write. The 40 read
 gates of a weight bank hang below one read gate of the bank, so in encoder
-mode the shadow bank's read gates see the clock only for scrub reads. A deskew word is written only
-with a nonzero energy, and a zero energy only sets the zero flag of its slot.
+mode the shadow bank's read gates see the clock only for scrub reads. A deskew
+word is written only with a nonzero energy, and a zero energy only sets the
+zero flag of its slot.
 
-Triplicated registers of three bits or more (364 of the 400 in the default
-build of db05a1e) sit behind one gate that clocks all three copies and opens
-on ``we || mismatch``. A quiet register draws no clock, and a copy that
-disagrees is rewritten in the next cycle as before. Registers of one or two
-bits keep a load-enable mux on the free clock. A gate brings three latches and
-an AND gate that are clocked in every cycle, which does not pay for the three
-or six flops it would stop. Note that 29 triplicated registers have ``we``
-tied high (the link lanes' position, stage and lock state, among others). A
-gate on them could never shut, so they are built without one (``GATED = 0``).
-Where part of a register stays the same for a whole frame, it is split off and
-written only when it changes. The slot and BX of each calibration stage are an
-example: they load once per frame, while the word index and flags load with
-every word.
+Triplicated registers of three bits or more sit behind one gate that clocks all
+three copies and opens on ``we || mismatch``. A quiet register draws no clock,
+and a copy that disagrees is rewritten in the next cycle as before. Registers
+of one or two bits keep a load-enable mux on the free clock. A gate brings
+three latches and an AND gate that are clocked in every cycle, which does not
+pay for the three or six flops it would stop. Note that 29 triplicated
+registers have ``we`` tied high (the link lanes' position, stage and lock
+state, among others). A gate on them could never shut, so they are built
+without one (``GATED = 0``). Where part of a register stays the same for a
+whole frame, it is split off and written only when it changes. The slot and BX
+of each calibration stage are an example: they load once per frame, while the
+word index and flags load with every word.
 
 The third level is activity in the datapath. Each pipeline group has its own
 gate that opens when its stage holds a valid value, in most places only a
@@ -455,7 +456,7 @@ change, because a triplicated register clocks all of its copies whenever one
 field changes. A maintenance stage clears only its valid bit after an
 operation. It keeps the word address in a small register and reloads the rest
 of the request (operation, queue entry, half, data and strobes) only when it
-differs, which it never does from one scrub to the next. In the array port the
+differs, which it does not from one scrub to the next. In the array port the
 mask of forced reads has a register of its own, because refresh and capture
 reads are rare. The result and written tags load their bank and word fields
 only together with an error flag, so without errors they stay still, and two
@@ -474,137 +475,98 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
 
    * - Unit
      - Group
-     - Gates
      - Open when
    * - every unit
      - ``sae_tmr_reg`` of three bits or more, except the 29 that are
        written in every cycle
-     - 335
      - a write or a mismatch of the copies
    * - weight store
      - bank words
-     - 736
      - the word is written
    * - deskew
      - energy words
-     - 512
      - a nonzero energy is written to the word
    * - formatter
      - record buffer words
-     - 32
      - the word is written
    * - weight store, deskew, formatter
      - register-file read registers
-     - 148
      - the file is read
    * - weight store
      - bank reads
-     - 2
      - the bank is read
    * - weight store
      - array port weight and bias words, per slice
-     - 40
      - an operand asked for the slice (``read_tag.used``)
    * - weight store
      - array port write-back codeword, per slice
-     - 40
      - a new single-bit error is to be written back
    * - weight store
      - maintenance raw, corrected and written codewords
-     - 3
      - the read stage, the correction stage or the write holds an operation
    * - calibration
      - pedestal and gain stages, per lane
-     - 16
      - the stage takes an energy above the pedestal
    * - deskew
      - slot BX, partial sum and zero flags, per lane and slot
-     - 64
      - a word or a commit for that slot arrives
    * - deskew
      - running partial sums, per lane
-     - 8
      - a nonzero energy, or the first or last word of a frame
    * - deskew
      - start partial sums, read keep flags
-     - 2
      - the read of a full period is checked, a lane is streamed out
    * - quantizer
      - half sums, module sum, exponent, shift, output, record and bypass
        stages
-     - 7
      - the stage takes a valid input (the shift stage only in encoder mode)
    * - encoder
      - operand registers of the sequencer and the array
-     - 2
      - any operand of the cycle is nonzero
    * - encoder
      - operand zero flags of the sequencer and the array
-     - 2
      - a flag changes
    * - encoder
      - column pair sums, per pair of rows
-     - 128
      - either row of the pair has a nonzero operand at the multiply stage
    * - encoder
      - column accumulators
-     - 32
      - the accumulator loads (a product in the pair stage, or the first
        operation of a layer)
    * - encoder
      - hidden buffer, per beat of sixteen values
-     - 2
      - the beat is written
    * - encoder
      - layer-one and layer-two results
-     - 2
      - the layer's final sums arrive
    * - requantization
      - stages (bias add, two multiply stages, output), all lanes
-     - 4
      - a beat with at least one used lane enters the stage
    * - requantization
      - multiplier operands, partial products and product, per lane
-     - 48
      - the lane's value in the stage is live
    * - trigger
      - square, sum, hold and result stages
-     - 4
      - the stage loads
    * - bypass
      - input stage
-     - 1
      - a beat is accepted or still held
    * - bypass
      - zero suppression, top-12 sort and merge tree
-     - 2
      - a beat of that mode arrives, or its pipeline is busy
    * - bypass
      - result register
-     - 1
      - a result is sent
    * - formatter
      - frame buffer, per row of four words
-     - 10
      - a frame is fired or a short frame is loaded, or a frame is being sent
        and the row still holds words that will be sent
    * - formatter
      - late encoder result
-     - 1
      - the encoder result arrives in the read cycle
    * - formatter
      - output lanes
-     - 1
      - a frame is being sent, or a lane is still nonzero
-   * - total
-     -
-     - not recounted
-     -
-
-The hidden buffer and requantization rows give the counts that one buffer of
-two beats and four stages of sixteen lanes imply. The total and the other rows
-were counted before requantization moved to sixteen lanes, have not been
-counted again since, and leave out the bias read-ahead registers.
 
 As an example, take a crossing in encoder mode in which every energy is at or
 below its pedestal. The calibration stages and the deskew energy words draw no
@@ -623,12 +585,12 @@ is live when it is nonzero after ReLU and its multiplier is nonzero. Only live
 values reach the multiplier operands, partial products and product, and these
 registers have a second gate per lane below the stage gate. The live
 flags are loaded as a beat enters a stage and are read only while the stage
-holds a beat, so they are never cleared and keep no gate open.
+holds a beat. They are not cleared and keep no gate open.
 
 A few groups stay on the free clock. The link receiver's input registers and
 running CRC take a lane word in every cycle whatever the occupancy. The
-SECDED flags along the array are a handful of single flops, and the slow-control response
-registers load through an enable only on an access.
+SECDED flags along the array are a handful of single flops, and the
+slow-control response registers load through an enable only on an access.
 
 The enable latches are triplicated for the same reason as the register
 copies. With the triplicated registers behind gates, one flipped latch could
