@@ -672,6 +672,16 @@ testbench against its own table. Each assertion is a plain expression or a
 single ``|->``, because Verilator accepts the sequence operators ``or``,
 ``within`` and ``[->N]`` without checking them.
 
+``make formal`` also proves mutant M02 equivalent to the design
+(``formal/mutants/m02.sby``). The task writes the mutated
+``sae_axil_queue.sv`` from the row of the mutant table into its work folder,
+and ``formal/mutants/mutant_copy.sh`` fails when the line no longer holds the
+row's old text. Yosys builds a miter of the decoder at queue depth four and the
+same decoder with that copy, with every register of both exposed as an output.
+ABC PDR then proves in about 10 s that every output and every register of the
+two are equal in every cycle from reset, with all inputs free and the three
+reset inputs following ``rst_n`` as in the other tasks.
+
 Upset injection
 ---------------
 
