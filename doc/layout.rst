@@ -706,6 +706,19 @@ in the table is routed.
      - 116
      - pass
      - ``953700b``
+   * - ``link_rx``
+     - 26,444
+     - 4,976
+     - 51.2 %
+     - 0.0 (1)
+     - 0.0
+     - +18.7
+     - +25.2
+     - 0
+     - 10.3
+     - 60
+     - pass
+     - ``aae28de``
 
 (1) The worst setup path ends at the enable latch of a clock gate, which
 borrows time from the gating check behind it and so reports 0.0 ps. The
@@ -793,6 +806,10 @@ one keeps positive slack:
      - +273.1 / +892.7
      - +281.7 / +1062.9
      - +141.0 / +232.8
+   * - ``link_rx``
+     - +431.5 / +937.7
+     - +654.3 / +989.4
+     - +350.0 / +452.9
 
 The closest are the flops of ``regfile``, with +12.8 ps at WC behind its
 borrowing latches, and the flops and gating checks of ``weight_port_ctrl``,
@@ -819,11 +836,10 @@ Layouts with an earlier budget table
 The units below last ran with the budget table derived from the netlist of
 6262199, on the commits named, whose module files are the same as in the
 current RTL. The current table keeps every entry of ``link_align`` the same
-or looser, so its layout stands. The other two units below have at least one
-entry that is tighter (for example the ``byp_result`` input of
-``formatter``, 500 ps to 1,050 ps), so these layouts stand only for the old
-table and must run again with the current one. They are listed here with
-their last figures.
+or looser, so its layout holds. ``formatter`` has at least one entry that is
+tighter (the ``byp_result`` input, 500 ps to 1,050 ps), so its layout holds
+only for the old table and must run again with the current one. It is listed
+here with its last figures.
 
 .. list-table:: Latest ``make pnr`` run with the table of 6262199
    :header-rows: 1
@@ -854,19 +870,6 @@ their last figures.
      - 15
      - pass
      - ``0f5298b``
-   * - ``link_rx``
-     - 26,444
-     - 4,977
-     - 51.2 %
-     - 0.0 (1)
-     - 0.0
-     - +23.1
-     - +20.8
-     - 0
-     - 10.4
-     - 38
-     - pass
-     - ``caff5b3``
    * - ``formatter``
      - 28,496
      - 5,863
@@ -893,10 +896,6 @@ their last figures.
      - +451.1 / +1040.7
      - +776.1 / +1109.7
      - +327.5 / +448.8
-   * - ``link_rx``
-     - +475.0 / +959.6
-     - +691.2 / +1024.0
-     - +339.3 / +442.8
    * - ``formatter``
      - +167.5 / +926.8
      - +272.6 / +982.4
