@@ -153,7 +153,6 @@
     int base = $urandom_range(40 - distance, 0);
     lanes.active = 0;
     latency_armed = 0;
-    lanes.sent.delete();
     start_lanes(0, first_bx);
     latest = $urandom_range(N_LANES - 1, 0);
     for (int l = 0; l < int'(N_LANES); l++) lanes.delay[l] = base;

@@ -19,18 +19,6 @@
     endcase
   endfunction
 
-  // The senders keep the crossings they built by index. We clear them on every
-  // restart, because those of an earlier start with another first BX would
-  // come back once the new start reaches their index.
-  task automatic window_restart();
-    latency_armed = 0;
-    lanes.sent.delete();
-    start_lanes(20, WINDOW_FIRST_BX);
-    wait_crossings(2);
-    fast_command(2);
-    wait_aligned();
-  endtask
-
   // All lanes enabled, one of them distance cycles late, so that the schedule
   // follows it. Beyond 40 cycles the other lanes are out of the window until the
   // late lane is left out.
@@ -39,7 +27,6 @@
     int base = distance <= 40 ? $urandom_range(40 - distance, 0) : $urandom_range(5, 0);
     lanes.active = 0;
     latency_armed = 0;
-    lanes.sent.delete();
     start_lanes(0, WINDOW_FIRST_BX);
     latest = $urandom_range(N_LANES - 1, 0);
     for (int l = 0; l < int'(N_LANES); l++) lanes.delay[l] = base;
@@ -163,7 +150,7 @@
       undefined_to = 1 << 30;
       config_write(32'h0008, 32'h0);
     end
-    window_restart();
+    restart_lanes(WINDOW_FIRST_BX);
     cutoff = next_cutoff();
     sae_checks::check(cutoff - sae_dpi_info(INFO_CYCLE) > CLOCK_DRAIN + 14, "cutoff too close after the restart");
 

@@ -706,6 +706,8 @@ module tb_top
       in_expected_frame = 0;
       have_last_sof = 0;
       latency_armed = 0;
+      // senders that run on through the reset build their crossings afresh
+      lanes.sent.delete();
       wait_cycles(hold);
       #0.2ns;
       rst_n = 1'b1;
@@ -867,8 +869,11 @@ module tb_top
       drain_axi();
     endtask
 
-    // Starts the senders so that the schedule lands a few crossings before the orbit wrap
+    // Starts the senders so that the schedule lands a few crossings before the orbit wrap.
+    // The senders keep their crossings by index and count from 0 again here, so we drop
+    // the old ones, which would otherwise come back with the BX of the earlier start.
     static task automatic start_lanes(int spread, int unsigned first_bx = 3480);
+      lanes.sent.delete();
       lanes.first_bx = first_bx;
       lanes.start_cycle = tick + 5;
       for (int l = 0; l < 8; l++) lanes.delay[l] = $urandom_range(spread, 0);
@@ -889,9 +894,9 @@ module tb_top
     endtask
 
     // New sender BX near the orbit end, then a link-reset so that the schedule follows
-    static task automatic restart_lanes();
+    static task automatic restart_lanes(int unsigned first_bx = 3480);
       latency_armed = 0;
-      start_lanes(20);
+      start_lanes(20, first_bx);
       wait_crossings(2);
       fast_command(2);
       wait_aligned();
@@ -1021,8 +1026,8 @@ module tb_top
     helpers::wait_aligned();
   endtask
 
-  task automatic restart_lanes();
-    helpers::restart_lanes();
+  task automatic restart_lanes(int unsigned first_bx = 3480);
+    helpers::restart_lanes(first_bx);
   endtask
 
   task automatic wait_crossings(int n);
@@ -1476,6 +1481,7 @@ module tb_top
   `include "swap_move.svh"
   `include "swap_clock_on.svh"
   `include "swap_window.svh"
+  `include "reset_new_bx.svh"
   `include "prescale.svh"
   `include "sc_map.svh"
   `include "sc_holding.svh"
@@ -1509,6 +1515,7 @@ module tb_top
       "bitexact": test_bitexact();
       "first_cycle": test_first_cycle();
       "reset_mid": test_reset_mid();
+      "reset_new_bx": test_reset_new_bx();
       "link_reset": test_link_reset();
       "out_lanes": test_out_lanes();
       "thresholds": test_thresholds();
