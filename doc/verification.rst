@@ -368,6 +368,10 @@ The top-level runs are listed below without their ``top.`` prefix.
    * - ``reset_mid``
      - Global reset in mid-frame with AXI accesses outstanding, an access in
        the first cycle after it, then relock, alignment and traffic
+   * - ``reset_new_bx``
+     - Three resets in mid-frame, after which the lanes start again at another
+       first BX (after a full bring-up, on the reset configuration and after a
+       link-reset), with every lane header checked against the new start
    * - ``link_reset``
      - Resync, link-reset, both in one period and orbit-zero in mid-traffic
    * - ``out_lanes``
