@@ -118,14 +118,14 @@ static void tracker_reset(void)
   }
 }
 
-/* Writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP, to the calibration registers, to
-   THR_HI, THR_LO, PRESCALE and ZS_THR, and reads of the three STATUS registers are always
-   timed, other requests only when the testbench asks */
+/* Writes to MODE, OUT_LANES, LANE_EN, CLK_EN and SWAP, to LOCK_GOOD and LOCK_BAD, to the
+   calibration registers, to THR_HI, THR_LO, PRESCALE and ZS_THR, and reads of the three
+   STATUS registers are always timed, other requests only when the testbench asks */
 static int always_timed(int write, uint32_t addr)
 {
   if (write)
-    return (addr >= 0x0008 && addr <= 0x0018) || (addr >= 0x1400 && addr <= 0x1600) ||
-           (addr >= 0x1800 && addr <= 0x1808) || addr == 0x1814;
+    return (addr >= 0x0008 && addr <= 0x0018) || addr == 0x1000 || addr == 0x1004 ||
+           (addr >= 0x1400 && addr <= 0x1600) || (addr >= 0x1800 && addr <= 0x1808) || addr == 0x1814;
   return addr == 0x01C || addr == 0x0808 || addr == 0x2000;
 }
 

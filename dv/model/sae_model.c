@@ -16,6 +16,7 @@
 /* Cycles from the pass cycle of a write to the first cycle in which it is in effect */
 #define CALIBRATION_WRITE_DELAY 2
 #define TRIGGER_WRITE_DELAY     1
+#define LINK_WRITE_DELAY        1
 
 /* Sampling points of the registers that a crossing may meet in flight. Pedestal and gain
    count from the channel word on lane_data, QOFFSET and ZS_THR from phase 9, and the
@@ -189,6 +190,8 @@ struct sae_model {
   sae_history_t thr_hi_history;
   sae_history_t thr_lo_history;
   sae_history_t prescale_history;
+  sae_history_t lock_good_history;
+  sae_history_t lock_bad_history;
 };
 
 /* ------------------------------------------------------------------------ */
@@ -703,8 +706,12 @@ static void lane_frame_done(sae_model_t *m, int l)
   int pattern_ok = (lane->words[0] >> 12) == 0xA;
   int crc_ok;
   int good;
-  unsigned lock_good = m->lock_good ? m->lock_good : 1;
-  unsigned lock_bad = m->lock_bad ? m->lock_bad : 1;
+  /* the verdict falls in the cycle of the CRC word */
+  unsigned lock_good = sae_history_at(&m->lock_good_history, m->cycle);
+  unsigned lock_bad = sae_history_at(&m->lock_bad_history, m->cycle);
+
+  lock_good = lock_good ? lock_good : 1;
+  lock_bad = lock_bad ? lock_bad : 1;
 
   for (int i = 0; i < 9; i++)
     crc = sae_crc16_word(crc, lane->words[i]);
@@ -1094,6 +1101,8 @@ void sae_model_reset(sae_model_t *m)
   sae_history_reset(&m->thr_hi_history, m->thr_hi);
   sae_history_reset(&m->thr_lo_history, m->thr_lo);
   sae_history_reset(&m->prescale_history, m->prescale);
+  sae_history_reset(&m->lock_good_history, m->lock_good);
+  sae_history_reset(&m->lock_bad_history, m->lock_bad);
 }
 
 void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_valid,
@@ -1365,10 +1374,14 @@ static void store_rw(sae_model_t *m, unsigned addr, uint32_t value)
     default: break;
     }
   } else if (region == 0x1000) {
-    if (offset == 0x000)
+    long from = m->cycle + LINK_WRITE_DELAY;
+    if (offset == 0x000) {
       m->lock_good = value;
-    else
+      sae_history_set(&m->lock_good_history, from, value);
+    } else {
       m->lock_bad = value;
+      sae_history_set(&m->lock_bad_history, from, value);
+    }
   } else if (region == 0x1400) {
     long from = m->cycle + CALIBRATION_WRITE_DELAY;
     if (offset < 0x100) {

@@ -12,6 +12,7 @@
 /* In-flight registers: cycle in effect after the pass cycle, and sampling points */
 #define SPEC_CALIBRATION_EFFECT 2
 #define SPEC_TRIGGER_EFFECT     1
+#define SPEC_LINK_EFFECT        1
 #define SPEC_PED_GAIN_SAMPLE    3
 #define SPEC_QOFFSET_SAMPLE     8
 #define SPEC_ZS_THR_SAMPLE      11
@@ -873,6 +874,91 @@ static void test_flight_move(int lag, int earlier)
   sae_model_free(start);
 }
 
+/* Every lane sends from cycle 3, so frame k of a lane has its CRC word at 10 k + 12. Lane 0
+   sends a bad CRC in frames bad_from to bad_to - 1. */
+static void lock_lanes(long cycle, long bad_from, long bad_to, uint16_t *words)
+{
+  for (int l = 0; l < 8; l++) {
+    long sent = cycle - 3;
+    long frame = sent / 10;
+    unsigned bx = (unsigned)((200 + frame) % SAE_ORBIT_LEN);
+    int index = (int)(sent % 10);
+    uint16_t crc = sae_crc16_word(0xFFFF, (uint16_t)(0xA000 | bx));
+    words[l] = 0;
+    if (sent < 0)
+      continue;
+    for (int i = 0; i < 8; i++)
+      crc = sae_crc16_word(crc, (uint16_t)(bx * 5 + l * 8 + i));
+    if (l == 0 && frame >= bad_from && frame < bad_to)
+      crc ^= 0x0100;
+    words[l] = index == 0 ? (uint16_t)(0xA000 | bx) : index < 9 ? (uint16_t)(bx * 5 + l * 8 + index - 1) : crc;
+  }
+}
+
+typedef struct {
+  long lock;
+  long unlock;
+  uint32_t loss;
+} lock_events_t;
+
+/* Lock and first loss of lane 0, with one write in effect from cycle effect (none if negative) */
+static lock_events_t lock_run(uint32_t addr, uint32_t value, long effect, long bad_from, long bad_to)
+{
+  sae_model_t *m = sae_model_new(64, 16);
+  lock_events_t events = {-1, -1, 0};
+  int locked = 0;
+  uint32_t mask;
+
+  for (long cycle = 0; cycle < 10 * bad_to + 200; cycle++) {
+    uint16_t words[8];
+    sae_ports_t out;
+    int now;
+    if (cycle == effect - SPEC_LINK_EFFECT + 1)
+      sae_model_write(m, addr, value, 0xF);
+    lock_lanes(cycle, bad_from, bad_to, words);
+    sae_model_cycle(m, words, 0xFF, 0, 0, &out);
+    now = (int)(sae_model_info(m, SAE_INFO_LOCKED) & 1);
+    if (now && !locked && events.lock < 0)
+      events.lock = cycle;
+    if (!now && locked && events.unlock < 0)
+      events.unlock = cycle;
+    locked = now;
+  }
+  sae_model_read(m, 0x1108, &events.loss, &mask);
+  sae_model_free(m);
+  return events;
+}
+
+/* LOCK_GOOD and LOCK_BAD in effect one cycle before, at and after the verdict they decide.
+   Frame k of lane 0 has its verdict in the cycle of its CRC word. */
+static void test_flight_lock(void)
+{
+  const long bad_from = 30;
+  const long bad_to = 40;
+  long first_bad = 10 * bad_from + 12;
+  lock_events_t base = lock_run(0x1000, 4, -1, bad_from, bad_to);
+  char what[120];
+
+  expect(base.lock > 0 && base.lock < first_bad - 100 && base.unlock == first_bad + 30 && base.loss == 1,
+         "lane 0 locks on its fourth good frame and loses the lock on its fourth bad one");
+  for (int side = -1; side <= 1; side++) {
+    lock_events_t lowered = lock_run(0x1000, 2, base.lock - 20 + side, bad_from, bad_to);
+    lock_events_t raised = lock_run(0x1000, 6, base.lock + side, bad_from, bad_to);
+    lock_events_t fewer = lock_run(0x1004, 1, first_bad + side, bad_from, bad_to);
+    lock_events_t more = lock_run(0x1004, 6, first_bad + 30 + side, bad_from, bad_to);
+
+    snprintf(what, sizeof what, "LOCK_GOOD 2 in effect at the second good verdict %+d", side);
+    expect(lowered.lock == base.lock - (side <= 0 ? 20 : 10), what);
+    snprintf(what, sizeof what, "LOCK_GOOD 6 in effect at the fourth good verdict %+d", side);
+    expect(raised.lock == base.lock + (side <= 0 ? 20 : 0), what);
+    snprintf(what, sizeof what, "LOCK_BAD 1 in effect at the first bad verdict %+d", side);
+    expect(fewer.unlock == first_bad + (side <= 0 ? 0 : 10) && fewer.loss == 1, what);
+    snprintf(what, sizeof what, "LOCK_BAD 6 in effect at the fourth bad verdict %+d", side);
+    expect(more.unlock == first_bad + (side <= 0 ? 50 : 30) && more.loss == 1, what);
+  }
+  printf("lock: lane 0 locks in cycle %ld and loses the lock in cycle %ld\n", base.lock, base.unlock);
+}
+
 int main(void)
 {
   test_unaligned();
@@ -920,6 +1006,7 @@ int main(void)
   test_flight_move(1, 1);
   test_flight_move(10, 1);
   test_flight_move(25, 1);
+  test_flight_lock();
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }
