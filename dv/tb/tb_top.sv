@@ -1487,6 +1487,7 @@ module tb_top
   `include "sc_uncorrectable.svh"
   `include "sc_init.svh"
   `include "op_tests.svh"
+  `include "op_lock.svh"
 
   initial begin
     string name;
@@ -1546,6 +1547,7 @@ module tb_top
       "op_config_flight": test_op_config_flight();
       "op_back_to_back": test_op_back_to_back();
       "op_trigger_move": test_op_trigger_move();
+      "op_lock_flight": test_op_lock_flight();
       default: upset_run(name);
     endcase
     finish();
