@@ -1232,10 +1232,12 @@ Where requests meet
        first decides the selection of the encoder crossing after the one that
        takes it.
    * - LOCK_GOOD or LOCK_BAD written while the lanes run
-     - They are not taken per crossing. Each lane compares its run of good or
-       bad frames with the values in effect in the cycle of each frame
-       verdict, from E = D+1 on, and its lock state shows in the lane error
-       mask and the energies of the crossings read out after that.
+     - They are not taken per crossing. A frame's verdict falls two cycles
+       after its CRC word is on ``lane_data`` (A+2, with A the CRC word's
+       cycle), and the lane compares its run of good or bad frames with the
+       values in effect in that cycle, from E = D+1 on. A write with E at A+2
+       or earlier therefore decides that frame. The lock state shows in the
+       lane error mask and the energies of the crossings read out after that.
    * - A write to the shadow bank and a swap
      - A write passed to the weight store in cycle C-1 or earlier ends in OKAY
        and its word is in the bank before the first crossing on the new bank

@@ -119,6 +119,9 @@ on and a read returns the state the pass cycle left behind. The following
 are always timed:
 
 * writes to ``MODE``, ``OUT_LANES``, ``LANE_EN``, ``CLK_EN`` and ``SWAP``,
+* writes to ``LOCK_GOOD`` and ``LOCK_BAD``,
+* writes to the calibration registers, ``THR_HI``, ``THR_LO``, ``PRESCALE``
+  and ``ZS_THR``,
 * reads of the global, timing and weight store STATUS registers.
 
 A test can also mark other requests as timed, which the swap races do for
@@ -285,6 +288,12 @@ sides of each channel's own sampling cycle.
      - zero suppression
      - ``ZS_THR``, ``PED``, ``GAIN``
      - 100
+   * - ``top.op_lock_flight``
+     - encoder
+     - ``LOCK_GOOD``, ``LOCK_BAD``, landed one cycle before, at and after the
+       frame verdict they decide, with spoiled frames, word slips and
+       link-resets
+     - 36
 
 A write here means one landing of one to three registers, and its change
 window lasts until 130 cycles after its response. Every run prints how many
