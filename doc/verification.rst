@@ -124,6 +124,13 @@ are always timed:
   and ``ZS_THR``,
 * reads of the global, timing and weight store STATUS registers.
 
+A lane verdict takes ``LOCK_GOOD`` and ``LOCK_BAD`` as they are two cycles
+after the frame's CRC word, but a write in effect then may not have reached
+the model when the CRC word arrives. The model therefore judges each frame at
+its CRC word and decides the lock again two cycles later, and where the
+decision changes it also corrects the lock state of a header that arrived in
+between.
+
 A test can also mark other requests as timed, which the swap races do for
 their shadow-bank writes. Every other access still reaches the model at its
 first response cycle. For example, a MODE write whose AW and W

@@ -57,6 +57,13 @@ typedef struct {
   int      first;
   int      good_count;
   int      bad_count;
+
+  /* lock decision of the last verdict, checked again at recheck_at */
+  long     recheck_at;
+  int      recheck_lock;
+  int      recheck_count;
+  int      recheck_taken;
+  long     recheck_crc;
   int      have_expect;
   unsigned expect_bx;
 
@@ -120,6 +127,7 @@ struct sae_model {
 
   /* alignment */
   int      align_state;
+  long     wait_first_at;
   unsigned participants;
   unsigned target_b;
   long     first_b_cycle;
@@ -679,6 +687,56 @@ static void lane_to_hunt(lane_t *lane)
   lane->first = 1;
   lane->good_count = 0;
   lane->bad_count = 0;
+  lane->recheck_at = -1;
+}
+
+static unsigned lock_threshold(const sae_history_t *h, long cycle)
+{
+  unsigned value = sae_history_at(h, cycle);
+  return value ? value : 1;
+}
+
+/* The design compares a verdict's run with LOCK_GOOD or LOCK_BAD as in effect two cycles
+   after the CRC word, but a write in effect then may not have passed yet when the CRC word
+   arrives. The verdict therefore decides with the values it knows and is decided again
+   here, two cycles later. Only the lock state and the loss count can change. */
+static void lane_recheck(sae_model_t *m, int l)
+{
+  lane_t *lane = &m->lane[l];
+  unsigned threshold;
+  int now;
+
+  if (lane->recheck_at != m->cycle)
+    return;
+  lane->recheck_at = -1;
+  threshold = lock_threshold(lane->recheck_lock ? &m->lock_good_history : &m->lock_bad_history, m->cycle);
+  now = (unsigned)lane->recheck_count >= threshold;
+  if (now == lane->recheck_taken)
+    return;
+
+  if (m->trace)
+    printf("model %ld: lane %d %s after all\n", m->cycle, l,
+           lane->recheck_lock ? (now ? "locks" : "does not lock") : (now ? "loses lock" : "keeps lock"));
+  if (lane->recheck_lock) {
+    lane->locked = now;
+    if (now)
+      lane->bad_count = 0;
+    else if (m->align_state == ALIGN_WAIT_FIRST && m->wait_first_at >= lane->recheck_crc)
+      m->align_state = ALIGN_WAIT_LOCK;
+  } else if (now) {
+    lane_to_hunt(lane);
+    lane->lock_loss += lane->lock_loss != 0xFFFFFFFFu;
+  } else {
+    lane->locked = 1;
+    lane->first = 0;
+    lane->good_count = 0;
+    lane->bad_count = lane->recheck_count;
+    lane->lock_loss -= lane->lock_loss != 0 && lane->lock_loss != 0xFFFFFFFFu;
+  }
+
+  /* a header that arrived after the CRC word takes the lock state decided here */
+  if (lane->index > 0 && lane->word_cycle[0] > lane->recheck_crc)
+    lane->header_locked = lane->locked;
 }
 
 static void align_delivery(sae_model_t *m, int l, unsigned bx)
@@ -706,12 +764,10 @@ static void lane_frame_done(sae_model_t *m, int l)
   int pattern_ok = (lane->words[0] >> 12) == 0xA;
   int crc_ok;
   int good;
-  /* the verdict falls in the cycle of the CRC word */
-  unsigned lock_good = sae_history_at(&m->lock_good_history, m->cycle);
-  unsigned lock_bad = sae_history_at(&m->lock_bad_history, m->cycle);
+  unsigned lock_good = lock_threshold(&m->lock_good_history, m->cycle);
+  unsigned lock_bad = lock_threshold(&m->lock_bad_history, m->cycle);
 
-  lock_good = lock_good ? lock_good : 1;
-  lock_bad = lock_bad ? lock_bad : 1;
+  lane->recheck_at = -1;
 
   for (int i = 0; i < 9; i++)
     crc = sae_crc16_word(crc, lane->words[i]);
@@ -725,7 +781,12 @@ static void lane_frame_done(sae_model_t *m, int l)
       lane->first = 0;
       lane->good_count++;
       lane->expect_bx = (bx + 1) % SAE_ORBIT_LEN;
-      if ((unsigned)lane->good_count >= lock_good) {
+      lane->recheck_at = m->cycle + 2;
+      lane->recheck_lock = 1;
+      lane->recheck_count = lane->good_count;
+      lane->recheck_taken = (unsigned)lane->good_count >= lock_good;
+      lane->recheck_crc = m->cycle;
+      if (lane->recheck_taken) {
         if (m->trace)
           printf("model %ld: lane %d locks\n", m->cycle, l);
         lane->locked = 1;
@@ -769,12 +830,19 @@ static void lane_frame_done(sae_model_t *m, int l)
   if (!crc_ok || lane->lost)
     lane->crc_err += lane->crc_err != 0xFFFFFFFFu;
   lane->bad_count++;
-  if ((unsigned)lane->bad_count >= lock_bad) {
+  int count = lane->bad_count;
+  int taken = (unsigned)count >= lock_bad;
+  if (taken) {
     if (m->trace)
       printf("model %ld: lane %d loses lock\n", m->cycle, l);
     lane_to_hunt(lane);
     lane->lock_loss += lane->lock_loss != 0xFFFFFFFFu;
   }
+  lane->recheck_at = m->cycle + 2;
+  lane->recheck_lock = 0;
+  lane->recheck_count = count;
+  lane->recheck_taken = taken;
+  lane->recheck_crc = m->cycle;
 }
 
 static void lane_word(sae_model_t *m, int l, uint16_t data, int valid)
@@ -810,6 +878,7 @@ static void align_check(sae_model_t *m)
   if (m->align_state == ALIGN_WAIT_LOCK && enabled && (locked & enabled) == enabled) {
     m->participants = enabled;
     m->align_state = ALIGN_WAIT_FIRST;
+    m->wait_first_at = m->cycle;
     return;
   }
   if (m->align_state != ALIGN_MEASURE || m->delivered == 0)
@@ -1129,8 +1198,10 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
     m->release++;
 
   /* link */
-  for (int l = 0; l < m->lanes; l++)
+  for (int l = 0; l < m->lanes; l++) {
+    lane_recheck(m, l);
     lane_word(m, l, lane_data[l], (lane_valid >> l) & 1);
+  }
   align_check(m);
 
   if (m->swap_arm_at >= 0 && m->cycle >= m->swap_arm_at) {

@@ -901,36 +901,40 @@ typedef struct {
   uint32_t loss;
 } lock_events_t;
 
-/* Lock and first loss of lane 0, with one write in effect from cycle effect (none if negative) */
+/* Lock and first loss of lane 0, with one write in effect from cycle effect (none if negative).
+   A lock state that the model takes back two cycles after a verdict is not counted. */
 static lock_events_t lock_run(uint32_t addr, uint32_t value, long effect, long bad_from, long bad_to)
 {
   sae_model_t *m = sae_model_new(64, 16);
   lock_events_t events = {-1, -1, 0};
-  int locked = 0;
+  long cycles = 10 * bad_to + 200;
+  int *locked = calloc((size_t)cycles, sizeof *locked);
   uint32_t mask;
 
-  for (long cycle = 0; cycle < 10 * bad_to + 200; cycle++) {
+  for (long cycle = 0; cycle < cycles; cycle++) {
     uint16_t words[8];
     sae_ports_t out;
-    int now;
     if (cycle == effect - SPEC_LINK_EFFECT + 1)
       sae_model_write(m, addr, value, 0xF);
     lock_lanes(cycle, bad_from, bad_to, words);
     sae_model_cycle(m, words, 0xFF, 0, 0, &out);
-    now = (int)(sae_model_info(m, SAE_INFO_LOCKED) & 1);
-    if (now && !locked && events.lock < 0)
+    locked[cycle] = (int)(sae_model_info(m, SAE_INFO_LOCKED) & 1);
+  }
+  for (long cycle = 1; cycle + 2 < cycles; cycle++) {
+    int held = locked[cycle] == locked[cycle + 1] && locked[cycle] == locked[cycle + 2];
+    if (held && locked[cycle] && events.lock < 0)
       events.lock = cycle;
-    if (!now && locked && events.unlock < 0)
+    if (held && !locked[cycle] && events.lock >= 0 && events.unlock < 0)
       events.unlock = cycle;
-    locked = now;
   }
   sae_model_read(m, 0x1108, &events.loss, &mask);
   sae_model_free(m);
+  free(locked);
   return events;
 }
 
-/* LOCK_GOOD and LOCK_BAD in effect one cycle before, at and after the verdict they decide.
-   Frame k of lane 0 has its verdict in the cycle of its CRC word. */
+/* LOCK_GOOD and LOCK_BAD in effect one cycle before, at and after the cycle of the verdict
+   they decide, two cycles after the CRC word of its frame */
 static void test_flight_lock(void)
 {
   const long bad_from = 30;
@@ -942,17 +946,17 @@ static void test_flight_lock(void)
   expect(base.lock > 0 && base.lock < first_bad - 100 && base.unlock == first_bad + 30 && base.loss == 1,
          "lane 0 locks on its fourth good frame and loses the lock on its fourth bad one");
   for (int side = -1; side <= 1; side++) {
-    lock_events_t lowered = lock_run(0x1000, 2, base.lock - 20 + side, bad_from, bad_to);
-    lock_events_t raised = lock_run(0x1000, 6, base.lock + side, bad_from, bad_to);
-    lock_events_t fewer = lock_run(0x1004, 1, first_bad + side, bad_from, bad_to);
-    lock_events_t more = lock_run(0x1004, 6, first_bad + 30 + side, bad_from, bad_to);
+    lock_events_t lowered = lock_run(0x1000, 2, base.lock - 18 + side, bad_from, bad_to);
+    lock_events_t raised = lock_run(0x1000, 6, base.lock + 2 + side, bad_from, bad_to);
+    lock_events_t fewer = lock_run(0x1004, 1, first_bad + 2 + side, bad_from, bad_to);
+    lock_events_t more = lock_run(0x1004, 6, first_bad + 32 + side, bad_from, bad_to);
 
     snprintf(what, sizeof what, "LOCK_GOOD 2 in effect at the second good verdict %+d", side);
-    expect(lowered.lock == base.lock - (side <= 0 ? 20 : 10), what);
+    expect(lowered.lock == (side <= 0 ? base.lock - 18 : base.lock - 10), what);
     snprintf(what, sizeof what, "LOCK_GOOD 6 in effect at the fourth good verdict %+d", side);
     expect(raised.lock == base.lock + (side <= 0 ? 20 : 0), what);
     snprintf(what, sizeof what, "LOCK_BAD 1 in effect at the first bad verdict %+d", side);
-    expect(fewer.unlock == first_bad + (side <= 0 ? 0 : 10) && fewer.loss == 1, what);
+    expect(fewer.unlock == first_bad + (side <= 0 ? 2 : 10) && fewer.loss == 1, what);
     snprintf(what, sizeof what, "LOCK_BAD 6 in effect at the fourth bad verdict %+d", side);
     expect(more.unlock == first_bad + (side <= 0 ? 50 : 30) && more.loss == 1, what);
   }

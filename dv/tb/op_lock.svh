@@ -21,14 +21,18 @@
     return addr == 32'h1000 ? "LOCK_GOOD" : "LOCK_BAD";
   endfunction
 
-  // Crossing whose words lane l is sending now, and the model cycle of the CRC word of
-  // crossing index on lane l, which is the cycle of that frame's verdict
+  // Crossing whose words lane l is sending now, the model cycle of the CRC word of
+  // crossing index on lane l, and the cycle of that frame's verdict two cycles later
   function automatic int lock_sending(int l);
     return (tick - lanes.start_cycle - lanes.delay[l]) / 10;
   endfunction
 
-  function automatic int lock_verdict(int l, int index);
+  function automatic int lock_crc(int l, int index);
     return lanes.start_cycle + lanes.delay[l] + 10 * index + 9 - release_tick;
+  endfunction
+
+  function automatic int lock_verdict(int l, int index);
+    return lock_crc(l, index) + 2;
   endfunction
 
   function automatic int lock_bx(int index);
@@ -200,7 +204,7 @@
     if (lower) value = $urandom_range(bad - 1, 1);
     else value = $urandom_range(bad + 2, bad + 1);
     target = first + (lower ? value : bad) - 1;
-    slip_at = lock_verdict(victim, first - 1) + $urandom_range(9, 1);
+    slip_at = lock_crc(victim, first - 1) + $urandom_range(9, 1);
     lock_losses[victim]++;
     $display("op lock slip: lane %0d by %0d before bx %0d, LOCK_BAD %0d to %0d in effect at verdict %0d of bx %0d",
              victim, step, lock_bx(first), lock_bad_value, value, side, lock_bx(target));
@@ -245,8 +249,8 @@
     reset_at = sae_dpi_info(INFO_CYCLE);
     for (int l = 0; l < int'(N_LANES); l++) begin
       first[l] = lock_sending(l) - 2;
-      while (lock_verdict(l, first[l]) < reset_at) first[l]++;
-      if (lock_verdict(l, first[l]) > lock_verdict(last_lane, first[last_lane])) last_lane = l;
+      while (lock_crc(l, first[l]) < reset_at) first[l]++;
+      if (lock_crc(l, first[l]) > lock_crc(last_lane, first[last_lane])) last_lane = l;
     end
     if (lower) value = $urandom_range(good - 1, 2);
     else value = $urandom_range(good + 2, good + 1);

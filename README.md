@@ -191,5 +191,4 @@ current table tightens (see the layout document).
 - In `top.swap_window_clock`, crossings read out while `CLK_EN` bit 2 was clear are compared in their header and CRC only, because the specification leaves their payload undefined, and later crossings are compared in full, a narrow reading of its rule for the first crossings after the clock returns.
 - `a_no_old_read_after_release` counts its six cycles on the gated store clock, so if that clock stops right after a release a much later read would be checked against a stale crossing, which no run has shown.
 - Modules whose RTL did not change synthesize slightly differently when other modules change (`sae_axil_decoder` 5,212 cells on 913fc16 and 5,272 on 19fc361), so a table derived again can tighten entries of unchanged units, here by up to 150 ps, and their layouts must then run again.
-- `LOCK_GOOD` and `LOCK_BAD` writes reach the model untimed, so the first frame verdict that uses a new value is not checked exactly, because no run writes them while lanes lock.
 - The per-crossing sampling rules for thresholds near a schedule move are checked by `top.op_trigger_move` only, which has not run inside `make ci` on the sign-off commit.
