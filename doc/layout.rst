@@ -910,7 +910,7 @@ The units below have no layout on the current RTL.
      - Cells
      - State
    * - ``deskew``
-     - 48,461
+     - 48,326
      - two attempts, both stopped for time in detailed routing, so listed as
        a miss. The second, on 3e58fd1 with the same ``sae_deskew`` module and
        table as the first, ran on eight threads, for its last 45 minutes
@@ -921,14 +921,19 @@ The units below have no layout on the current RTL.
        3853afe on four threads, reached 10,449 violations at 60% of its first
        repair pass after 117 minutes
    * - ``weight_csr``
-     - 24,058 and 3,118 ports
-     - stopped on e8ca857 after 72 minutes at 5,235 routing violations, not
-       run since
+     - 24,504 and 3,118 ports
+     - first run on this RTL, on aae28de with the current table and three
+       threads, stopped after 53 minutes in its first repair pass (9,078
+       violations after the first pass, 7,046 at half of the repair pass, peak
+       12.4 GB), because it and ``link_rx`` together reached the machine's
+       memory. A second run has not been made.
    * - ``weight_maintenance``
-     - 15,876 and 6,034 ports
-     - none completed
+     - 15,633 and 6,034 ports
+     - not run on this RTL, because it could not be placed beside the other
+       runs within the machine's memory
 
-Cell counts are those of ``make synth`` on 19fc361.
+Cell counts are those of ``make synth`` on 953700b, with the register files
+of ``deskew`` counted in it.
 
 Units laid out by their parts
 -----------------------------
