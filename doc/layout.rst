@@ -278,7 +278,8 @@ ran on 7683857 with the table of 913fc16, whose entries for them are the
 same. ``calib`` and ``zero_sup`` ran on 953700b, and the units whose entries
 the current table tightens (``axil_decoder``, ``weight_init``,
 ``weight_port_slice``, ``weight_port_ctrl`` and ``weight_bank_slice``) on
-2d63691.
+2d63691. ``link_rx`` ran with the current table on aae28de, whose ``rtl/``
+and ``syn/`` are those of 2d63691.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
 the run time in minutes. Most units ran on one or two threads, several at a
