@@ -31,8 +31,8 @@ A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
 the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
 ``PLACE_PINS_ARGS`` where a unit has many ports). A unit whose ports need
-more edge than its cells give it (``weight_csr`` with 3,119 ports and
-``weight_maintenance`` with 6,032) sets ``DIE_AREA`` and ``CORE_AREA``
+more edge than its cells give it (``weight_csr`` with 3,118 ports and
+``weight_maintenance`` with 6,034) sets ``DIE_AREA`` and ``CORE_AREA``
 instead of ``CORE_UTILIZATION``, so that its pins sit three to four tracks
 apart. Everything else, from the synthesis
 frontend to the corners, comes from the shared configuration.
