@@ -107,9 +107,10 @@ outside CI.
 ## Measured results
 
 The RTL is that of 953700b, and later commits change the testbench, the model,
-the proofs and the documents. `make ci`, `make onnx`, `make format` and the
-`full:` runs ran on 5eec309. `make synth`, `make gate` and `make power` ran on
-the RTL and netlist of 953700b, with the budget table of 2d63691. The unit
+the proofs and the documents. `make ci`, `make onnx`, `make format`, `make gate`
+and the `full:` runs ran on 5eec309, `make gate` on the netlist of 953700b.
+`make synth` and `make power` ran on 953700b, with the budget table of
+2d63691. The unit
 layouts ran on the commits that the layout document names.
 
 | Result | Figure | Target | Make target | Commit |
@@ -135,7 +136,7 @@ layouts ran on the commits that the layout document names.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 953700b |
 | Unit port budgets | 0 ports over budget and every path through a unit fits (least room 43.1 ps, `sae_weight_csr` from `wt_bank` to `capture_wt`) | none over | `make synth` | 953700b, table of 2d63691 |
 | Unit layouts | 33 units and parts pass with 0 DRC, every net routed and no negative slack, 32 of them with the current table (`calib` and `link_rx` among them). `deskew` is a miss after two attempts, and `formatter`, `weight_csr` and `weight_maintenance` have no layout with the current table | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X | bit-exact | `make gate` | 953700b |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of 953700b | bit-exact | `make gate` | 5eec309 |
 | Power at 5% occupancy | 44.3% of full occupancy (22.90 mW against 51.65 mW), ideal clock | at most 45% | `make power` | 953700b |
 | Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | 953700b |
 | CI duration | 1,344 s for `.ci/run` on the CI machine | half an hour | `.ci/run` | aae28de |
@@ -145,9 +146,9 @@ layouts ran on the commits that the layout document names.
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, but `deskew` is a layout
 miss after two attempts, `formatter`, `weight_csr` and `weight_maintenance`
-have no layout with the current budget table, and `make synth`, `make gate`
-and `make power` ran on 953700b, whose `rtl/` is that of the commit of `make
-ci` but which is not that commit.
+have no layout with the current budget table, and `make synth` and `make
+power` ran on 953700b, whose `rtl/` is that of the commit of `make ci` but
+which is not that commit.
 
 ## Known issues
 
