@@ -278,8 +278,10 @@ ran on 7683857 with the table of 913fc16, whose entries for them are the
 same. ``calib`` and ``zero_sup`` ran on 953700b, and the units whose entries
 the current table tightens (``axil_decoder``, ``weight_init``,
 ``weight_port_slice``, ``weight_port_ctrl`` and ``weight_bank_slice``) on
-2d63691. ``link_rx`` ran with the current table on aae28de, whose ``rtl/``
-and ``syn/`` are those of 2d63691.
+2d63691. ``link_rx`` and ``formatter`` ran with the current table on
+aae28de and 5eec309, whose ``rtl/`` and budget table are those of 2d63691.
+The ``formatter`` run is the second with this table, after a first that was
+stopped in its first routing pass to free memory.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
 the run time in minutes. Most units ran on one or two threads, several at a
@@ -720,6 +722,19 @@ in the table is routed.
      - 60
      - pass
      - ``aae28de``
+   * - ``formatter``
+     - 28,496
+     - 5,863
+     - 49.7 %
+     - 0.0 (1)
+     - 0.0
+     - +54.0
+     - +25.6
+     - 0
+     - 11.5
+     - 103
+     - pass
+     - ``5eec309``
 
 (1) The worst setup path ends at the enable latch of a clock gate, which
 borrows time from the gating check behind it and so reports 0.0 ps. The
@@ -811,6 +826,10 @@ one keeps positive slack:
      - +431.5 / +937.7
      - +654.3 / +989.4
      - +350.0 / +452.9
+   * - ``formatter``
+     - +6.9 / +834.7
+     - +271.9 / +985.5
+     - +699.9 / +1116.3
 
 The closest are the flops of ``regfile``, with +12.8 ps at WC behind its
 borrowing latches, and the flops and gating checks of ``weight_port_ctrl``,
@@ -834,15 +853,12 @@ the script repeated each stage on one thread.
 Layouts with an earlier budget table
 ------------------------------------
 
-The units below last ran with the budget table derived from the netlist of
-6262199, on the commits named, whose module files are the same as in the
+The unit below last ran with the budget table derived from the netlist of
+6262199, on the commit named, whose module files are the same as in the
 current RTL. The current table keeps every entry of ``link_align`` the same
-or looser, so its layout holds. ``formatter`` has at least one entry that is
-tighter (the ``byp_result`` input, 500 ps to 1,050 ps), so its layout holds
-only for the old table and must run again with the current one. It is listed
-here with its last figures.
+or looser, so its layout holds.
 
-.. list-table:: Latest ``make pnr`` run with the table of 6262199
+.. list-table:: ``make pnr`` with the table of 6262199
    :header-rows: 1
 
    * - Unit
@@ -871,19 +887,6 @@ here with its last figures.
      - 15
      - pass
      - ``0f5298b``
-   * - ``formatter``
-     - 28,496
-     - 5,863
-     - 49.7 %
-     - 0.0 (1)
-     - 0.0
-     - +42.2
-     - +25.0
-     - 0
-     - 11.6
-     - 77
-     - pass
-     - ``caff5b3``
 
 
 .. list-table:: Worst setup slack behind the borrowing latches, table of 6262199, WC / BC (ps)
@@ -897,10 +900,6 @@ here with its last figures.
      - +451.1 / +1040.7
      - +776.1 / +1109.7
      - +327.5 / +448.8
-   * - ``formatter``
-     - +167.5 / +926.8
-     - +272.6 / +982.4
-     - +712.5 / +1139.7
 
 The units below have no layout on the current RTL.
 

@@ -135,7 +135,7 @@ layouts ran on the commits that the layout document names.
 | Worst setup slack at WC, ideal clock, no wires | +575.1 ps to flops, 0 ps to latches (time borrowing), +543.3 ps at the clock-gating checks | no negative slack | `make synth` | 953700b |
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 953700b |
 | Unit port budgets | 0 ports over budget and every path through a unit fits (least room 43.1 ps, `sae_weight_csr` from `wt_bank` to `capture_wt`) | none over | `make synth` | 953700b, table of 2d63691 |
-| Unit layouts | 33 units and parts pass with 0 DRC, every net routed and no negative slack, 32 of them with the current table (`calib` and `link_rx` among them). `deskew` is a miss after two attempts, and `formatter`, `weight_csr` and `weight_maintenance` have no layout with the current table | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
+| Unit layouts | 34 units and parts pass with 0 DRC, every net routed and no negative slack, 33 of them with the current table (`calib`, `link_rx` and `formatter` among them). `deskew` is a miss after two attempts, and `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of 953700b | bit-exact | `make gate` | 5eec309 |
 | Power at 5% occupancy | 44.3% of full occupancy (22.90 mW against 51.65 mW), ideal clock | at most 45% | `make power` | 953700b |
 | Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | 953700b |
@@ -145,17 +145,15 @@ layouts ran on the commits that the layout document names.
 
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, but `deskew` is a layout
-miss after two attempts, `formatter`, `weight_csr` and `weight_maintenance`
-have no layout with the current budget table, and `make synth` and `make
-power` ran on 953700b, whose `rtl/` is that of the commit of `make ci` but
-which is not that commit.
+miss after two attempts, `weight_csr` and `weight_maintenance` have no layout
+on this RTL, and `make synth` and `make power` ran on 953700b, whose `rtl/` is
+that of the commit of `make ci` but which is not that commit.
 
 ## Known issues
 
 - `deskew` has no layout, a miss after two attempts, because its detailed routing (3,533 violations after the first repair pass of the second, at 20.0 GB) needs the machine alone for longer than these runs had.
 - `weight_csr` has no layout on this RTL, because its first run stopped in its first repair pass (7,046 violations, 12.4 GB) to keep memory for `link_rx`, and a second run has not been made.
 - `weight_maintenance` has no layout on this RTL, because it needs a large share of the machine's memory and was not reached.
-- `formatter` has a layout only with the budget table of 6262199, which the current table tightens, because its run with the current table was stopped in its first routing pass to free memory for the sign-off runs.
 - `sae_weight_store` keeps 2,018 cells of its own outside laid-out parts (the bank gates, the slice decode and the branch gates of the shared buses), timed by `make synth` only, because they join the 80 bank slices and the array port.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, so clock-tree power common to both windows can still move the 5% ratio over 45%.
