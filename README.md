@@ -171,7 +171,7 @@ that of the commit of `make ci` but which is not that commit.
 - The energy bus into the deskew register files switches to zero on every zero word, because the lane beat carries no zero flag.
 - The layout flow cannot lay out a unit at a reduced channel or latent count, because unit modules take their build as one configuration struct.
 - Six assertions of the bypass reach into its parts by hierarchical name (`u_input`, `u_booking`), because they must keep sampling on the free clock after the move of that logic into the parts.
-- When a `LOCK_GOOD` write in effect just after a CRC word makes the model lock that lane two cycles late, the model starts the alignment two cycles late too, which differs from the design only if another lane delivers a frame in those two cycles, because the model decides the lock again rather than judging the frame later.
+- When a `LOCK_GOOD` write in effect just after a CRC word makes the model lock a lane two cycles late, it also starts the alignment two cycles late, because it decides the lock again rather than judging the frame later, so a frame that another lane delivers in those cycles could start it differently from the design, which no run has shown.
 - The AXI write path accepts one address and data pair every two cycles, because AW and W are first taken into holding registers.
 - In `top.swap_window_clock`, crossings read out while `CLK_EN` bit 2 was clear are compared in their header and CRC only, because the specification leaves their payload undefined.
 - `a_no_old_read_after_release` counts its six cycles on the gated store clock, so a read long after a release that stops that clock would be checked against a stale crossing, which no run has shown.
