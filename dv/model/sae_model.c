@@ -18,6 +18,9 @@
 #define TRIGGER_WRITE_DELAY     1
 #define LINK_WRITE_DELAY        1
 
+/* Cycles from a lane frame's CRC word to the verdict that compares LOCK_GOOD or LOCK_BAD */
+#define LOCK_VERDICT_DELAY 2
+
 /* Sampling points of the registers that a crossing may meet in flight. Pedestal and gain
    count from the channel word on lane_data, QOFFSET and ZS_THR from phase 9, and the
    trigger comparison from phase 0 of the next full period. */
@@ -63,7 +66,6 @@ typedef struct {
   int      recheck_lock;
   int      recheck_count;
   int      recheck_taken;
-  long     recheck_crc;
   int      have_expect;
   unsigned expect_bx;
 
@@ -696,6 +698,14 @@ static unsigned lock_threshold(const sae_history_t *h, long cycle)
   return value ? value : 1;
 }
 
+static void lane_arm_recheck(sae_model_t *m, lane_t *lane, int lock, int count, int taken)
+{
+  lane->recheck_at = m->cycle + LOCK_VERDICT_DELAY;
+  lane->recheck_lock = lock;
+  lane->recheck_count = count;
+  lane->recheck_taken = taken;
+}
+
 /* The design compares a verdict's run with LOCK_GOOD or LOCK_BAD as in effect two cycles
    after the CRC word, but a write in effect then may not have passed yet when the CRC word
    arrives. The verdict therefore decides with the values it knows and is decided again
@@ -703,6 +713,7 @@ static unsigned lock_threshold(const sae_history_t *h, long cycle)
 static void lane_recheck(sae_model_t *m, int l)
 {
   lane_t *lane = &m->lane[l];
+  long crc_cycle = m->cycle - LOCK_VERDICT_DELAY;
   unsigned threshold;
   int now;
 
@@ -721,7 +732,7 @@ static void lane_recheck(sae_model_t *m, int l)
     lane->locked = now;
     if (now)
       lane->bad_count = 0;
-    else if (m->align_state == ALIGN_WAIT_FIRST && m->wait_first_at >= lane->recheck_crc)
+    else if (m->align_state == ALIGN_WAIT_FIRST && m->wait_first_at >= crc_cycle)
       m->align_state = ALIGN_WAIT_LOCK;
   } else if (now) {
     lane_to_hunt(lane);
@@ -735,7 +746,7 @@ static void lane_recheck(sae_model_t *m, int l)
   }
 
   /* a header that arrived after the CRC word takes the lock state decided here */
-  if (lane->index > 0 && lane->word_cycle[0] > lane->recheck_crc)
+  if (lane->index > 0 && lane->word_cycle[0] > crc_cycle)
     lane->header_locked = lane->locked;
 }
 
@@ -781,11 +792,7 @@ static void lane_frame_done(sae_model_t *m, int l)
       lane->first = 0;
       lane->good_count++;
       lane->expect_bx = (bx + 1) % SAE_ORBIT_LEN;
-      lane->recheck_at = m->cycle + 2;
-      lane->recheck_lock = 1;
-      lane->recheck_count = lane->good_count;
-      lane->recheck_taken = (unsigned)lane->good_count >= lock_good;
-      lane->recheck_crc = m->cycle;
+      lane_arm_recheck(m, lane, 1, lane->good_count, (unsigned)lane->good_count >= lock_good);
       if (lane->recheck_taken) {
         if (m->trace)
           printf("model %ld: lane %d locks\n", m->cycle, l);
@@ -838,11 +845,7 @@ static void lane_frame_done(sae_model_t *m, int l)
     lane_to_hunt(lane);
     lane->lock_loss += lane->lock_loss != 0xFFFFFFFFu;
   }
-  lane->recheck_at = m->cycle + 2;
-  lane->recheck_lock = 0;
-  lane->recheck_count = count;
-  lane->recheck_taken = taken;
-  lane->recheck_crc = m->cycle;
+  lane_arm_recheck(m, lane, 0, count, taken);
 }
 
 static void lane_word(sae_model_t *m, int l, uint16_t data, int valid)
