@@ -39,6 +39,15 @@
     return int'((lanes.first_bx + 32'(index)) % ORBIT_LEN);
   endfunction
 
+  // Waits to just after the falling edge of the given model cycle
+  task automatic lock_wait_cycle(int at);
+    #0.5ns;
+    while (sae_dpi_info(INFO_CYCLE) < at) begin
+      wait_cycles(1);
+      #0.5ns;
+    end
+  endtask
+
   // Lane error masks of the full frames, by BX
   task automatic lock_watch();
     forever begin
@@ -53,11 +62,7 @@
     sae_axi_op op;
     bit saved_rush = rush;
     drain_axi();
-    #0.5ns;
-    while (sae_dpi_info(INFO_CYCLE) + 5 < effect) begin
-      wait_cycles(1);
-      #0.5ns;
-    end
+    lock_wait_cycle(effect - 5);
     rush = 1;
     op = post(1, addr, 32'(value));
     wait_op(op);
@@ -211,11 +216,7 @@
 
     fork
       begin
-        #0.5ns;
-        while (sae_dpi_info(INFO_CYCLE) + 2 < slip_at) begin
-          wait_cycles(1);
-          #0.5ns;
-        end
+        lock_wait_cycle(slip_at - 2);
         lanes.delay[victim] += step;
       end
       lock_land(32'h1004, value, lock_verdict(victim, target) + side, $sformatf("slip side %0d", side));
@@ -260,11 +261,7 @@
     lock_land(32'h1000, value, lock_verdict(last_lane, target) + side, $sformatf("link-reset side %0d", side));
 
     // read passed between the two verdicts that could lock the lane
-    #0.5ns;
-    while (sae_dpi_info(INFO_CYCLE) + 3 < lock_verdict(last_lane, target) + 7) begin
-      wait_cycles(1);
-      #0.5ns;
-    end
+    lock_wait_cycle(lock_verdict(last_lane, target) + 4);
     begin
       bit saved_rush = rush;
       bit locked = lower ? side <= 0 : side > 0;

@@ -45,22 +45,6 @@
     end
   endtask
 
-  // Pending reads and writes when the reset lands in mid-frame, as in reset_mid
-  task automatic new_bx_reset();
-    for (int i = 0; i < 6; i++) void'(post(1'(i % 2), i % 2 != 0 ? 32'h0020 : 32'h0000, 32'(i)));
-    wait_cycles($urandom_range(9, 1));
-    reset_design($urandom_range(5, 1));
-  endtask
-
-  task automatic first_cycle_access();
-    rush = 1;
-    void'(post(0, 32'h0000));
-    void'(post(1, 32'h0020, 32'hCAFE));
-    wait_cycles(2);
-    rush = 0;
-    drain_axi();
-  endtask
-
   task automatic test_reset_new_bx();
     int reached;
     int unsigned first_bx;
@@ -70,7 +54,7 @@
 
     // senders stop at the release, then a full bring-up at a later first BX
     reached = newest_sent();
-    new_bx_reset();
+    reset_mid_frame();
     lanes.active = 0;
     first_cycle_access();
     configure_random();
@@ -88,7 +72,7 @@
 
     // senders restart with the release, on the reset configuration
     reached = newest_sent();
-    new_bx_reset();
+    reset_mid_frame();
     first_bx = $urandom_range(3000, 100);
     $display("cycle %0d: reset, senders from bx %0d, old start at crossing %0d", cycle, first_bx, reached);
     start_lanes(20, first_bx);
@@ -98,7 +82,7 @@
     check_frames_bx("traffic on the reset configuration");
 
     // the design aligns on the old stream, then the senders restart with a link-reset
-    new_bx_reset();
+    reset_mid_frame();
     first_cycle_access();
     wait_aligned();
     mixed_traffic(100);

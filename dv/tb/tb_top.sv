@@ -1115,20 +1115,29 @@ module tb_top
     end
   endtask
 
+  // Reset landing in mid-frame with AXI traffic pending
+  task automatic reset_mid_frame();
+    for (int i = 0; i < 6; i++) void'(post(1'(i % 2), i % 2 != 0 ? 32'h0020 : 32'h0000, 32'(i)));
+    wait_cycles($urandom_range(9, 1));
+    reset_design($urandom_range(5, 1));
+  endtask
+
+  // A read and a write in the first cycle after reset
+  task automatic first_cycle_access();
+    rush = 1;
+    void'(post(0, 32'h0000));
+    void'(post(1, 32'h0020, 32'hCAFE));
+    wait_cycles(2);
+    rush = 0;
+    drain_axi();
+  endtask
+
   task automatic test_reset_mid();
     bring_up(30);
     mixed_traffic(200);
     for (int round = 0; round < 3; round++) begin
-      // reset lands in mid-frame with AXI traffic pending
-      for (int i = 0; i < 6; i++) void'(post(1'(i % 2), i % 2 != 0 ? 32'h0020 : 32'h0000, 32'(i)));
-      wait_cycles($urandom_range(9, 1));
-      reset_design($urandom_range(5, 1));
-      rush = 1;
-      void'(post(0, 32'h0000));
-      void'(post(1, 32'h0020, 32'hCAFE));
-      wait_cycles(2);
-      rush = 0;
-      drain_axi();
+      reset_mid_frame();
+      first_cycle_access();
       lanes.first_bx = 3480;
       start_lanes(20);
       wait_aligned();
