@@ -110,7 +110,10 @@ The RTL is that of 953700b, and later commits change the testbench, the model,
 the proofs and the documents. `make ci`, `make onnx`, `make format`, `make gate`
 and the `full:` runs ran on 5eec309, `make gate` on the netlist of 953700b.
 `make synth` and `make power` ran on 953700b, with the budget table of
-2d63691. The unit
+2d63691. Two later commits share testbench tasks and model code without
+changing any stimulus, and `top.reset_mid`, `top.reset_new_bx`,
+`top.op_lock_flight`, `top.first_cycle`, `top.link_reset` and the model
+self-test gave the same results on them. The unit
 layouts ran on the commits that the layout document names.
 
 | Result | Figure | Target | Make target | Commit |
