@@ -51,6 +51,13 @@ package sae_weight_pkg;
   localparam logic [5:0] CONTROL_PREFIX = 6'b001000;
   localparam int unsigned CONTROL_LSB = 10;
 
+  // Shared write buses of a bank reach its slices in branches of eight, and the
+  // read word buses in pairs (see sae_weight_bank_decode)
+  localparam int unsigned BRANCH_SLICES = 8;
+  localparam int unsigned BRANCHES = SLICES / BRANCH_SLICES;
+  localparam int unsigned READ_BRANCH_SLICES = 2;
+  localparam int unsigned READ_BRANCHES = SLICES / READ_BRANCH_SLICES;
+
   function automatic int unsigned slice_words(int unsigned slice);
     return (slice < WT_SLICES) ? WT_WORDS : BIAS_WORDS;
   endfunction
