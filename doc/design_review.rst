@@ -92,8 +92,9 @@ swap cutoff.
      - High
      - Alignment places phase 9 on the latest lane's CRC word and stays fixed
        through a slip and relock.
-     - All top-level runs check the latency of each crossing, among them
-       ``top.lanes_spread`` with lanes spread over the window and
+     - Every top-level run with traffic checks the latency of each crossing
+       outside realignments, among them ``top.lanes_spread`` with lanes
+       spread over the window and
        ``top.reset_mid`` with a reset in mid-traffic. ``unit.link`` checks
        slips and relock.
    * - DR-9
@@ -130,7 +131,8 @@ swap cutoff.
      - The clock gate holds its enable in three latches voted ahead of the AND.
      - ``top.upset_word_gate`` flips one latch of a weight word's gate, also
        during shadow-bank loads, and reads both banks back. ``top.upset`` and
-       ``top.upset_full`` flip the latches of all gates.
+       ``top.upset_full`` flip latches drawn at random from all gates (about
+       200 flips over five classes of state in ``top.upset_full``).
    * - R2-3
      - A resync that moves the read point earlier can only stretch periods, so
        it either loses a frame or breaks the latency.
@@ -274,8 +276,8 @@ swap cutoff.
        the next full period stays idle.
      - ``top.moves_1``, ``top.moves_10``, ``top.moves_25`` and
        ``top.moves_49``, each also in 48/12 and 32/8, move the schedule earlier
-       by those distances, and ``top.moves_1`` and ``top.moves_9`` also move it
-       later. The frames and the trigger port are compared with the model.
+       by those distances and then back, as ``top.moves_9`` does by nine
+       cycles. The frames and the trigger port are compared with the model.
    * - LT-3
      - With the bias reads moved ahead and the drain count and windows left as
        they were, crossing swap_seq+4 can read layer-two biases at C+65 while a
@@ -284,7 +286,8 @@ swap cutoff.
      - The windows and D are derived again from the new read times: one old
        crossing for layer-one weights and biases, two for layer-two weights
        and biases, and D = 43.
-     - ``top.swap_window``, ``top.swap_window_mode`` and
-       ``top.swap_window_clock``, each also in 32/8, start nine added cycles in
-       each period of the drain. Assertions in ``sae_weight_swap`` check the
-       bank of each first read against its crossing.
+     - ``top.swap_window``, also in 32/8, starts nine added cycles in each
+       period of the drain. ``top.swap_window_mode`` and
+       ``top.swap_window_clock`` change the encoder mode or the clock between
+       the cutoff and the release instead. Assertions in ``sae_weight_swap``
+       check the bank of each first read against its crossing.
