@@ -4,9 +4,9 @@
 // array and the maintenance pipeline on different banks, so the last two
 // never meet on one slice (checked in each slice). The word gates of every slice hang
 // below one write gate of the bank, which is open only in cycles that write it,
-// and the read registers below one read gate in the same way. The slice decode
-// and the branches of the shared buses are a part of their own
-// (sae_weight_bank_decode), so the bank holds only its two gates and wiring.
+// and the read registers below one read gate in the same way. The write decode
+// with its branches of the shared write buses is a part of its own
+// (sae_weight_bank_decode).
 module sae_weight_bank
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -41,7 +41,6 @@ module sae_weight_bank
     output codeword_t [SLICES-1:0] rd_data
 );
 
-  logic                          read_en;
   logic      [       SLICES-1:0] maint_rd_hit;
   logic      [       SLICES-1:0] maint_wr_hit;
   logic      [       SLICES-1:0] array_wr_en;
@@ -53,6 +52,7 @@ module sae_weight_bank
   word_t     [     BRANCHES-1:0] branch_maint_wr_word;
   codeword_t [     BRANCHES-1:0] branch_maint_wr_data;
   logic                          write_clk;
+  logic                          read_en;
   logic                          read_clk;
 
   sae_clock_gate u_gate_write (
@@ -61,42 +61,64 @@ module sae_weight_bank
       .gclk(write_clk)
   );
 
+  assign read_en = (array_rd_en != '0) || maint_rd_en;
+
   sae_clock_gate u_gate_read (
       .clk (clk),
       .en  (read_en),
       .gclk(read_clk)
   );
 
-  // Slice decode and the branches of the shared buses
+  // Write decode and the write branches
   sae_weight_bank_decode u_decode (
       .init_en             (init_en),
       .init_word           (init_word),
-      .array_rd_en         (array_rd_en),
-      .array_wt_word       (array_wt_word),
-      .array_bias_word     (array_bias_word),
       .array_wb_en         (array_wb_en),
       .array_wb_wt_word    (array_wb_wt_word),
       .array_wb_bias_word  (array_wb_bias_word),
-      .maint_rd_en         (maint_rd_en),
-      .maint_rd_slice      (maint_rd_slice),
-      .maint_rd_word       (maint_rd_word),
       .maint_wr_en         (maint_wr_en),
       .maint_wr_sel        (maint_wr_sel),
       .maint_wr_slice      (maint_wr_slice),
       .maint_wr_word       (maint_wr_word),
       .maint_wr_data       (maint_wr_data),
-      .read_en             (read_en),
-      .maint_rd_hit        (maint_rd_hit),
       .array_wr_en         (array_wr_en),
       .array_wr_sel        (array_wr_sel),
       .maint_wr_hit        (maint_wr_hit),
       .maint_wr_pick       (maint_wr_pick),
-      .branch_array_rd_word(branch_array_rd_word),
-      .branch_maint_rd_word(branch_maint_rd_word),
       .branch_array_wr_word(branch_array_wr_word),
       .branch_maint_wr_word(branch_maint_wr_word),
       .branch_maint_wr_data(branch_maint_wr_data)
   );
+
+  // Read decode. The read side stays here rather than in the decode part,
+  // because the array read enables arrive late through the capture logic and
+  // a part of its own on that path would leave no room in the port budgets.
+  for (genvar s = 0; s < SLICES; s++) begin : g_read_decode
+    assign maint_rd_hit[s] = maint_rd_en && (maint_rd_slice == slice_t'(s));
+  end
+
+  // Read branch buses, in pairs because their gates wait for the array read
+  // enables. A slice takes the maintenance read word whenever the array does
+  // not read it, so that bus is cleared only while both slices of the pair
+  // read for the array.
+  for (genvar g = 0; g < READ_BRANCHES; g++) begin : g_read_branch
+    localparam int unsigned FIRST = g * READ_BRANCH_SLICES;
+
+    logic  array_read;
+    logic  array_read_all;
+    word_t array_word;
+
+    if (FIRST < WT_SLICES) begin : g_weight
+      assign array_word = array_wt_word;
+    end else begin : g_bias
+      assign array_word = word_t'(array_bias_word);
+    end
+
+    assign array_read              = array_rd_en[FIRST+:READ_BRANCH_SLICES] != '0;
+    assign array_read_all          = &array_rd_en[FIRST+:READ_BRANCH_SLICES];
+    assign branch_array_rd_word[g] = array_read ? array_word : '0;
+    assign branch_maint_rd_word[g] = array_read_all ? '0 : maint_rd_word;
+  end
 
   // Slices
   for (genvar s = 0; s < SLICES; s++) begin : g_slice

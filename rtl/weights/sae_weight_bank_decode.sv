@@ -1,14 +1,11 @@
-// Slice decode and shared buses of one weight bank. Each slice gets its own
-// read and write enables and write choice, and the shared word, address and
-// data buses go out in branches: the write buses in branches of eight and
-// the read word buses in pairs, each through a gate of its own.
+// Write decode of one weight bank. Each slice gets its own write enables and
+// write choice, and the shared write words and data go out to the slices in
+// branches of eight, each through a gate of its own.
 //
 // Synthesis does not buffer a net that runs straight from one driver into
 // kept modules, and a gate that no other branch shares is neither merged nor
 // removed. Each gate clears its bus only where no slice of the branch can
-// use it, so every file sees the same address and data as from the bus. The
-// read words go out in pairs because their gates wait for the array read
-// enables, which come late from the capture logic.
+// use it, so every file sees the same address and data as from the bus.
 module sae_weight_bank_decode
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -17,43 +14,29 @@ module sae_weight_bank_decode
     input logic  init_en,
     input word_t init_word,
 
-    // Array reads and write-backs
-    input logic       [SLICES-1:0] array_rd_en,
-    input word_t                   array_wt_word,
-    input bias_word_t              array_bias_word,
+    // Array write-backs
     input logic       [SLICES-1:0] array_wb_en,
     input word_t                   array_wb_wt_word,
     input bias_word_t              array_wb_bias_word,
 
-    // Maintenance pipeline
-    input logic      maint_rd_en,
-    input slice_t    maint_rd_slice,
-    input word_t     maint_rd_word,
+    // Maintenance writes
     input logic      maint_wr_en,
     input logic      maint_wr_sel,
     input slice_t    maint_wr_slice,
     input word_t     maint_wr_word,
     input codeword_t maint_wr_data,
 
-    // Read gate of the bank
-    output logic read_en,
-
     // Per slice
-    output logic [SLICES-1:0] maint_rd_hit,
     output logic [SLICES-1:0] array_wr_en,
     output logic [SLICES-1:0] array_wr_sel,
     output logic [SLICES-1:0] maint_wr_hit,
     output logic [SLICES-1:0] maint_wr_pick,
 
     // Per branch
-    output word_t     [READ_BRANCHES-1:0] branch_array_rd_word,
-    output word_t     [READ_BRANCHES-1:0] branch_maint_rd_word,
-    output word_t     [     BRANCHES-1:0] branch_array_wr_word,
-    output word_t     [     BRANCHES-1:0] branch_maint_wr_word,
-    output codeword_t [     BRANCHES-1:0] branch_maint_wr_data
+    output word_t     [BRANCHES-1:0] branch_array_wr_word,
+    output word_t     [BRANCHES-1:0] branch_maint_wr_word,
+    output codeword_t [BRANCHES-1:0] branch_maint_wr_data
 );
-
-  assign read_en = (array_rd_en != '0) || maint_rd_en;
 
   // Slice decode. Init excludes the other writers and is folded into the
   // array side, which writes zero data during init.
@@ -63,33 +46,10 @@ module sae_weight_bank_decode
     logic init_hit;
 
     assign init_hit         = init_en && int'(init_word) < WORDS;
-    assign maint_rd_hit[s]  = maint_rd_en && (maint_rd_slice == slice_t'(s));
     assign maint_wr_hit[s]  = maint_wr_en && (maint_wr_slice == slice_t'(s));
     assign maint_wr_pick[s] = !init_en && maint_wr_sel && (maint_wr_slice == slice_t'(s));
     assign array_wr_en[s]   = init_hit || array_wb_en[s];
     assign array_wr_sel[s]  = !init_en && array_wb_en[s];
-  end
-
-  // Read branch buses. A slice takes the maintenance read word whenever the
-  // array does not read it, so that bus is cleared only while both slices of
-  // the pair read for the array.
-  for (genvar g = 0; g < READ_BRANCHES; g++) begin : g_read_branch
-    localparam int unsigned FIRST = g * READ_BRANCH_SLICES;
-
-    logic  array_read;
-    logic  array_read_all;
-    word_t array_word;
-
-    if (FIRST < WT_SLICES) begin : g_weight
-      assign array_word = array_wt_word;
-    end else begin : g_bias
-      assign array_word = word_t'(array_bias_word);
-    end
-
-    assign array_read              = array_rd_en[FIRST+:READ_BRANCH_SLICES] != '0;
-    assign array_read_all          = &array_rd_en[FIRST+:READ_BRANCH_SLICES];
-    assign branch_array_rd_word[g] = array_read ? array_word : '0;
-    assign branch_maint_rd_word[g] = array_read_all ? '0 : maint_rd_word;
   end
 
   // Write branch buses

@@ -52,7 +52,7 @@ package sae_weight_pkg;
   localparam int unsigned CONTROL_LSB = 10;
 
   // Shared write buses of a bank reach its slices in branches of eight, and the
-  // read word buses in pairs (see sae_weight_bank_decode)
+  // read word buses in pairs
   localparam int unsigned BRANCH_SLICES = 8;
   localparam int unsigned BRANCHES = SLICES / BRANCH_SLICES;
   localparam int unsigned READ_BRANCH_SLICES = 2;
