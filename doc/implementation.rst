@@ -259,8 +259,9 @@ listed with B = F rounded up and left failing, with a comment in the table.
 When only some units change, the table of the earlier netlist can be kept
 for the others, so that their layouts stand::
 
-   python3 scripts/derive_budgets.py build/synth/units.rpt --commit 953700b \
-     --keep syn/budgets.tcl --modules sae_weight_bank_slice,sae_axil_decoder
+   python3 scripts/derive_budgets.py build/synth/units.rpt --commit 0bb599e \
+     --keep syn/budgets.tcl \
+     --modules sae_weight_bank_decode,sae_weight_bank_slice,sae_weight_maintenance,sae_weight_swap
 
 The named modules get their budgets from the new netlist. Every port of the
 other modules keeps its listed budget, or the SDC's value, and where a net
@@ -268,6 +269,13 @@ joins a kept port to a named module, only the end in the named module moves
 to meet it. Such a bus of a named module is split into single bits, so that
 each bit meets its own neighbour. The first line of the table names both
 sources.
+
+A new laid-out module between two kept ones usually needs its neighbours
+derived again as well, because the kept far sides of both neighbours still
+count the logic that has moved into the new module. For the bank write
+decode, the slices, the maintenance pipeline and the swap state (whose kill
+outputs start a path through the maintenance pipeline into the decode) had
+to be derived with it before no bit was left short.
 
 Both ends of a net between two units must agree as well. The driving output
 must be ready at 2500 ps less its budget, and the receiving input is laid

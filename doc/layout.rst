@@ -243,6 +243,10 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
    * - ``weight_bank_slice``
      - ``sae_weight_bank_slice``
      - weight bank, one of 64 weight slices with its read and write choice
+   * - ``weight_bank_decode``
+     - ``sae_weight_bank_decode``
+     - weight bank, one of two, its write decode and the branches of its
+       shared write buses
    * - ``regfile``
      - ``sae_regfile``
      - weight bank slice, at 16 words instead of 10 or 6
@@ -266,22 +270,31 @@ Results
 -------
 
 The table below gives the ``make pnr`` runs that hold for the current RTL,
-whose ``rtl/`` is that of 953700b, and the budget table of 2d63691. That
-table keeps the budgets of 19fc361 for every unit except the weight-store
-parts, the bank slice and the decoder (see "Unit port budgets" in the
-implementation document). A run holds where its module files are those of
+whose ``rtl/`` is that of 0bb599e, and the budget table of d2e159c. That
+table takes the budgets of the bank write decode, the bank slices, the port
+control, the maintenance pipeline and the swap state from the netlist of
+0bb599e and keeps the entries of the table before it (of 2d63691) for every
+other unit (see "Unit port budgets" in the implementation document). The
+``rtl/`` of 0bb599e differs from 953700b only in the weight bank, its new
+write decode and four constants of the weight-store package, which only the
+bank and the decode use. A run holds where its module files are those of
 953700b and its entries in the current table are the same as, or looser
 than, in the table it ran with. Most runs used 3853afe, whose ``rtl/``
 differs from 953700b only in ``sae_calib``, ``sae_zero_sup`` and the weight
 bank, with the table of 19fc361. ``encoder_period`` and ``bypass_booking``
 ran on 7683857 with the table of 913fc16, whose entries for them are the
-same. ``calib`` and ``zero_sup`` ran on 953700b, and the units whose entries
-the current table tightens (``axil_decoder``, ``weight_init``,
-``weight_port_slice``, ``weight_port_ctrl`` and ``weight_bank_slice``) on
-2d63691. ``link_rx`` and ``formatter`` ran with the current table on
-aae28de and 5eec309, whose ``rtl/`` and budget table are those of 2d63691.
-The ``formatter`` run is the second with this table, after a first that was
-stopped in its first routing pass to free memory.
+same. ``calib`` and ``zero_sup`` ran on 953700b, and ``axil_decoder``,
+``weight_init`` and ``weight_port_slice`` on 2d63691 with the table of that
+commit. ``link_rx`` and ``formatter`` ran with the table of 2d63691 on
+aae28de and 5eec309, whose ``rtl/`` is that of 953700b. The ``formatter``
+run is the second with this table, after a first that was stopped in its
+first routing pass to free memory. ``weight_swap`` ran on fecfef0, whose
+table has the same entries for it, and ``weight_bank_decode``,
+``weight_bank_slice`` and ``weight_port_ctrl`` on d2e159c.
+``weight_bank_decode`` is the second run of this part. The first, on fecfef0,
+missed WC setup by 24.8 ps from the write-back enables to the write words,
+because its table left that path 240 ps between the port control and the
+slices. The port control's budgets were then derived again with the part.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
 the run time in minutes. Most units ran on one or two threads, several at a
@@ -348,16 +361,16 @@ in the table is routed.
    * - ``weight_swap``
      - 353
      - 58
-     - 53.6 %
+     - 53.7 %
      - 0.0 (1)
      - 0.0
-     - +44.2
-     - +46.5
+     - +45.2
+     - +48.1
      - 0
      - 0.9
      - 3
      - pass
-     - ``3853afe``
+     - ``fecfef0``
    * - ``weight_scrub_pacing``
      - 374
      - 60
@@ -559,13 +572,13 @@ in the table is routed.
      - 51.5 %
      - 0.0 (1)
      - 0.0
-     - +29.3
-     - +42.8
+     - +31.7
+     - +46.6
      - 0
-     - 2.1
-     - 34
+     - 3.0
+     - 44
      - pass
-     - ``2d63691``
+     - ``d2e159c``
    * - ``axil_decoder``
      - 5,377
      - 1,084
@@ -582,16 +595,29 @@ in the table is routed.
    * - ``weight_bank_slice``
      - 2,328
      - 493
-     - 49.0 %
+     - 49.1 %
      - 0.0 (1)
      - 0.0
-     - +92.9
-     - +60.1
+     - +89.3
+     - +60.4
      - 0
      - 1.4
-     - 43
+     - 55
      - pass
-     - ``2d63691``
+     - ``d2e159c``
+   * - ``weight_bank_decode``
+     - 684
+     - 115
+     - 10.8 %
+     - +137.7
+     - +267.7
+     - +132.9
+     - +90.8
+     - 0
+     - 0.9
+     - 3
+     - pass
+     - ``d2e159c``
    * - ``zero_sup``
      - 5,240
      - 802
@@ -755,9 +781,9 @@ one keeps positive slack:
      - +453.5 / +595.9
      - +60.2 / +145.4
    * - ``weight_swap``
-     - +661.6 / +921.1
-     - +512.5 / +854.7
-     - +17.2 / +140.6
+     - +634.8 / +896.6
+     - +486.5 / +832.4
+     - +18.1 / +119.3
    * - ``weight_scrub_pacing``
      - +602.7 / +665.5
      - +794.2 / +1128.8
@@ -799,17 +825,17 @@ one keeps positive slack:
      - +606.5 / +914.8
      - +316.0 / +602.6
    * - ``weight_port_ctrl``
-     - +25.2 / +414.4
-     - +22.5 / +416.3
-     - +199.1 / +380.7
+     - +67.2 / +507.1
+     - +92.3 / +516.9
+     - +144.0 / +240.5
    * - ``axil_decoder``
      - +276.0 / +537.5
      - +222.5 / +506.2
      - +335.7 / +532.1
    * - ``weight_bank_slice``
-     - +39.7 / +398.8
-     - +399.2 / +591.6
-     - +220.1 / +301.1
+     - +115.1 / +424.2
+     - +164.2 / +383.8
+     - +285.5 / +364.1
    * - ``clock_ctrl``
      - +435.4 / +759.9
      - +244.6 / +660.1
@@ -831,9 +857,8 @@ one keeps positive slack:
      - +271.9 / +985.5
      - +699.9 / +1116.3
 
-The closest are the flops of ``regfile``, with +12.8 ps at WC behind its
-borrowing latches, and the flops and gating checks of ``weight_port_ctrl``,
-with +25.2 ps and +22.5 ps at WC on the paths from its read tags.
+The closest are the flops of ``regfile`` and ``formatter``, with +12.8 ps
+and +6.9 ps at WC behind their borrowing latches.
 
 ``quant``, ``trigger``, ``calib``, ``requant_lane`` and ``requant_readahead``
 run every stage without CRPR
@@ -922,15 +947,29 @@ The units below have no layout on the current RTL.
        repair pass after 117 minutes
    * - ``weight_csr``
      - 24,504 and 3,118 ports
-     - first run on this RTL, on aae28de with the current table and three
-       threads, stopped after 53 minutes in its first repair pass (9,078
-       violations after the first pass, 7,046 at half of the repair pass, peak
-       12.4 GB), because it and ``link_rx`` together reached the machine's
-       memory. A second run has not been made.
+     - a miss after two attempts. The second, on 80e44f7 with the table of
+       2d63691 and five threads, routed every net with no DRC violation in 48
+       minutes at a peak of 13.2 GB (25,194 cells, 16.9 % utilization), with
+       hold slack of +40.2 ps at WC and +41.2 ps at BC, but missed WC setup by
+       218.3 ps (total -1,083.3 ps). The worst path runs from ``slice_data``
+       (due at 1,550 ps) through the read-response update to the enable of a
+       read-queue entry's clock gate, whose latch then passes it 218.3 ps late
+       to the gate's AND. The first, on aae28de with the same module and
+       table, was stopped in its first repair pass (7,046 violations, 12.4 GB)
+       because it and ``link_rx`` together reached the machine's memory
    * - ``weight_maintenance``
      - 15,633 and 6,034 ports
-     - not run on this RTL, because it could not be placed beside the other
-       runs within the machine's memory
+     - a miss after two attempts, both on fecfef0 with the current entries for
+       it and stopped by the kernel's out-of-memory killer in the first pass
+       of detailed routing. Placement, clock tree and global routing took 20
+       minutes (27,837 cells after repair, 5.2 % utilization of the 220 um
+       square die, WC hold +28.9 ps after global routing, setup ending at
+       borrowing latches). The first reached 13.6 GB at the start of detailed
+       routing beside ``make power``. The second, resumed from the first's
+       global route on three threads with only two small layouts beside it,
+       grew by about 8 GB for every tenth of the pass and was stopped at
+       20.8 GB after 20 % of it. The unit needs either a machine with far more
+       memory or a layout through parts, like the other large units
 
 Cell counts are those of ``make synth`` on 953700b, with the register files
 of ``deskew`` counted in it.
@@ -940,7 +979,7 @@ Units laid out by their parts
 
 The large units are laid out through their parts. What stays in the unit's
 own module is only timed by ``make synth``. The table gives these modules
-with the cells that ``make synth`` on 953700b keeps in them outside their
+with the cells that ``make synth`` on fecfef0 keeps in them outside their
 laid-out parts (a module that synthesis does not keep, such as
 ``sae_encoder_array`` or ``sae_weight_bank``, is counted in its unit).
 
@@ -964,24 +1003,31 @@ laid-out parts (a module that synthesis does not keep, such as
      - the unit gate and two second-level gates
    * - ``sae_weight_store`` with ``sae_weight_bank`` and
        ``sae_weight_array_port``
-     - 2,018
-     - the bank gates, the slice decode, the branch gates of the shared buses,
-       the bank write enables and wiring
+     - 577
+     - the root and bank clock gates, each bank's read decode and read word
+       pairs, the bank write enables and wiring
 
 Each bank slice is a part of its own (``sae_weight_bank_slice``) that holds
 its register file with the read address and write source choice. We lay out
 the ten-word weight slice, and the six-word bias slice is the same logic on
 a smaller file. Synthesis does not buffer a net that runs from one driver
 straight into kept modules, and a first cut with 80 kept slices missed the
-period by 1,032.9 ps in ``make synth`` on the init enable. The bank therefore
-feeds every shared bus (the init, write-back and maintenance words and the
-maintenance write data) to the slices in branches of eight, each through a
-gate of its own that clears the bus while no slice of the branch can take it.
-The two read words go out in pairs, because their gates wait for the array
-read enables, which arrive late. These gates do not change what a file sees,
-and synthesis neither merges nor removes them. The init engine's enable reaches
-the slices only through their own decoded enables. The 15,952 cells were
-counted before the split, when the whole write choice stayed in the store.
+period by 1,032.9 ps in ``make synth`` on the init enable. Each bank
+therefore feeds every shared bus (the init, write-back and maintenance words
+and the maintenance write data) to the slices in branches of eight, each
+through a gate of its own that clears the bus while no slice of the branch
+can take it. The two read words go out in pairs, because their gates wait
+for the array read enables, which arrive late. These gates do not change
+what a file sees, and synthesis neither merges nor removes them. The init
+engine's enable reaches the slices only through their own decoded enables.
+The write decode and the write branches are the bank's second part
+(``sae_weight_bank_decode``). The read decode and the read pairs stay in the
+bank. The array read enables reach them late, through the capture logic of
+the weight CSR and the port control, and a first cut that put them in the
+part as well left that chain of four laid-out modules too little room to
+share in the port budgets. With the weight CSR, the port control, the
+slices and the maintenance pipeline derived again as well, 90 bits stayed
+short of 100 ps.
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a
