@@ -963,10 +963,11 @@ The units below have no layout on the current RTL.
        it and stopped by the kernel's out-of-memory killer in the first pass
        of detailed routing. Placement, clock tree and global routing took 20
        minutes (27,837 cells after repair, 5.2 % utilization of the 220 um
-       square die, WC hold +28.9 ps after global routing, setup ending at
+       square die, hold +28.9 ps after global routing, setup ending at
        borrowing latches). The first reached 13.6 GB at the start of detailed
        routing beside ``make power``. The second, resumed from the first's
-       global route on three threads with only two small layouts beside it,
+       global route on three threads beside two small layouts (and the power
+       run for its first two minutes, until that was stopped to make room),
        grew by about 8 GB for every tenth of the pass and was stopped at
        20.8 GB after 20 % of it. The unit needs either a machine with far more
        memory or a layout through parts, like the other large units
