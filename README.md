@@ -106,62 +106,57 @@ outside CI.
 
 ## Measured results
 
-The RTL is that of 953700b, and later commits change the testbench, the model,
-the proofs and the documents. `make ci`, `make onnx`, `make format`, `make gate`
-and the `full:` runs ran on 5eec309, `make gate` on the netlist of 953700b.
-`make synth` and `make power` ran on 953700b, with the budget table of
-2d63691. Two later commits share testbench tasks and model code without
-changing any stimulus, and `top.reset_mid`, `top.reset_new_bx`,
-`top.op_lock_flight`, `top.first_cycle`, `top.link_reset` and the model
-self-test gave the same results on them. The unit
+Every run of the table below except `.ci/run` ran on d2e159c, whose `rtl/` and `dv/` are those
+of 0bb599e. `make synth` on d2e159c took the netlist that it had synthesized
+for 0bb599e (make found it up to date) and checked it against the budget table
+of d2e159c, and `make gate` and `make power` read that netlist. The unit
 layouts ran on the commits that the layout document names.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 115 of 115 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` | 5eec309 |
-| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` | 5eec309 |
-| Further-seed and long runs | 27 of 27 `full:` runs pass | all pass | `make test-full` (`full:` runs, run on their own without coverage) | 5eec309 |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | 5eec309 |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | 5eec309 |
-| Latency | 62 cycles in all 161,488 latency checks of the top-level runs | at most 80, constant | `make test` | 5eec309 |
-| Configuration written in flight | 410 change windows of `PED`, `GAIN`, `QOFFSET`, `ZS_THR`, `THR_HI`, `THR_LO` and `PRESCALE` at every phase and with lanes far apart, 99 threshold windows around schedule moves and 36 `LOCK_GOOD` and `LOCK_BAD` writes at the lane verdicts, 9,613 frames after the writes compared with the model, 0 differing | every frame as the specification gives it | `make test` (`top.op_*_flight*`) | 5eec309 |
-| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | 5eec309 |
-| Line coverage of `rtl/` | 99.6% (846 of 849) | 90% | `make coverage` | 5eec309 |
-| Branch coverage of `rtl/` | 97.6% (831 of 851) | 90% | `make coverage` | 5eec309 |
-| Cover points | 39 of 39 hit | every point | `make coverage` | 5eec309 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | 5eec309 |
-| Verible formatting | 62 of 62 files of `rtl/` match | every file | `make format` | 5eec309 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, mutant M02 proved equivalent | proved | `make formal` | 5eec309 |
-| Mutants | 33 of 34 caught, M02 waived and proved equivalent (31 drawn rows, 3 written by hand) | 30 faults, at most 2 waived | `make mutants` | 5eec309 |
-| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 70% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | 5eec309 |
-| Cells and area, 64/16 | 753,731 cells, 113,248 um2 | none | `make synth` | 953700b |
-| Worst setup slack at WC, ideal clock, no wires | +575.1 ps to flops, 0 ps to latches (time borrowing), +543.3 ps at the clock-gating checks | no negative slack | `make synth` | 953700b |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 953700b |
-| Unit port budgets | 0 ports over budget and every path through a unit fits (least room 43.1 ps, `sae_weight_csr` from `wt_bank` to `capture_wt`) | none over | `make synth` | 953700b, table of 2d63691 |
-| Unit layouts | 34 units and parts pass with 0 DRC, every net routed and no negative slack, 33 of them with the current table (`calib`, `link_rx` and `formatter` among them). `deskew` is a miss after two attempts, and `weight_csr` and `weight_maintenance` have no layout on this RTL | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of 953700b | bit-exact | `make gate` | 5eec309 |
-| Power at 5% occupancy | 44.3% of full occupancy (22.90 mW against 51.65 mW), ideal clock | at most 45% | `make power` | 953700b |
-| Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | 953700b |
-| CI duration | 1,344 s for `.ci/run` on the CI machine | half an hour | `.ci/run` | aae28de |
+| Top-level runs | 115 of 115 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` | d2e159c |
+| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` | d2e159c |
+| Further-seed and long runs | 27 of 27 `full:` runs pass | all pass | `make test-full` (`full:` runs, run on their own without coverage) | d2e159c |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | d2e159c |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | d2e159c |
+| Latency | 62 cycles in all 161,488 latency checks of the top-level runs | at most 80, constant | `make test` | d2e159c |
+| Configuration written in flight | 410 change windows of `PED`, `GAIN`, `QOFFSET`, `ZS_THR`, `THR_HI`, `THR_LO` and `PRESCALE` at every phase and with lanes far apart, 99 threshold windows around schedule moves and 36 `LOCK_GOOD` and `LOCK_BAD` writes at the lane verdicts, 9,613 frames after the writes compared with the model, 0 differing | every frame as the specification gives it | `make test` (`top.op_*_flight*`) | d2e159c |
+| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | d2e159c |
+| Line coverage of `rtl/` | 99.6% (846 of 849) | 90% | `make coverage` | d2e159c |
+| Branch coverage of `rtl/` | 97.6% (831 of 851) | 90% | `make coverage` | d2e159c |
+| Cover points | 39 of 39 hit | every point | `make coverage` | d2e159c |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | d2e159c |
+| Verible formatting | 63 of 63 files of `rtl/` match | every file | `make format` | d2e159c |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, mutant M02 proved equivalent | proved | `make formal` | d2e159c |
+| Mutants | 33 of 34 caught, M02 waived and proved equivalent (31 drawn rows, 3 written by hand) | 30 faults, at most 2 waived | `make mutants` | d2e159c |
+| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | d2e159c |
+| Cells and area, 64/16 | 753,602 cells, 113,224 um2 | none | `make synth` | d2e159c |
+| Worst setup slack at WC, ideal clock, no wires | +693.3 ps to flops, 0 ps to latches (time borrowing), +659.9 ps at the clock-gating checks | no negative slack | `make synth` | d2e159c |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | d2e159c |
+| Unit port budgets | 0 ports over budget and every path through a unit fits (least room 38.6 ps, `sae_weight_swap` from `array_en` to `kill_bank`) | none over | `make synth` | d2e159c |
+| Unit layouts | 35 of 38 units and parts pass with 0 DRC, every net routed and no negative slack, 34 of them with the current table. `deskew`, `weight_csr` (WC setup -218.3 ps) and `weight_maintenance` (out of memory in detailed routing) are misses after two attempts each | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of 0bb599e | bit-exact | `make gate` | d2e159c |
+| Power at 5% occupancy | 44.4% of full occupancy (22.89 mW against 51.58 mW), ideal clock | at most 45% | `make power` | d2e159c |
+| Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | d2e159c |
+| CI duration | 1,059 s for `.ci/run` beside the last minutes of `make power` | half an hour | `.ci/run` | bad7e94 |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, but `deskew` is a layout
-miss after two attempts, `weight_csr` and `weight_maintenance` have no layout
-on this RTL, and `make synth` and `make power` ran on 953700b, whose `rtl/` is
-that of the commit of `make ci` but which is not that commit.
+requirements and no known data corruption or hang, and the sign-off runs of
+the table above ran on d2e159c, but a release must also pass `make pnr` for
+every unit, and `deskew`, `weight_csr` and `weight_maintenance` are layout
+misses after two attempts each.
 
 ## Known issues
 
 - `deskew` has no layout, a miss after two attempts, because its detailed routing (3,533 violations after the first repair pass of the second, at 20.0 GB) needs the machine alone for longer than these runs had.
-- `weight_csr` has no layout on this RTL, because its first run stopped in its first repair pass (7,046 violations, 12.4 GB) to keep memory for `link_rx`, and a second run has not been made.
-- `weight_maintenance` has no layout on this RTL, because it needs a large share of the machine's memory and was not reached.
-- `sae_weight_store` keeps 2,018 cells of its own outside laid-out parts (the bank gates, the slice decode and the branch gates of the shared buses), timed by `make synth` only, because they join the 80 bank slices and the array port.
+- `weight_csr` misses WC setup by 218.3 ps in its second layout attempt, because the read data on `slice_data`, due at 1,550 ps, still passes the read-response update into a read-queue gate enable, whose latch hands it on too late.
+- `weight_maintenance` has no layout after two attempts, because its detailed routing outgrows the machine's memory (stopped at 20.8 GB after a fifth of the first pass), so it needs a larger machine or parts of its own.
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, so clock-tree power common to both windows can still move the 5% ratio over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only where the unit layouts confirm them.
-- The block is 753,731 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
+- The block is 753,602 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - The proof that mutant M02 is equivalent ties the decoder's three reset inputs together, because the proof with free resets takes about two minutes on a loaded machine.
