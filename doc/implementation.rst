@@ -261,7 +261,7 @@ for the others, so that their layouts stand::
 
    python3 scripts/derive_budgets.py build/synth/units.rpt --commit 0bb599e \
      --keep syn/budgets.tcl \
-     --modules sae_weight_bank_decode,sae_weight_bank_slice,sae_weight_maintenance,sae_weight_swap
+     --modules sae_weight_bank_decode,sae_weight_bank_slice,sae_weight_maintenance,sae_weight_port_ctrl,sae_weight_swap
 
 The named modules get their budgets from the new netlist. Every port of the
 other modules keeps its listed budget, or the SDC's value, and where a net
@@ -275,7 +275,11 @@ derived again as well, because the kept far sides of both neighbours still
 count the logic that has moved into the new module. For the bank write
 decode, the slices, the maintenance pipeline and the swap state (whose kill
 outputs start a path through the maintenance pipeline into the decode) had
-to be derived with it before no bit was left short.
+to be derived with it before no bit was left short. The port control was
+derived with them as well, because with its kept budgets the decode's first
+layout had only 240 ps from the write-back enables to the write words and
+missed WC setup by 24.8 ps. The command above, run on the netlist of 0bb599e
+with the table before that commit, writes the current table.
 
 Both ends of a net between two units must agree as well. The driving output
 must be ready at 2500 ps less its budget, and the receiving input is laid
