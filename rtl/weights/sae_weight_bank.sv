@@ -6,7 +6,8 @@
 // below one write gate of the bank, which is open only in cycles that write it,
 // and the read registers below one read gate in the same way. The write decode
 // with its branches of the shared write buses is a part of its own
-// (sae_weight_bank_decode).
+// (sae_weight_bank_decode), and so is the pick of the maintenance read word
+// (sae_weight_maint_pick).
 module sae_weight_bank
   import sae_pkg::*;
   import sae_weight_pkg::*;
@@ -29,15 +30,18 @@ module sae_weight_bank
     input codeword_t  [SLICES-1:0] array_wb_data,
 
     // Maintenance pipeline
-    input logic      maint_rd_en,
-    input slice_t    maint_rd_slice,
-    input word_t     maint_rd_word,
-    input logic      maint_wr_en,
-    input logic      maint_wr_sel,
-    input slice_t    maint_wr_slice,
-    input word_t     maint_wr_word,
-    input codeword_t maint_wr_data,
+    input  logic      maint_rd_en,
+    input  slice_t    maint_rd_slice,
+    input  word_t     maint_rd_word,
+    input  slice_t    maint_rd_pick,
+    output codeword_t maint_rd_data,
+    input  logic      maint_wr_en,
+    input  logic      maint_wr_sel,
+    input  slice_t    maint_wr_slice,
+    input  word_t     maint_wr_word,
+    input  codeword_t maint_wr_data,
 
+    // Read words of all slices, for the array port
     output codeword_t [SLICES-1:0] rd_data
 );
 
@@ -148,6 +152,16 @@ module sae_weight_bank
         .rd_data      (rd_data[s])
     );
   end
+
+  // Read word of the maintenance pipeline. The pipeline selects the slice
+  // with its registered read stage, a cycle after the read enable.
+  sae_weight_maint_pick u_maint_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_data(rd_data),
+      .slice  (maint_rd_pick),
+      .picked (maint_rd_data)
+  );
 
 `ifndef SYNTHESIS
   logic [SLICES-1:0] slice_rd_en;

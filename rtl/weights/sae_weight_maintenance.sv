@@ -26,16 +26,18 @@ module sae_weight_maintenance
     // Banks the array may have read since the operation issued
     input logic [BANKS-1:0] kill_bank,
 
-    // Bank ports
-    output logic      [BANKS-1:0]             bank_rd_en,
-    output slice_t                            bank_rd_slice,
-    output word_t                             bank_rd_word,
-    input  codeword_t [BANKS-1:0][SLICES-1:0] bank_rd_data,
-    output logic      [BANKS-1:0]             bank_wr_en,
-    output logic      [BANKS-1:0]             bank_wr_sel,
-    output slice_t                            bank_wr_slice,
-    output word_t                             bank_wr_word,
-    output codeword_t                         bank_wr_data,
+    // Bank ports. Each bank picks the read word of the slice that
+    // bank_rd_pick names (sae_weight_maint_pick) and returns that one word.
+    output logic      [BANKS-1:0] bank_rd_en,
+    output slice_t                bank_rd_slice,
+    output word_t                 bank_rd_word,
+    output slice_t                bank_rd_pick,
+    input  codeword_t [BANKS-1:0] bank_rd_data,
+    output logic      [BANKS-1:0] bank_wr_en,
+    output logic      [BANKS-1:0] bank_wr_sel,
+    output slice_t                bank_wr_slice,
+    output word_t                 bank_wr_word,
+    output codeword_t             bank_wr_data,
 
     // Results
     output logic                  read_done,
@@ -258,10 +260,14 @@ module sae_weight_maintenance
           req: request(read_stage_addr, read_stage_payload)
       };
 
+  // The banks pick their read word with the slice of this stage, which is
+  // triplicated and voted, so that no plain register selects the word
+  assign bank_rd_pick = read_stage_addr.slice;
+
   // Writes of the final stage in this cycle and the last one are not yet in
   // the word that this stage read, so take them instead
   always_comb begin
-    raw_word = bank_rd_data[read_stage.req.addr.bank][read_stage.req.addr.slice];
+    raw_word = bank_rd_data[read_stage.req.addr.bank];
     if (write_fire && (read_stage.req.addr == final_stage.req.addr)) begin
       raw_word = write_code;
     end else if (history.valid && history.addr == read_stage.req.addr) begin

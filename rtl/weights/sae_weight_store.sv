@@ -87,6 +87,8 @@ module sae_weight_store
   logic           [      BANKS-1:0][  INC_W-1:0] array_ded;
 
   codeword_t      [      BANKS-1:0][ SLICES-1:0] bank_rd_data;
+  slice_t                                        maint_rd_pick;
+  codeword_t      [      BANKS-1:0]              maint_rd_data;
 
   logic                                          maint_read_valid;
   sae_maint_req_t                                maint_read_req;
@@ -238,6 +240,8 @@ module sae_weight_store
         .maint_rd_en       (maint_rd_en[b]),
         .maint_rd_slice    (maint_rd_slice),
         .maint_rd_word     (maint_rd_word),
+        .maint_rd_pick     (maint_rd_pick),
+        .maint_rd_data     (maint_rd_data[b]),
         .maint_wr_en       (maint_wr_en[b]),
         .maint_wr_sel      (maint_wr_sel[b]),
         .maint_wr_slice    (maint_wr_slice),
@@ -321,7 +325,8 @@ module sae_weight_store
       .bank_rd_en      (maint_rd_en),
       .bank_rd_slice   (maint_rd_slice),
       .bank_rd_word    (maint_rd_word),
-      .bank_rd_data    (bank_rd_data),
+      .bank_rd_pick    (maint_rd_pick),
+      .bank_rd_data    (maint_rd_data),
       .bank_wr_en      (maint_wr_en),
       .bank_wr_sel     (maint_wr_sel),
       .bank_wr_slice   (maint_wr_slice),

@@ -1,6 +1,7 @@
 rtl/weights/sae_weight_pkg.sv
 rtl/weights/sae_weight_bank_slice.sv
 rtl/weights/sae_weight_bank_decode.sv
+rtl/weights/sae_weight_maint_pick.sv
 rtl/weights/sae_weight_bank.sv
 rtl/weights/sae_weight_swap.sv
 rtl/weights/sae_weight_init.sv
