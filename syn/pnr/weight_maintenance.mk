@@ -4,8 +4,6 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NAME = sae_weight_maintenance
 export DESIGN_NICKNAME = weight_maintenance
 
-# Sized for the 6,034 ports rather than the cells, so the pins sit about three tracks apart
-export CORE_UTILIZATION =
-export DIE_AREA = 0 0 220 220
-export CORE_AREA = 1.08 1.08 218.92 218.92
-export PLACE_DENSITY = 0.20
+# The 424 ports take under a quarter of the pin slots of a 45 % square, so the cells set the die
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
