@@ -1519,6 +1519,7 @@ module tb_top
   `include "sc_init.svh"
   `include "op_tests.svh"
   `include "op_lock.svh"
+  `include "lane_slots.svh"
 
   initial begin
     string name;
@@ -1580,6 +1581,7 @@ module tb_top
       "op_back_to_back": test_op_back_to_back();
       "op_trigger_move": test_op_trigger_move();
       "op_lock_flight": test_op_lock_flight();
+      "lane_slots": test_lane_slots();
       default: upset_run(name);
     endcase
     finish();
