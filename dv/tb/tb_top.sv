@@ -1520,6 +1520,7 @@ module tb_top
   `include "op_tests.svh"
   `include "op_lock.svh"
   `include "weights_slices.svh"
+  `include "lane_slots.svh"
 
   initial begin
     string name;
@@ -1582,6 +1583,7 @@ module tb_top
       "op_trigger_move": test_op_trigger_move();
       "op_lock_flight": test_op_lock_flight();
       "weights_slices": test_weights_slices();
+      "lane_slots": test_lane_slots();
       default: upset_run(name);
     endcase
     finish();
