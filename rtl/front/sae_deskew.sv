@@ -1,6 +1,6 @@
 // Deskew buffer. Every lane has eight slots, indexed by the slot number that
-// comes with each beat: each word position of a lane has its own 8 x 16 register
-// file, and the slot's BX, partial sum and zero flags sit in flops beside it.
+// comes with each beat, and keeps them with their BX, partial sums and zero
+// flags in a lane part of its own (sae_deskew_lane).
 // A fixed number of cycles after sched.last we check every lane's slot for the
 // crossing, send the tag and the masked partial sums, and then stream the
 // lanes' energies out one lane per cycle, which is the only read of each slot.
@@ -50,16 +50,8 @@ module sae_deskew
 
   typedef logic [SEQ_W-1:0] slot_t;
   typedef logic [PSUM_W-1:0] psum_t;
-  typedef logic [DESKEW_SLOTS-1:0] slot_mask_t;
   typedef logic [$clog2(MAX_LANES)-1:0] lane_t;
   typedef logic [CLEAR_DELAY-1:0] clear_delay_t;
-
-  // Where a lane's finished frame sum is found
-  typedef enum logic [1:0] {
-    DONE_ZERO,
-    DONE_RUN,
-    DONE_HELD
-  } done_src_e;
 
   typedef struct packed {
     logic  valid;
@@ -241,16 +233,18 @@ module sae_deskew
   );
 
   // ---------------------------------------------------------------------------
-  // Slots
+  // Lanes
   // ---------------------------------------------------------------------------
 
   stream_t                                                stream;
   logic    [N_LANES-1:0]                                  lane_ok;
   logic    [N_LANES-1:0]                                  lane_err;
+  logic    [N_LANES-1:0]                                  lane_found;
+  psum_t   [N_LANES-1:0]                                  lane_check_psum;
   psum_t   [N_LANES-1:0]                                  lane_psum;
-  logic    [N_LANES-1:0]                                  valid_upset;
+  logic    [N_LANES-1:0]                                  lane_upset;
+  logic    [N_LANES-1:0]                                  lane_read;
   logic    [N_LANES-1:0][LANE_CHANNELS-1:0]               zero_now;
-  logic    [N_LANES-1:0][LANE_CHANNELS-1:0]               lane_rd_en;
   logic    [N_LANES-1:0][LANE_CHANNELS-1:0][ENERGY_W-1:0] lane_rd_data;
   logic                                                   stream_read;
   lane_t                                                  stream_lane;
@@ -259,168 +253,34 @@ module sae_deskew
   assign stream_lane = lane_t'(stream.step - STEP_W'(STREAM_DELAY));
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
-    sae_lane_beat_t                                       beat;
-    logic                                                 write_en;
-    logic                                                 commit_en;
-    logic                                                 sum_en;
-    logic                                                 sum_clk;
-    psum_t                                                sum_run;
-    psum_t                                                sum_next;
-    psum_t                                                sum_done;
-    slot_mask_t                                           slot_valid;
-    slot_mask_t                                           slot_valid_d;
-    bx_t            [DESKEW_SLOTS-1:0]                    slot_bx;
-    psum_t          [DESKEW_SLOTS-1:0]                    slot_psum;
-    logic           [DESKEW_SLOTS-1:0][LANE_CHANNELS-1:0] slot_zero;
-    logic                                                 stored_ok;
-    logic                                                 bypass_ok;
+    assign lane_read[lane] = stream_read && (stream_lane == lane_t'(lane)) && stream.lane_ok[lane];
 
-    assign beat = beat_in[lane];
-    assign write_en = beat.energy_valid && clk_en;
-    assign commit_en = beat.commit && clk_en;
-
-    // Partial sum, kept until the commit of its frame. Zero words clock no sum
-    // register. A zero first word only sets run_zero, and at the last word we
-    // note where the finished sum sits. It is copied into sum_done only when a
-    // new frame is about to overwrite sum_run before the commit.
-    logic      run_zero;
-    done_src_e done_src;
-    logic      word_zero;
-    logic      first_word;
-    logic      last_word;
-    psum_t     sum_base;
-    psum_t     sum_final;
-
-    assign word_zero  = beat.energy == '0;
-    assign first_word = beat.word == '0;
-    assign last_word  = beat.word == 3'(LANE_CHANNELS - 1);
-    assign sum_base   = (first_word || run_zero) ? '0 : sum_run;
-    assign sum_next   = sum_base + psum_t'(beat.energy);
-    assign sum_en     = write_en && !word_zero;
-
-    sae_clock_gate u_sum_gate (
-        .clk (unit_clk),
-        .en  (sum_en),
-        .gclk(sum_clk)
+    sae_deskew_lane u_lane (
+        .clk        (clk),
+        .unit_gclk  (unit_clk),
+        .rst_n      (rst_n),
+        .rst_tmr_n  (rst_tmr_n),
+        .clk_en     (clk_en),
+        .beat       (beat_in[lane]),
+        .check_full (check_full),
+        .check_slot (capture.slot),
+        .check_bx   (capture.bx),
+        .drop_valid (drop.valid),
+        .drop_slot  (drop.slot),
+        .clear      (clear),
+        .read_slot  (stream.slot),
+        .read_turn  (lane_read[lane]),
+        .check_found(lane_found[lane]),
+        .check_psum (lane_check_psum[lane]),
+        .read_zero  (zero_now[lane]),
+        .read_data  (lane_rd_data[lane]),
+        .upset      (lane_upset[lane])
     );
-
-    always_ff @(posedge sum_clk) begin
-      sum_run <= sum_next;
-      if (done_src == DONE_RUN && !last_word) sum_done <= sum_run;
-    end
-
-    always_ff @(posedge unit_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        run_zero <= 1'b1;
-        done_src <= DONE_ZERO;
-      end else if (write_en) begin
-        if (!word_zero) run_zero <= 1'b0;
-        else if (first_word) run_zero <= 1'b1;
-
-        if (last_word) done_src <= (word_zero && (first_word || run_zero)) ? DONE_ZERO : DONE_RUN;
-        else if (!word_zero && done_src == DONE_RUN) done_src <= DONE_HELD;
-      end
-    end
-
-    always_comb begin
-      case (done_src)
-        DONE_RUN:  sum_final = sum_run;
-        DONE_HELD: sum_final = sum_done;
-        default:   sum_final = '0;
-      endcase
-    end
-
-    // Energies, one register file per word position
-    for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_word
-      logic wr_en;
-
-      assign wr_en = write_en && (beat.word == 3'(word)) && (beat.energy != '0);
-
-      sae_regfile #(
-          .WORDS(DESKEW_SLOTS),
-          .WIDTH(ENERGY_W)
-      ) u_energy (
-          .clk    (unit_clk),
-          .wr_en  (wr_en),
-          .wr_addr(beat.slot),
-          .wr_data(beat.energy),
-          .rd_en  (lane_rd_en[lane][word]),
-          .rd_addr(stream.slot),
-          .rd_data(lane_rd_data[lane][word])
-      );
-    end
-
-    // Slot BX, partial sum and zero flags
-    for (genvar slot = 0; slot < DESKEW_SLOTS; slot++) begin : g_slot
-      logic                      slot_write;
-      logic                      slot_commit;
-      logic                      slot_clk;
-      bx_t                       bx_q;
-      psum_t                     psum_q;
-      logic  [LANE_CHANNELS-1:0] zero_q;
-
-      assign slot_write  = write_en && (beat.slot == slot_t'(slot));
-      assign slot_commit = commit_en && (beat.slot == slot_t'(slot));
-
-      sae_clock_gate u_slot_gate (
-          .clk (unit_clk),
-          .en  (slot_write || slot_commit),
-          .gclk(slot_clk)
-      );
-
-      always_ff @(posedge slot_clk) begin
-        if (slot_write) zero_q[beat.word] <= (beat.energy == '0);
-        if (slot_commit) begin
-          bx_q   <= beat.bx;
-          psum_q <= sum_final;
-        end
-      end
-
-      assign slot_bx[slot]   = bx_q;
-      assign slot_psum[slot] = psum_q;
-      assign slot_zero[slot] = zero_q;
-    end
-
-    // Slot valid bits. A read clears its slot even when a commit to it arrives
-    // in the same cycle, because that commit has been bypassed into the check.
-    // A stale slot needs no clearing when its lane sends a new frame, since the
-    // BX compare rejects it.
-    always_comb begin
-      slot_valid_d = slot_valid;
-      if (commit_en) slot_valid_d[beat.slot] = 1'b1;
-      if (check_full) slot_valid_d[capture.slot] = 1'b0;
-      if (drop.valid) slot_valid_d[drop.slot] = 1'b0;
-      if (clear) slot_valid_d = '0;
-    end
-
-    sae_tmr_reg #(
-        .T    (slot_mask_t),
-        .RESET('0)
-    ) u_slot_valid (
-        .clk      (unit_clk),
-        .rst_tmr_n(rst_tmr_n),
-        .we       (commit_en || check_full || drop.valid || clear),
-        .d        (slot_valid_d),
-        .q        (slot_valid),
-        .upset    (valid_upset[lane])
-    );
-
-    // Slot check
-    assign stored_ok = slot_valid[capture.slot] && (slot_bx[capture.slot] == capture.bx);
-    assign bypass_ok = commit_en && (beat.slot == capture.slot) && (beat.bx == capture.bx);
 
     // With the unit clock off an enabled lane reports an error and sends zeros
-    assign lane_ok[lane] = cfg_lane_en[lane] && clk_en && !capture.empty && (stored_ok || bypass_ok);
-    assign lane_err[lane] = cfg_lane_en[lane] && !lane_ok[lane];
-    assign lane_psum[lane] = !lane_ok[lane] ? '0 : bypass_ok ? sum_final : slot_psum[capture.slot];
-
-    // Stream reads skip zero words and lanes without data
-    assign zero_now[lane] = slot_zero[stream.slot];
-
-    for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_read
-      assign lane_rd_en[lane][word] = stream_read && (stream_lane == lane_t'(lane)) &&
-                                      stream.lane_ok[lane] && !zero_now[lane][word] && clk_en;
-    end
+    assign lane_ok[lane]   = cfg_lane_en[lane] && clk_en && !capture.empty && lane_found[lane];
+    assign lane_err[lane]  = cfg_lane_en[lane] && !lane_ok[lane];
+    assign lane_psum[lane] = !lane_ok[lane] ? '0 : lane_check_psum[lane];
   end
 
   // ---------------------------------------------------------------------------
@@ -578,7 +438,7 @@ module sae_deskew
   end
 
   assign upset = capture_upset || start_upset || stream_upset || beat_upset || clear_upset ||
-                 drop_upset || gap_upset || (|valid_upset);
+                 drop_upset || gap_upset || (|lane_upset);
 
   // ---------------------------------------------------------------------------
   // Unit clock
@@ -599,25 +459,10 @@ module sae_deskew
   );
 
 `ifndef SYNTHESIS
-  // Each register file is read once per crossing, by the lane stream, and so
-  // never more than once in a cycle.
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_check
-    int unsigned reads;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) reads <= 0;
-      else if (stream.active && stream.step == '0) reads <= 0;
-      else if (|lane_rd_en[lane]) reads <= reads + 1;
-    end
-
-    a_one_read :
-    assert property (@(posedge clk) disable iff (!rst_n) |lane_rd_en[lane] |-> reads == 0);
     a_read_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-      |lane_rd_en[lane] |-> stream_read && stream_lane == lane_t'(lane));
-    a_beat_kind :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(beat_in[lane].energy_valid && beat_in[lane].commit));
+      lane_read[lane] |-> stream_read && stream_lane == lane_t'(lane));
   end
 
   a_stream_done :
@@ -637,7 +482,7 @@ module sae_deskew
   // Every load of the unit lands on an open unit clock
   a_tree_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_full || clear || stream_we || stream_read || (|lane_rd_en) |-> unit_en);
+    check_full || clear || stream_we || stream_read || (|lane_read) |-> unit_en);
 `endif
 
 endmodule

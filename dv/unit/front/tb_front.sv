@@ -873,11 +873,11 @@ module tb_front;
 
     wait (cycle == period_start[epoch_first[1]+30] + 1);
     #1;
-    valid_flip = ~u_deskew.g_lane[0].u_slot_valid.copy2;
+    valid_flip = ~u_deskew.g_lane[0].u_lane.u_slot_valid.copy2;
     upset_allowed_until = cycle + 1;
-    force u_deskew.g_lane[0].u_slot_valid.copy2 = valid_flip;
+    force u_deskew.g_lane[0].u_lane.u_slot_valid.copy2 = valid_flip;
     #1;
-    release u_deskew.g_lane[0].u_slot_valid.copy2;
+    release u_deskew.g_lane[0].u_lane.u_slot_valid.copy2;
 
     wait (cycle == period_start[epoch_first[1]+40] + 8);
     #1;

@@ -1,0 +1,227 @@
+// One lane of the deskew buffer. Each word position has its own 8 x 16
+// register file indexed by the slot number of the beat, and the slot's BX,
+// partial sum and zero flags sit in flops beside them. The unit checks the
+// captured slot of every lane at once through check_found and check_psum, and
+// later reads the lane's energies out of the stream slot at the lane's turn.
+module sae_deskew_lane
+  import sae_pkg::*;
+(
+    // The free clock samples only the assertions
+    input  logic                                             clk,
+    input  logic                                             unit_gclk,
+    input  logic                                             rst_n,
+    input  logic           [              2:0]               rst_tmr_n,
+    input  logic                                             clk_en,
+    input  sae_lane_beat_t                                   beat,
+    input  logic                                             check_full,
+    input  logic           [        SEQ_W-1:0]               check_slot,
+    input  bx_t                                              check_bx,
+    input  logic                                             drop_valid,
+    input  logic           [        SEQ_W-1:0]               drop_slot,
+    input  logic                                             clear,
+    input  logic           [        SEQ_W-1:0]               read_slot,
+    input  logic                                             read_turn,
+    output logic                                             check_found,
+    output logic           [       PSUM_W-1:0]               check_psum,
+    output logic           [LANE_CHANNELS-1:0]               read_zero,
+    output logic           [LANE_CHANNELS-1:0][ENERGY_W-1:0] read_data,
+    output logic                                             upset
+);
+
+  typedef logic [SEQ_W-1:0] slot_t;
+  typedef logic [PSUM_W-1:0] psum_t;
+  typedef logic [DESKEW_SLOTS-1:0] slot_mask_t;
+
+  // Where the finished frame sum is found
+  typedef enum logic [1:0] {
+    DONE_ZERO,
+    DONE_RUN,
+    DONE_HELD
+  } done_src_e;
+
+  logic                                              write_en;
+  logic                                              commit_en;
+  logic                                              sum_en;
+  logic                                              sum_clk;
+  psum_t                                             sum_run;
+  psum_t                                             sum_next;
+  psum_t                                             sum_done;
+  slot_mask_t                                        slot_valid;
+  slot_mask_t                                        slot_valid_d;
+  bx_t        [ DESKEW_SLOTS-1:0]                    slot_bx;
+  psum_t      [ DESKEW_SLOTS-1:0]                    slot_psum;
+  logic       [ DESKEW_SLOTS-1:0][LANE_CHANNELS-1:0] slot_zero;
+  logic                                              stored_ok;
+  logic                                              bypass_ok;
+  logic       [LANE_CHANNELS-1:0]                    rd_en;
+
+  assign write_en  = beat.energy_valid && clk_en;
+  assign commit_en = beat.commit && clk_en;
+
+  // Partial sum, kept until the commit of its frame. Zero words clock no sum
+  // register. A zero first word only sets run_zero, and at the last word we
+  // note where the finished sum sits. It is copied into sum_done only when a
+  // new frame is about to overwrite sum_run before the commit.
+  logic      run_zero;
+  done_src_e done_src;
+  logic      word_zero;
+  logic      first_word;
+  logic      last_word;
+  psum_t     sum_base;
+  psum_t     sum_final;
+
+  assign word_zero  = beat.energy == '0;
+  assign first_word = beat.word == '0;
+  assign last_word  = beat.word == 3'(LANE_CHANNELS - 1);
+  assign sum_base   = (first_word || run_zero) ? '0 : sum_run;
+  assign sum_next   = sum_base + psum_t'(beat.energy);
+  assign sum_en     = write_en && !word_zero;
+
+  sae_clock_gate u_sum_gate (
+      .clk (unit_gclk),
+      .en  (sum_en),
+      .gclk(sum_clk)
+  );
+
+  always_ff @(posedge sum_clk) begin
+    sum_run <= sum_next;
+    if (done_src == DONE_RUN && !last_word) sum_done <= sum_run;
+  end
+
+  always_ff @(posedge unit_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_zero <= 1'b1;
+      done_src <= DONE_ZERO;
+    end else if (write_en) begin
+      if (!word_zero) run_zero <= 1'b0;
+      else if (first_word) run_zero <= 1'b1;
+
+      if (last_word) done_src <= (word_zero && (first_word || run_zero)) ? DONE_ZERO : DONE_RUN;
+      else if (!word_zero && done_src == DONE_RUN) done_src <= DONE_HELD;
+    end
+  end
+
+  always_comb begin
+    case (done_src)
+      DONE_RUN:  sum_final = sum_run;
+      DONE_HELD: sum_final = sum_done;
+      default:   sum_final = '0;
+    endcase
+  end
+
+  // Energies, one register file per word position
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_word
+    logic wr_en;
+
+    assign wr_en = write_en && (beat.word == 3'(word)) && (beat.energy != '0);
+
+    sae_regfile #(
+        .WORDS(DESKEW_SLOTS),
+        .WIDTH(ENERGY_W)
+    ) u_energy (
+        .clk    (unit_gclk),
+        .wr_en  (wr_en),
+        .wr_addr(beat.slot),
+        .wr_data(beat.energy),
+        .rd_en  (rd_en[word]),
+        .rd_addr(read_slot),
+        .rd_data(read_data[word])
+    );
+  end
+
+  // Slot BX, partial sum and zero flags
+  for (genvar slot = 0; slot < DESKEW_SLOTS; slot++) begin : g_slot
+    logic                      slot_write;
+    logic                      slot_commit;
+    logic                      slot_clk;
+    bx_t                       bx_q;
+    psum_t                     psum_q;
+    logic  [LANE_CHANNELS-1:0] zero_q;
+
+    assign slot_write  = write_en && (beat.slot == slot_t'(slot));
+    assign slot_commit = commit_en && (beat.slot == slot_t'(slot));
+
+    sae_clock_gate u_slot_gate (
+        .clk (unit_gclk),
+        .en  (slot_write || slot_commit),
+        .gclk(slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
+      if (slot_write) zero_q[beat.word] <= (beat.energy == '0);
+      if (slot_commit) begin
+        bx_q   <= beat.bx;
+        psum_q <= sum_final;
+      end
+    end
+
+    assign slot_bx[slot]   = bx_q;
+    assign slot_psum[slot] = psum_q;
+    assign slot_zero[slot] = zero_q;
+  end
+
+  // Slot valid bits. A read clears its slot even when a commit to it arrives
+  // in the same cycle, because that commit has been bypassed into the check.
+  // A stale slot needs no clearing when its lane sends a new frame, since the
+  // BX compare rejects it.
+  always_comb begin
+    slot_valid_d = slot_valid;
+    if (commit_en) slot_valid_d[beat.slot] = 1'b1;
+    if (check_full) slot_valid_d[check_slot] = 1'b0;
+    if (drop_valid) slot_valid_d[drop_slot] = 1'b0;
+    if (clear) slot_valid_d = '0;
+  end
+
+  sae_tmr_reg #(
+      .T    (slot_mask_t),
+      .RESET('0)
+  ) u_slot_valid (
+      .clk      (unit_gclk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (commit_en || check_full || drop_valid || clear),
+      .d        (slot_valid_d),
+      .q        (slot_valid),
+      .upset    (upset)
+  );
+
+  // Slot check
+  assign stored_ok   = slot_valid[check_slot] && (slot_bx[check_slot] == check_bx);
+  assign bypass_ok   = commit_en && (beat.slot == check_slot) && (beat.bx == check_bx);
+
+  assign check_found = stored_ok || bypass_ok;
+  assign check_psum  = bypass_ok ? sum_final : slot_psum[check_slot];
+
+  // Stream reads skip zero words
+  assign read_zero   = slot_zero[read_slot];
+
+  for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_read
+    assign rd_en[word] = read_turn && !read_zero[word] && clk_en;
+  end
+
+`ifndef SYNTHESIS
+  // Each register file is read once per crossing, by the lane stream, and so
+  // never more than once in a cycle. The stream of a full check starts in the
+  // cycle after it, and the stream of an empty check reads no lane.
+  logic        stream_start;
+  int unsigned reads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stream_start <= 1'b0;
+    else stream_start <= check_full;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reads <= 0;
+    else if (stream_start) reads <= 0;
+    else if (|rd_en) reads <= reads + 1;
+  end
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) |rd_en |-> reads == 0);
+  a_read_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) |rd_en |-> read_turn && clk_en);
+  a_beat_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat.energy_valid && beat.commit));
+`endif
+
+endmodule
