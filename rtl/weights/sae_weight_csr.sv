@@ -122,6 +122,12 @@ module sae_weight_csr
   } read_entry_t;
 
   typedef struct packed {
+    logic  valid;
+    logic  ded;
+    half_t data;
+  } capture_t;
+
+  typedef struct packed {
     entry_state_e state;
     sae_resp_e    resp;
     logic         bank;
@@ -248,6 +254,10 @@ module sae_weight_csr
   logic           [DEPTH-1:0] rd_candidate_busy;
   logic           [DEPTH-1:0] rd_candidate_quiet;
   logic           [DEPTH-1:0] capture_hit;
+  logic           [DEPTH-1:0] capture_load;
+  capture_t       [DEPTH-1:0] capture;
+  capture_t       [DEPTH-1:0] capture_next;
+  logic           [DEPTH-1:0] capture_upset;
   logic           [BANKS-1:0] read_ok_busy;
   logic           [BANKS-1:0] read_maint_ok;
   pick_t                      rd_pick_busy;
@@ -304,6 +314,37 @@ module sae_weight_csr
     end
   end
 
+  // Captured half words. We register the array's word before it goes into the
+  // entry, because slice_data arrives too late for the entry's clock gate
+  // enable. The valid bit marks the entry's second cycle in ENTRY_CAPTURE.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      capture_load[i] = rd_entry[i].state == ENTRY_CAPTURE;
+      capture_next[i] = capture[i];
+      if (capture[i].valid) begin
+        capture_next[i].valid = 1'b0;
+      end else begin
+        capture_next[i].valid = 1'b1;
+        capture_next[i].ded   = slice_ded[rd_entry[i].slice];
+        capture_next[i].data  = slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_capture
+    sae_tmr_reg #(
+        .T    (capture_t),
+        .RESET(capture_t'(0))
+    ) u_capture (
+        .clk      (clk),
+        .rst_tmr_n(rst_tmr_n),
+        .we       (capture_load[i]),
+        .d        (capture_next[i]),
+        .q        (capture[i]),
+        .upset    (capture_upset[i])
+    );
+  end
+
   // Oldest waiting read that the maintenance pipeline may serve. array_quiet
   // follows array_en late in the cycle, so we pick the oldest read for either
   // value of it and choose between the two requests last.
@@ -348,9 +389,11 @@ module sae_weight_csr
           end
         end
         ENTRY_CAPTURE: begin
-          rd_entry_update[i].state = ENTRY_DONE;
-          rd_entry_update[i].resp  = slice_ded[rd_entry[i].slice] ? RESP_SLVERR : RESP_OKAY;
-          rd_entry_update[i].data  = slice_data[rd_entry[i].slice][HALF_W*rd_entry[i].half+:HALF_W];
+          if (capture[i].valid) begin
+            rd_entry_update[i].state = ENTRY_DONE;
+            rd_entry_update[i].resp  = capture[i].ded ? RESP_SLVERR : RESP_OKAY;
+            rd_entry_update[i].data  = capture[i].data;
+          end
         end
         ENTRY_MAINT: begin
           if (read_done && read_done_entry == entry_t'(i)) begin
@@ -516,7 +559,7 @@ module sae_weight_csr
   );
 
   assign busy  = rd_req_valid || wr_req_valid || !rd_empty || !wr_empty;
-  assign upset = scrub_upset || rq_upset || wq_upset;
+  assign upset = scrub_upset || rq_upset || wq_upset || (|capture_upset);
 
 `ifndef SYNTHESIS
   a_depth :
@@ -534,6 +577,21 @@ module sae_weight_csr
   a_capture_data :
   assert property (@(posedge clk) disable iff (!rst_n)
     capture_hit[0] |=> slice_valid[rd_entry[0].slice]);
+  for (genvar i = 0; i < DEPTH; i++) begin : g_check
+    a_capture_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      capture_load[i] && !capture[i].valid |-> $past(
+        capture_hit[i]
+    ));
+    a_capture_hit_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      capture_hit[i] |=> capture_load[i] && !capture[i].valid);
+    a_capture_held :
+    assert property (@(posedge clk) disable iff (!rst_n) capture[i].valid |-> capture_load[i]);
+    a_capture_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      capture[i].valid |=> rd_entry[i].state == ENTRY_DONE && !capture[i].valid);
+  end
   a_no_stranded_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(wr_waiting && init_done && !write_issue_ok));
