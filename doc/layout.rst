@@ -32,7 +32,7 @@ module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
 the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
 ``PLACE_PINS_ARGS`` where a unit has many ports). A unit whose ports need
 more edge than its cells give it (``weight_csr`` with 3,118 ports and
-``weight_maintenance`` with 6,034) sets ``DIE_AREA`` and ``CORE_AREA``
+``weight_maint_pick`` with 2,960) sets ``DIE_AREA`` and ``CORE_AREA``
 instead of ``CORE_UTILIZATION``, so that its pins sit three to four tracks
 apart. Everything else, from the synthesis
 frontend to the corners, comes from the shared configuration.
@@ -120,22 +120,31 @@ Units
 The cut follows the module hierarchy. A unit must stay under about 40,000
 cells, so a larger unit is laid out through its parts, the modules it
 contains. The calibration unit (39,617 cells in ``make synth`` on f8f9593)
-and the deskew buffer (48,323) have no module part that carries their bulk,
-so each is laid out whole as the only job on the machine. Where a part is
-repeated we lay out one copy, for example one of the 32 encoder columns, one
+has no module part that carries its bulk, so it is laid out whole as the only
+job on the machine. The deskew buffer is laid out through nine parts. Each of
+its eight lanes (``sae_deskew_lane``) holds the lane's eight register files,
+the BX, partial sum and zero flags of each slot with the triplicated slot
+valid bits, and the read of its slot, with 19 ports of 225 bits and about
+4,600 cells by estimate. The control part (``sae_deskew_control``) holds the
+read schedule, the capture, gap, clear and drop lines, the lane masks and
+errors, the crossing start, the lane stream with its beat control and the
+eight-to-one lane select of the read data, with 26 ports of 1,682 bits and
+about 3,200 cells by estimate. Where a part is repeated we lay out one copy,
+for example one of the 32 encoder columns, one of the eight deskew lanes, one
 of the sixteen requantization lanes or one of the three merge nodes of the
 bypass. The requantization lane sits below the unit's four stage gates and
-takes their clocks as ports whose names end in ``gclk``. The SDC defines the
-core clock on those ports as well as on ``clk``.
+takes their clocks as ports whose names end in ``gclk``, and both parts of
+the deskew buffer take the deskew unit clock the same way (``unit_gclk``).
+The SDC defines the core clock on those ports as well as on ``clk``.
 
 Each part is laid out at its own default parameters, and these are the
 parameters of its instances in ``sae_top`` with one exception.
 ``sae_regfile`` defaults to 16 words of 72 bits, while a weight bank holds
 files of 10 words (weight slices) and 6 words (bias slices) of 72 bits. The
 ``regfile`` layout is therefore larger than any file of a bank, and its read
-multiplexer has one more level. The deskew buffer uses the same module at
-8 words of 16 bits, and the formatter's buffers are laid out with the
-formatter.
+multiplexer has one more level. The deskew lanes use the same module at
+8 words of 16 bits, which are laid out with the lane, and the formatter's
+buffers are laid out with the formatter.
 
 ``sae_secded_dec`` is purely combinational. Its layout has no clock tree,
 and the SDC clock becomes a virtual clock, so only the paths from the
@@ -153,9 +162,12 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
    * - ``calib``
      - ``sae_calib``
      - whole unit, laid out alone
-   * - ``deskew``
-     - ``sae_deskew``
-     - whole unit, laid out alone
+   * - ``deskew_lane``
+     - ``sae_deskew_lane``
+     - deskew buffer, one of eight lanes
+   * - ``deskew_control``
+     - ``sae_deskew_control``
+     - deskew buffer, its read schedule, crossing start and lane stream
    * - ``csr_slave``
      - ``sae_csr_slave``
      - calibration, its slow-control port
@@ -247,6 +259,9 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
      - ``sae_weight_bank_decode``
      - weight bank, one of two, its write decode and the branches of its
        shared write buses
+   * - ``weight_maint_pick``
+     - ``sae_weight_maint_pick``
+     - weight bank, one of two, the maintenance read word pick
    * - ``regfile``
      - ``sae_regfile``
      - weight bank slice, at 16 words instead of 10 or 6
@@ -993,6 +1008,9 @@ laid-out parts (a module that synthesis does not keep, such as
    * - ``sae_top``
      - 11, and 6 in the reset synchronizers
      - wiring and the three reset synchronizers
+   * - ``sae_deskew``
+     - counted by ``make synth``
+     - the unit clock gate and wiring
    * - ``sae_encoder`` with ``sae_encoder_array``
      - 279
      - the unit gate, the array's tag registers, tree gate and weight flags
@@ -1028,7 +1046,10 @@ the weight CSR and the port control, and a first cut that put them in the
 part as well left that chain of four laid-out modules too little room to
 share in the port budgets. With the weight CSR, the port control, the
 slices and the maintenance pipeline derived again as well, 90 bits stayed
-short of 100 ps.
+short of 100 ps. The third part of each bank picks the maintenance
+pipeline's read word from the words of its 40 slices
+(``sae_weight_maint_pick``), so the pipeline takes one codeword per bank
+(see "Unit port budgets" in the implementation document).
 
 A unit takes its build configuration as one struct parameter, and the flow
 passes only plain top-level parameters, so a unit cannot be laid out at a
