@@ -112,8 +112,9 @@ single unit as top, so every port command accepts a design without that port.
 
 A part laid out below its unit's clock gates takes the gated clocks as input
 ports whose names end in ``gclk``. The lanes of requantization
-(``sae_requant_lane``) take the four stage clocks this way, and its bias
-read-ahead (``sae_requant_readahead``) takes the pipeline clock. The SDC
+(``sae_requant_lane``) take the four stage clocks this way, its bias
+read-ahead (``sae_requant_readahead``) takes the pipeline clock, and the lane
+and control parts of the deskew buffer take the unit clock. The SDC
 defines clock ``clk`` on these ports as well as on ``clk``, so the part's flops
 are timed with the core clock. A flop clocked straight from such a port counts
 as ungated when the layout flow picks the reference pin of the port delays
@@ -154,23 +155,39 @@ The laid-out units are the modules named by ``DESIGN_NAME`` in
 ``syn/pnr/*.mk``, the parts of the large units included. Every instance of
 them in ``sae_top`` is checked. Among them are the
 32 encoder columns, 148 register files (80 in the weight store, 64 in the
-deskew buffer and 4 in the formatter), 42 SECDED decoders (40 in the array
-port and 2 in the maintenance pipeline), the sixteen requantization lanes and
-the eight link lanes.
+deskew lanes and 4 in the formatter), 42 SECDED decoders (40 in the array
+port and 2 in the maintenance pipeline), the two maintenance read picks, the
+sixteen requantization lanes, the eight deskew lanes and the eight link
+lanes.
 
-The weight store is covered by the parts below it, except for the write
-choice of the banks. The swap, the scrubber, the init engine, the scrub
-pacing (``sae_weight_scrub_pacing``), the counters, the maintenance pipeline
-and the slow-control child are laid out whole. The array port is split into
-a control part (``sae_weight_port_ctrl``) with the read requests, tags and
-counts, and 40 slice parts (``sae_weight_port_slice``), each with its
-decoder, data register and write-back codeword. What stays in the store and
-the array port is wiring and clock gates with their enables. Each bank keeps
-the pick of read address and write source of its 40 slices. As a part per
-slice, that logic took the init engine's enable and the maintenance write
-data as nets of 80 module inputs, which synthesis cannot buffer across the
-kept boundaries, and the init path then missed the period by 1,032.9 ps in
-``make synth``. A part per bank would have about 6,300 ports.
+The weight store is covered by the parts below it. The swap, the scrubber,
+the init engine, the scrub pacing (``sae_weight_scrub_pacing``), the
+counters, the maintenance pipeline and the slow-control child are laid out
+whole. The array port is split into a control part (``sae_weight_port_ctrl``)
+with the read requests, tags and counts, and 40 slice parts
+(``sae_weight_port_slice``), each with its decoder, data register and
+write-back codeword. Each bank holds its 40 slices
+(``sae_weight_bank_slice``), each a register file with its read address and
+write source choice, its write decode with the branches of the shared write
+buses (``sae_weight_bank_decode``) and the pick of the maintenance read word
+(``sae_weight_maint_pick``). What stays in the store, the banks and the array
+port is wiring, the read decode and read word pairs of each bank, the bank
+write enables and clock gates with their enables (see "Units laid out by
+their parts" in the layout document).
+
+The maintenance pipeline works on one word at a time, so it needs only one
+of the 40 read words of a bank. Each bank picks that word next to the slices
+that drive it, and the pipeline takes one codeword per bank, with 424 port
+bits in all. Taking the words of every slice of both banks instead would
+give it 5,760 input bits of read data alone. We make the pick a laid-out
+part of each bank rather than glue logic in the bank, so that a layout and
+the port budgets cover it. It is purely combinational, a balanced tree of
+two-way picks with one level per select bit, and its 2,960 port bits set the
+size of its die. The select is the slice of the pipeline's read stage
+(``bank_rd_pick``), which is triplicated and voted, so no plain register
+selects a word that the pipeline may write back. An upset in such a register
+would hand the pipeline another slice's word, and a write would merge into
+it and store it with valid check bits.
 
 The encoder and the bypass unit keep their own logic in parts as well. The
 encoder's period counter ``sae_encoder_period`` is laid out whole, the operand
@@ -286,15 +303,16 @@ must be ready at 2500 ps less its budget, and the receiving input is laid
 out for an arrival at its own budget, so the two layouts fit together only if
 the first is no later than the second. For one net the rule above puts both
 at the same time, but across a bus the worst bits of the two ends may differ,
-and the other end may keep 500 ps. For example, the read data of the register
-files (``sae_regfile`` ``rd_data``) takes up to 1,515.6 ps outside a file and
-up to 101.9 ps inside, so it gets B = 1,960 ps and must be ready 540 ps after
-the clock, while the maintenance unit's ``bank_rd_data`` input would have
-assumed 500 ps. For every net from a unit output straight to a unit input
-(``link`` lines in ``units.rpt``), where either end is listed, the script
-moves the driver no later and the receiver no earlier than the middle of the
-times that fit both ends, and lists the other end too. The receiver in the
-example gets B = 540 ps. Nets with glue logic between the two units are not
+and the other end may keep 500 ps. For example, if the read data of the
+register files (``sae_regfile`` ``rd_data``) takes up to 1,515.6 ps outside a
+file and up to 101.9 ps inside, it gets B = 1,960 ps and must be ready 540 ps
+after the clock. The maintenance read pick takes these words through the bank
+slice with no logic between, and its ``rd_data`` input would assume 500 ps.
+For every net from a unit output straight to a unit input (``link`` lines in
+``units.rpt``), where either end is listed, the script moves the driver no
+later and the receiver no earlier than the middle of the times that fit both
+ends, and lists the other end too. The pick's input in the example then
+gets B = 540 ps. Nets with glue logic between the two units are not
 matched this way, and only the far-side check holds them.
 
 A path that runs from an input of a unit straight through to one of its
