@@ -96,6 +96,16 @@ kept beside the slot. The read therefore needs only the partial sums to form
 the module sum and the exponent, and reads each energy register file once, as
 the stream into the quantizer.
 
+The buffer is built from one part per lane and one control part. A lane part
+(``sae_deskew_lane``) holds a register file for each of its eight word
+positions, with one 16-bit word per slot, and keeps the BX, partial sum, zero
+flags and valid bit of every slot beside them. The control part
+(``sae_deskew_control``) runs the read schedule, the delayed clear and the
+drops of short periods. It checks the crossing's slot in all lanes at once,
+sends the crossing start with the lane errors and partial sums, and then
+gives the lanes their turns to read, one lane per cycle, selecting the read
+data of the lane in turn into the beat.
+
 Encoder array
 -------------
 
@@ -269,8 +279,16 @@ issues it. A crossing that starts its reads before the clock returns therefore
 stays on one bank.
 
 Slow control and the scrubber share one in-order maintenance pipeline on the
-shadow bank. Reads of the active bank in encoder mode borrow the array's own
-corrected read of the word, forcing it if the operand would skip it.
+shadow bank. The pipeline reads one word of one bank at a time. Each bank
+picks that word from the read words of its 40 slices, with the triplicated
+slice of the pipeline's read stage as the select, so the pipeline takes one
+codeword per bank. Reads of the active bank in encoder mode borrow the
+array's own corrected read of the word, forcing it if the operand would skip
+it. Such a captured read takes its half word and the uncorrectable flag into
+a triplicated capture register of its read-queue entry in the cycle the word
+arrives, and the entry takes them from there one cycle later. The array's
+read data comes late in the cycle, and in this way it reaches only flop
+inputs and no clock-gate enable.
 
 Slow control
 ------------
