@@ -409,6 +409,22 @@ The top-level runs are listed below without their ``top.`` prefix.
    * - ``lanes_spread``
      - Lanes spread over the whole window with CRC errors, lost words and
        word slips on lanes that are not the latest, then the link counters
+   * - ``lane_slots`` on 64/16, 48/12 and 32/8
+     - Eight rounds through the three modes. The latest lane rotates, and
+       every other lane gets an offset of its own, one to four crossings from
+       the read point and mostly on the edge of a distance, with one lane
+       outside the window in two rounds. ``OFFSET`` and ``L_STATUS`` are
+       checked against the placement. In most rounds each lane carries its
+       own energy range, so a lane read in another lane's turn changes the
+       frame. CRC errors and lost words (header and CRC word included) go to
+       one lane at a time, every lane loses lock through a run of bad frames
+       and locks again, and every lane is disabled in turn. In two rounds an
+       orbit-zero sends the schedule back eight crossings onto slots that
+       still hold frames of the same BX, already read in their own periods,
+       and all lanes must be flagged in those eight frames. Every lane must
+       have been at every distance from 0 to 4 and flagged alone in at least
+       two frames per round, and at least 50 frames per round must carry no
+       lane error
    * - ``registers``
      - Reset values, random strobes, read-only and reserved values, DECERR
        holes and upper address bits, then full queues of concurrent reads and
@@ -434,6 +450,23 @@ The top-level runs are listed below without their ``top.`` prefix.
    * - ``weights_mixed``
      - Random reads and partial writes to both banks with back-pressure,
        including the active bank, then a read-back
+   * - ``weights_slices`` on 64/16 and 32/8
+     - Every mapped word of both banks written and read back slice against
+       slice, with data that differs in every bank, slice, word and half. In
+       encoder mode the shadow bank is written twice, and in zero suppression
+       and top-12 each bank in turn across a swap. Each word is read back
+       while the writes of the slices after it are in flight, with reads of
+       the active bank and refused writes to it in between, and back-to-back
+       reads go to different slices of one bank or of both. In encoder mode
+       every mapped half of the active bank is also read from the array's own
+       read, at 5% and 100% occupancy on one bank and 30% on the other, with
+       four reads in flight and shadow-bank reads, unmapped words, ``SCRATCH``
+       reads and refused writes between them. Every response is checked
+       against the data the test wrote and against the model, and the
+       correction and detection counters must stay at zero. The run fails if
+       it never has four captured reads in flight, two back-to-back reads of
+       different slices or a read that meets a write to another slice of its
+       word index
    * - ``resync_reload``
      - Resync and link-reset while the shadow bank is being reloaded, then a
        read-back, a swap and traffic on the new weights
@@ -682,6 +715,14 @@ same decoder with that copy, with every register of both exposed as an output.
 ABC PDR then proves in about 10 s that every output and every register of the
 two are equal in every cycle from reset, with all inputs free and the three
 reset inputs following ``rst_n`` as in the other tasks.
+
+``make formal`` also proves mutant M41 equivalent to the design
+(``formal/mutants/m41.sby``). The mutant runs the level loop of the
+maintenance read pick to ``l <= SLICE_W``, which adds a level with no nodes,
+because ``LEAVES >> (SLICE_W + 1)`` is zero. The pick is purely
+combinational, so the task builds a combinational miter of
+``sae_weight_maint_pick`` and its mutant, and ABC PDR proves that the picked
+words are equal for every input. M41 is waived like M02.
 
 Upset injection
 ---------------
@@ -1214,12 +1255,17 @@ A mutant is a one-line fault in a copy of the RTL, and
 ``dv/mutants/mutants.tsv`` lists each one with its old and new text and the
 test that must catch it. The first draw took 30 rows across the units, half
 of them in control logic, and two later draws added two rows each in place of
-rows whose lines had gone. ``scripts/mutants.py draw`` picks the lines of one
-unit with ``shuf`` from a fixed seed, taking as many control lines as the
-command asks for, and takes each fault from a fixed list of operators. The
-operators are tried in order and the first match on the line is changed, for
-example ``==`` to ``!=`` or the first ``||`` to ``&&``. The table is
-committed before its rows run, and a later draw only adds rows.
+rows whose lines had gone. A fourth draw took one row in each new or changed
+module of the deskew buffer and the weight store (M38 to M45, in
+``sae_deskew_lane``, ``sae_deskew_control``, ``sae_deskew``,
+``sae_weight_maint_pick``, ``sae_weight_maintenance``, ``sae_weight_bank``,
+``sae_weight_store`` and ``sae_weight_csr``), seven of them in control logic.
+``scripts/mutants.py draw`` picks the lines of one unit with ``shuf`` from a
+fixed seed, taking as many control lines as the command asks for, and takes
+each fault from a fixed list of operators. The operators are tried in order
+and the first match on the line is changed, for example ``==`` to ``!=`` or
+the first ``||`` to ``&&``. The table is committed before its rows run, and a
+later draw only adds rows.
 
 ``make mutants`` applies each row to a separate copy under ``build/mutants``
 and runs the row's test in the quick build. A row counts as caught only when
@@ -1254,7 +1300,9 @@ the drawn mutants:
      - The line was picked by hand when the shared zero-flag register was
        added, and only its fault comes from the operator list
 
-When the RTL moves a drawn line, its row follows to the new line number. When
+When the RTL moves a drawn line, its row follows to the new line number, and
+to the new file when the line moves into another module, as M13 and M31 did
+into the lane and control parts of the deskew buffer. When
 the line is rewritten, the row takes the fault that the operator list gives
 on the new text, so M27, drawn on ``counter_upset || csr_upset``, now changes
 the first ``||`` of ``pacing_upset || counter_upset || csr_upset``. A row
