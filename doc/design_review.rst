@@ -35,9 +35,11 @@ swap cutoff.
      - High
      - Each lane sums its energies while writing, so the slot is read once, as
        the stream.
-     - An assertion in ``sae_deskew`` allows at most one read of each energy
-       register file per cycle, checked in ``unit.front`` and all top-level
-       runs. ``top.saturate`` runs it at full occupancy.
+     - An assertion in each deskew lane (``sae_deskew_lane``) allows one read
+       of each energy register file per crossing, so never two in one cycle,
+       checked in ``unit.front`` and all top-level runs. ``top.saturate`` runs
+       it at full occupancy, and ``top.lane_slots`` with every lane at each
+       distance from the read point.
    * - DR-3
      - A read of the active bank waits for the array's next read of its word,
        but a swap or bypass mode means that read never comes, and the read
@@ -56,7 +58,9 @@ swap cutoff.
      - High
      - Every child answers each direction in acceptance order.
      - ``unit.weights`` and ``top.weights_mixed`` mix active and shadow
-       accesses with back-pressure. The decoder checker (``a_r_order``,
+       accesses with back-pressure. ``top.weights_slices`` puts shadow-bank
+       and other children's reads between captured reads of the active bank,
+       with four reads in flight. The decoder checker (``a_r_order``,
        ``a_b_order``) ties each response to its request in all top-level runs.
    * - DR-5
      - In bypass modes nothing is scrubbed, and a weight word can collect two
