@@ -1260,6 +1260,11 @@ module of the deskew buffer and the weight store (M38 to M45, in
 ``sae_deskew_lane``, ``sae_deskew_control``, ``sae_deskew``,
 ``sae_weight_maint_pick``, ``sae_weight_maintenance``, ``sae_weight_bank``,
 ``sae_weight_store`` and ``sae_weight_csr``), seven of them in control logic.
+These rows were drawn with the unit testbench as their test. M39 (the
+empty beat of a schedule move) and M40 (the deskew unit gate) survived it,
+because the unit testbench moves no schedule and never clears ``clk_en``
+with crossings in flight, so they name the top-level runs that catch them
+(``top.moves_9`` and ``top.lane_slots``).
 ``scripts/mutants.py draw`` picks the lines of one unit with ``shuf`` from a
 fixed seed, taking as many control lines as the command asks for, and takes
 each fault from a fixed list of operators. The operators are tried in order
