@@ -225,11 +225,19 @@ module sae_weight_csr
       .upset    (scrub_upset)
   );
 
+  // Counter clears. The request valid meets the decoded address in the last
+  // gate, because it also drives every queue entry and the clears run on into
+  // the counters' enables.
+  logic [BANKS-1:0] clear_corr_hit;
+  logic [BANKS-1:0] clear_ded_hit;
+
   for (genvar b = 0; b < BANKS; b++) begin : g_clear
-    assign clear_corr[b] = wr_accept && wr_decoded.target == TARGET_COUNTER &&
-                           !wr_decoded.counter_ded && wr_decoded.addr.bank == 1'(b);
-    assign clear_ded[b]  = wr_accept && wr_decoded.target == TARGET_COUNTER &&
-                           wr_decoded.counter_ded && wr_decoded.addr.bank == 1'(b);
+    assign clear_corr_hit[b] = wr_req_ready && wr_decoded.target == TARGET_COUNTER &&
+                               !wr_decoded.counter_ded && wr_decoded.addr.bank == 1'(b);
+    assign clear_ded_hit[b] = wr_req_ready && wr_decoded.target == TARGET_COUNTER &&
+                              wr_decoded.counter_ded && wr_decoded.addr.bank == 1'(b);
+    assign clear_corr[b] = wr_req_valid && clear_corr_hit[b];
+    assign clear_ded[b] = wr_req_valid && clear_ded_hit[b];
   end
 
   // Status: 0 active bank, 1 swap pending, 2 draining, 3 init done
@@ -249,6 +257,7 @@ module sae_weight_csr
 
   read_entry_t    [DEPTH-1:0] rd_entry;
   read_entry_t    [DEPTH-1:0] rd_entry_update;
+  logic           [DEPTH-1:0] rd_update_en;
   read_entry_t                rd_accept_entry;
   logic           [DEPTH-1:0] rd_valid;
   logic           [DEPTH-1:0] rd_candidate_busy;
@@ -417,6 +426,13 @@ module sae_weight_csr
           data: reg_data
       };
 
+  // Entries that may move this cycle, from registered state only. The grant,
+  // the capture hit and the read result arrive late, so they reach only the
+  // entry data and never the entry's clock gate.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_rd_update
+    assign rd_update_en[i] = rd_valid[i] && rd_entry[i].state != ENTRY_DONE;
+  end
+
   sae_weight_csr_queue #(
       .DEPTH  (DEPTH),
       .entry_t(read_entry_t)
@@ -427,6 +443,7 @@ module sae_weight_csr
       .accept      (rd_accept),
       .accept_entry(rd_accept_entry),
       .pop         (rd_pop),
+      .update_en   (rd_update_en),
       .entry_update(rd_entry_update),
       .entry       (rd_entry),
       .valid       (rd_valid),
@@ -442,6 +459,7 @@ module sae_weight_csr
 
   write_entry_t [DEPTH-1:0] wr_entry;
   write_entry_t [DEPTH-1:0] wr_entry_update;
+  logic         [DEPTH-1:0] wr_update_en;
   write_entry_t             wr_accept_entry;
   logic         [DEPTH-1:0] wr_valid;
   logic         [DEPTH-1:0] wr_candidate;
@@ -539,6 +557,10 @@ module sae_weight_csr
           strb: wr_req.strb
       };
 
+  for (genvar i = 0; i < DEPTH; i++) begin : g_wr_update
+    assign wr_update_en[i] = wr_valid[i] && wr_entry[i].state != ENTRY_DONE;
+  end
+
   sae_weight_csr_queue #(
       .DEPTH  (DEPTH),
       .entry_t(write_entry_t)
@@ -549,6 +571,7 @@ module sae_weight_csr
       .accept      (wr_accept),
       .accept_entry(wr_accept_entry),
       .pop         (wr_pop),
+      .update_en   (wr_update_en),
       .entry_update(wr_entry_update),
       .entry       (wr_entry),
       .valid       (wr_valid),

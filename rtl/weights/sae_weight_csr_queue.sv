@@ -14,6 +14,7 @@ module sae_weight_csr_queue #(
     input  logic                 accept,
     input  entry_t               accept_entry,
     input  logic                 pop,
+    input  logic   [  DEPTH-1:0] update_en,
     input  entry_t [  DEPTH-1:0] entry_update,
     output entry_t [  DEPTH-1:0] entry,
     output logic   [  DEPTH-1:0] valid,
@@ -38,6 +39,7 @@ module sae_weight_csr_queue #(
   ring_t              ring_next;
   logic               ring_upset;
   entry_t [DEPTH-1:0] entry_next;
+  logic   [DEPTH-1:0] entry_we;
   logic   [DEPTH-1:0] entry_upset;
 
   function automatic index_t advance(index_t index);
@@ -75,9 +77,15 @@ module sae_weight_csr_queue #(
       .upset    (ring_upset)
   );
 
-  // Entries
+  // Entries. The owner names the entries whose update may differ from them,
+  // from early state, because a compare of the update would put the late
+  // inputs behind it on the entry's clock gate.
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
-    assign entry_next[i] = (accept && ring.tail == index_t'(i)) ? accept_entry : entry_update[i];
+    logic filled;
+
+    assign filled        = accept && ring.tail == index_t'(i);
+    assign entry_next[i] = filled ? accept_entry : entry_update[i];
+    assign entry_we[i]   = filled || update_en[i];
 
     sae_tmr_reg #(
         .T    (entry_t),
@@ -85,7 +93,7 @@ module sae_weight_csr_queue #(
     ) u_entry (
         .clk      (clk),
         .rst_tmr_n(rst_tmr_n),
-        .we       (entry_next[i] != entry[i]),
+        .we       (entry_we[i]),
         .d        (entry_next[i]),
         .q        (entry[i]),
         .upset    (entry_upset[i])
@@ -103,6 +111,11 @@ module sae_weight_csr_queue #(
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> room);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> ring.valid[ring.head]);
+  for (genvar i = 0; i < DEPTH; i++) begin : g_check
+    a_update_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !entry_we[i] |-> entry_update[i] == entry[i]);
+  end
 `endif
 
 endmodule
