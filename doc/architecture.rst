@@ -288,7 +288,11 @@ it. Such a captured read takes its half word and the uncorrectable flag into
 a triplicated capture register of its read-queue entry in the cycle the word
 arrives, and the entry takes them from there one cycle later. The array's
 read data comes late in the cycle, and in this way it reaches only flop
-inputs and no clock-gate enable.
+inputs and no clock-gate enable. For the same reason the gate of a queue
+entry opens in every cycle in which the entry is valid and not yet done,
+whether or not it changes, because the maintenance grant, the capture hit and
+the pipeline's result all arrive late. A counter clear combines the write
+valid with the decoded address in its last gate.
 
 Slow control
 ------------

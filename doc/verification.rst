@@ -1265,6 +1265,9 @@ empty beat of a schedule move) and M40 (the deskew unit gate) survived it,
 because the unit testbench moves no schedule and never clears ``clk_en``
 with crossings in flight, so they name the top-level runs that catch them
 (``top.moves_9`` and ``top.lane_slots``).
+When the weight CSR's queue entries took their clock-gate enables from
+registered state, the line of M26 went, and one row drawn from
+``sae_weight_csr_queue`` took its place (M46).
 ``scripts/mutants.py draw`` picks the lines of one unit with ``shuf`` from a
 fixed seed, taking as many control lines as the command asks for, and takes
 each fault from a fixed list of operators. The operators are tried in order
