@@ -32,7 +32,7 @@ module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
 the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
 ``PLACE_PINS_ARGS`` where a unit has many ports). A unit whose ports need
 more edge than its cells give it (``weight_csr`` with 3,118 ports and
-``weight_maint_pick`` with 2,960) sets ``DIE_AREA`` and ``CORE_AREA``
+``weight_maint_pick`` with 2,960 and ``deskew_control`` with 1,682) sets ``DIE_AREA`` and ``CORE_AREA``
 instead of ``CORE_UTILIZATION``, so that its pins sit three to four tracks
 apart. Everything else, from the synthesis
 frontend to the corners, comes from the shared configuration.
@@ -124,12 +124,12 @@ has no module part that carries its bulk, so it is laid out whole as the only
 job on the machine. The deskew buffer is laid out through nine parts. Each of
 its eight lanes (``sae_deskew_lane``) holds the lane's eight register files,
 the BX, partial sum and zero flags of each slot with the triplicated slot
-valid bits, and the read of its slot, with 19 ports of 225 bits and about
-4,600 cells by estimate. The control part (``sae_deskew_control``) holds the
+valid bits, and the read of its slot, with 19 ports of 225 bits and 5,685
+cells in its layout. The control part (``sae_deskew_control``) holds the
 read schedule, the capture, gap, clear and drop lines, the lane masks and
 errors, the crossing start, the lane stream with its beat control and the
 eight-to-one lane select of the read data, with 26 ports of 1,682 bits and
-about 3,200 cells by estimate. Where a part is repeated we lay out one copy,
+4,125 cells in its layout. Where a part is repeated we lay out one copy,
 for example one of the 32 encoder columns, one of the eight deskew lanes, one
 of the sixteen requantization lanes or one of the three merge nodes of the
 bypass. The requantization lane sits below the unit's four stage gates and
@@ -284,32 +284,27 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
 Results
 -------
 
-The table below gives the ``make pnr`` runs that hold for the current RTL,
-whose ``rtl/`` is that of 0bb599e, and the budget table of d2e159c. That
-table takes the budgets of the bank write decode, the bank slices, the port
-control, the maintenance pipeline and the swap state from the netlist of
-0bb599e and keeps the entries of the table before it (of 2d63691) for every
-other unit (see "Unit port budgets" in the implementation document). The
-``rtl/`` of 0bb599e differs from 953700b only in the weight bank, its new
-write decode and four constants of the weight-store package, which only the
-bank and the decode use. A run holds where its module files are those of
-953700b and its entries in the current table are the same as, or looser
-than, in the table it ran with. Most runs used 3853afe, whose ``rtl/``
-differs from 953700b only in ``sae_calib``, ``sae_zero_sup`` and the weight
-bank, with the table of 19fc361. ``encoder_period`` and ``bypass_booking``
-ran on 7683857 with the table of 913fc16, whose entries for them are the
-same. ``calib`` and ``zero_sup`` ran on 953700b, and ``axil_decoder``,
-``weight_init`` and ``weight_port_slice`` on 2d63691 with the table of that
-commit. ``link_rx`` and ``formatter`` ran with the table of 2d63691 on
-aae28de and 5eec309, whose ``rtl/`` is that of 953700b. The ``formatter``
-run is the second with this table, after a first that was stopped in its
-first routing pass to free memory. ``weight_swap`` ran on fecfef0, whose
-table has the same entries for it, and ``weight_bank_decode``,
-``weight_bank_slice`` and ``weight_port_ctrl`` on d2e159c.
-``weight_bank_decode`` is the second run of this part. The first, on fecfef0,
-missed WC setup by 24.8 ps from the write-back enables to the write words,
-because its table left that path 240 ps between the port control and the
-slices. The port control's budgets were then derived again with the part.
+The table below gives the ``make pnr`` runs that hold for the current RTL
+and the budget table of 2b42a92. That table takes the budgets of the bank
+slices and the bank write decode from the netlist of bb33feb, those of the
+deskew lane and control parts, the maintenance read pick and the
+maintenance pipeline from the netlist of a0c0670, and keeps the entries of
+the table of d2e159c for every other unit (see "Unit port budgets" in the
+implementation document). The ``rtl/`` of a0c0670 differs from the current
+one only in the weight CSR and its queue, whose entries the table keeps. A
+run holds where its module files are those of the current RTL and its
+entries in the current table are the same as, or looser than, in the table
+it ran with. ``weight_maint_pick`` ran on f1f09f6 and ``weight_maintenance``
+and ``deskew_lane`` on 2524ca8, whose tables have the same entries for them,
+and ``weight_bank_slice`` and ``weight_bank_decode`` on 2b42a92. The module
+files of every other unit in the table are those of 953700b. Most of these
+runs used 3853afe with the table of 19fc361. ``encoder_period`` and
+``bypass_booking`` ran on 7683857 with the table of 913fc16, whose entries
+for them are the same. ``calib`` and ``zero_sup`` ran on 953700b, and
+``axil_decoder``, ``weight_init`` and ``weight_port_slice`` on 2d63691 with
+the table of that commit. ``link_rx`` and ``formatter`` ran with the table of
+2d63691 on aae28de and 5eec309, and ``weight_swap`` and ``weight_port_ctrl``
+on fecfef0 and d2e159c.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
 the run time in minutes. Most units ran on one or two threads, several at a
@@ -610,29 +605,68 @@ in the table is routed.
    * - ``weight_bank_slice``
      - 2,328
      - 493
-     - 49.1 %
+     - 49.0 %
      - 0.0 (1)
      - 0.0
-     - +89.3
-     - +60.4
+     - +90.9
+     - +59.4
      - 0
-     - 1.4
-     - 55
+     - 3.4
+     - 12
      - pass
-     - ``d2e159c``
+     - ``2b42a92``
    * - ``weight_bank_decode``
      - 684
-     - 115
-     - 10.8 %
-     - +137.7
-     - +267.7
-     - +132.9
+     - 118
+     - 11.0 %
+     - +5.2
+     - +129.3
+     - +133.2
      - +90.8
      - 0
      - 0.9
-     - 3
+     - 2
      - pass
-     - ``d2e159c``
+     - ``2b42a92``
+   * - ``weight_maint_pick``
+     - 6,131
+     - 780
+     - 4.0 %
+     - +117.8
+     - +465.7
+     - +220.1
+     - +129.8
+     - 0
+     - 4.8
+     - 11
+     - pass
+     - ``f1f09f6``
+   * - ``weight_maintenance``
+     - 6,269
+     - 995
+     - 51.1 %
+     - 0.0 (1)
+     - 0.0
+     - +42.4
+     - +46.7
+     - 0
+     - 3.6
+     - 19
+     - pass
+     - ``2524ca8``
+   * - ``deskew_lane``
+     - 5,685
+     - 1,123
+     - 51.2 %
+     - 0.0 (1)
+     - 0.0
+     - +43.6
+     - +38.2
+     - 0
+     - 2.8
+     - 41
+     - pass
+     - ``2524ca8``
    * - ``zero_sup``
      - 5,240
      - 802
@@ -848,9 +882,17 @@ one keeps positive slack:
      - +222.5 / +506.2
      - +335.7 / +532.1
    * - ``weight_bank_slice``
-     - +115.1 / +424.2
-     - +164.2 / +383.8
-     - +285.5 / +364.1
+     - +128.8 / +401.8
+     - +228.2 / +438.5
+     - +286.1 / +364.2
+   * - ``weight_maintenance``
+     - +407.6 / +641.9
+     - +449.2 / +768.7
+     - +54.5 / +162.2
+   * - ``deskew_lane``
+     - +491.8 / +929.4
+     - +664.9 / +1041.0
+     - +280.9 / +535.3
    * - ``clock_ctrl``
      - +435.4 / +759.9
      - +244.6 / +660.1
@@ -949,46 +991,31 @@ The units below have no layout on the current RTL.
    * - Unit
      - Cells
      - State
-   * - ``deskew``
-     - 48,326
-     - two attempts, both stopped for time in detailed routing, so listed as
-       a miss. The second, on 3e58fd1 with the same ``sae_deskew`` module and
-       table as the first, ran on eight threads, for its last 45 minutes
-       beside ``make synth`` and test builds. Its first routing pass ended at 17,774
-       violations after 41 minutes and its first repair pass at 3,533 after
-       57 more, at a peak of 20.0 GB, and it was then stopped to free the
-       machine for ``calib`` and the sign-off runs. The first attempt, on
-       3853afe on four threads, reached 10,449 violations at 60% of its first
-       repair pass after 117 minutes
+   * - ``deskew_control``
+     - 4,125 and 1,682 ports
+     - a miss after two attempts, both with the table of 2524ca8, routed with
+       no DRC violation and positive hold slack at both corners. The first,
+       on 2524ca8 on a 64 um die, missed WC setup by 9.3 ps (+53.4 ps BC
+       hold, 2.9 GB, 28 minutes) and the second, on 9a9e8ff on a 50 um die,
+       by 13.5 ps. Both worst paths run straight through the part, from
+       ``lane_read_data`` (due at 1,030 ps) through the lane select to
+       ``energy_beat`` (required 1,210 ps before the edge), which leaves the
+       select 260 ps. A run of the first settings, at 45 % utilization,
+       stopped at pin placement because its die had too little edge for the
+       pins, and is not counted
    * - ``weight_csr``
-     - 24,504 and 3,118 ports
-     - a miss after two attempts. The second, on 80e44f7 with the table of
-       2d63691 and five threads, routed every net with no DRC violation in 48
-       minutes at a peak of 13.2 GB (25,194 cells, 16.9 % utilization), with
-       hold slack of +40.2 ps at WC and +41.2 ps at BC, but missed WC setup by
-       218.3 ps (total -1,083.3 ps). The worst path runs from ``slice_data``
-       (due at 1,550 ps) through the read-response update to the enable of a
-       read-queue entry's clock gate, whose latch then passes it 218.3 ps late
-       to the gate's AND. The first, on aae28de with the same module and
-       table, was stopped in its first repair pass (7,046 violations, 12.4 GB)
-       because it and ``link_rx`` together reached the machine's memory
-   * - ``weight_maintenance``
-     - 15,633 and 6,034 ports
-     - a miss after two attempts, both on fecfef0 with the current entries for
-       it and stopped by the kernel's out-of-memory killer in the first pass
-       of detailed routing. Placement, clock tree and global routing took 20
-       minutes (27,837 cells after repair, 5.2 % utilization of the 220 um
-       square die, hold +28.9 ps after global routing, setup ending at
-       borrowing latches). The first reached 13.6 GB at the start of detailed
-       routing beside ``make power``. The second, resumed from the first's
-       global route on three threads beside two small layouts (and the power
-       run for its first two minutes, until that was stopped to make room),
-       grew by about 8 GB for every tenth of the pass and was stopped at
-       20.8 GB after 20 % of it. The unit needs either a machine with far more
-       memory or a layout through parts, like the other large units
+     - 25,898 and 3,118 ports
+     - a miss after two attempts on the RTL that registers the captured
+       read word. The second, on bb33feb with the table of 2524ca8, routed
+       every net with no DRC violation (17.7 % utilization, hold +52.4 ps at
+       WC and +45.6 ps at BC, 12.8 GB, 55 minutes) and missed WC setup by
+       39.4 ps on a path straight through the part, from ``array_quiet`` (due
+       at 980 ps) to ``maint_read_valid`` (required 1,330 ps before the
+       edge). The first, on a0c0670, missed by 44.9 ps from
+       ``maint_read_grant`` through the entry update to a read-queue gate
+       enable, which the second RTL takes off the gate
 
-Cell counts are those of ``make synth`` on 953700b, with the register files
-of ``deskew`` counted in it.
+Cell counts are the synthesized counts of the layout runs.
 
 Units laid out by their parts
 -----------------------------
@@ -1009,8 +1036,8 @@ laid-out parts (a module that synthesis does not keep, such as
      - 11, and 6 in the reset synchronizers
      - wiring and the three reset synchronizers
    * - ``sae_deskew``
-     - counted by ``make synth``
-     - the unit clock gate and wiring
+     - 17 on bb33feb
+     - the unit clock gate, the upset OR and wiring
    * - ``sae_encoder`` with ``sae_encoder_array``
      - 279
      - the unit gate, the array's tag registers, tree gate and weight flags
