@@ -106,53 +106,53 @@ outside CI.
 
 ## Measured results
 
-Every run of the table below except `.ci/run` ran on d2e159c, whose `rtl/` and `dv/` are those
-of 0bb599e. `make synth` on d2e159c took the netlist that it had synthesized
-for 0bb599e (make found it up to date) and checked it against the budget table
-of d2e159c, and `make gate` and `make power` read that netlist. The unit
-layouts ran on the commits that the layout document names.
+Every run of the table below ran on 2b42a92, except `make test-full`, which
+ran on d2d2bf5, whose `rtl/` and `dv/` are those of 2b42a92. `make synth` on
+2b42a92 took the netlist that it had synthesized for bb33feb, whose `rtl/`
+is that of 2b42a92 (make found it up to date), and checked it against the
+budget table of 2b42a92, and `make gate` and `make power` read that netlist.
+The unit layouts ran on the commits that the layout document names.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 115 of 115 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` | d2e159c |
-| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` | d2e159c |
-| Further-seed and long runs | 27 of 27 `full:` runs pass | all pass | `make test-full` (`full:` runs, run on their own without coverage) | d2e159c |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | d2e159c |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` | d2e159c |
-| Latency | 62 cycles in all 161,488 latency checks of the top-level runs | at most 80, constant | `make test` | d2e159c |
+| Top-level runs | 120 of 120 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` (in `.ci/run`) | 2b42a92 |
+| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` (in `.ci/run`) | 2b42a92 |
+| Further-seed and long runs | 27 of 27 `full:` runs pass, with the 138 runs of `make test` | all pass | `make test-full` | d2d2bf5 |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | d2d2bf5 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` (in `.ci/run`) | 2b42a92 |
+| Latency | 62 cycles in all 485,641 latency checks of the runs of `make test-full` | at most 80, constant | `make test-full` | d2d2bf5 |
 | Configuration written in flight | 410 change windows of `PED`, `GAIN`, `QOFFSET`, `ZS_THR`, `THR_HI`, `THR_LO` and `PRESCALE` at every phase and with lanes far apart, 99 threshold windows around schedule moves and 36 `LOCK_GOOD` and `LOCK_BAD` writes at the lane verdicts, 9,613 frames after the writes compared with the model, 0 differing | every frame as the specification gives it | `make test` (`top.op_*_flight*`) | d2e159c |
-| Upset campaign, long | 200 flips over 100,565 crossings, 0 differing output cycles in 100,907 frames, 26 swaps under traffic, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | d2e159c |
-| Line coverage of `rtl/` | 99.6% (846 of 849) | 90% | `make coverage` | d2e159c |
-| Branch coverage of `rtl/` | 97.6% (831 of 851) | 90% | `make coverage` | d2e159c |
-| Cover points | 39 of 39 hit | every point | `make coverage` | d2e159c |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` | d2e159c |
-| Verible formatting | 63 of 63 files of `rtl/` match | every file | `make format` | d2e159c |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, mutant M02 proved equivalent | proved | `make formal` | d2e159c |
-| Mutants | 33 of 34 caught, M02 waived and proved equivalent (31 drawn rows, 3 written by hand) | 30 faults, at most 2 waived | `make mutants` | d2e159c |
-| Network against onnxruntime | 10,000 inputs, 0 differences, 12% to 73% of latent values nonzero and unsaturated in each of the ten sets | 10,000 inputs | `make onnx` | d2e159c |
-| Cells and area, 64/16 | 753,602 cells, 113,224 um2 | none | `make synth` | d2e159c |
-| Worst setup slack at WC, ideal clock, no wires | +693.3 ps to flops, 0 ps to latches (time borrowing), +659.9 ps at the clock-gating checks | no negative slack | `make synth` | d2e159c |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | d2e159c |
-| Unit port budgets | 0 ports over budget and every path through a unit fits (least room 38.6 ps, `sae_weight_swap` from `array_en` to `kill_bank`) | none over | `make synth` | d2e159c |
-| Unit layouts | 35 of 38 units and parts pass with 0 DRC, every net routed and no negative slack, 34 of them with the current table. `deskew`, `weight_csr` (WC setup -218.3 ps) and `weight_maintenance` (out of memory in detailed routing) are misses after two attempts each | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of 0bb599e | bit-exact | `make gate` | d2e159c |
+| Upset campaign, long | 200 flips over 100,579 crossings, 0 differing output cycles in 100,921 frames, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | d2d2bf5 |
+| Line coverage of `rtl/` | 99.7% (857 of 860) | 90% | `make coverage` (in `.ci/run`) | 2b42a92 |
+| Branch coverage of `rtl/` | 97.7% (839 of 859) | 90% | `make coverage` (in `.ci/run`) | 2b42a92 |
+| Cover points | 39 of 39 hit | every point | `make coverage` (in `.ci/run`) | 2b42a92 |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` (in `.ci/run`) | 2b42a92 |
+| Verible formatting | 66 of 66 files of `rtl/` match | every file | `make format` | 2b42a92 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, mutants M02 and M41 proved equivalent | proved | `make formal` (in `.ci/run`) | 2b42a92 |
+| Mutants | 40 of 42 caught, M02 and M41 waived and proved equivalent (39 drawn rows and 3 written by hand, after one drawn row left with its line) | 30 faults, at most 2 waived | `make mutants` (in `.ci/run`) | 2b42a92 |
+| Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | 2b42a92 |
+| Cells and area, 64/16 | 757,977 cells, 113,617 um2 | none | `make synth` | 2b42a92 |
+| Worst setup slack at WC, ideal clock, no wires | +756.1 ps to flops, 0 ps to latches (time borrowing), +798.5 ps at the clock-gating checks | no negative slack | `make synth` | 2b42a92 |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 2b42a92 |
+| Unit port budgets | 0 ports over budget and every path through a unit fits, 414 instances of 40 laid-out modules | none over | `make synth` | 2b42a92 |
+| Unit layouts | 38 of 40 units and parts pass with 0 DRC, every net routed and no negative slack. `deskew_control` (WC setup -9.3 ps) and `weight_csr` (WC setup -39.4 ps) are misses after two attempts each | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of bb33feb | bit-exact | `make gate` | 2b42a92 |
 | Power at 5% occupancy | 44.4% of full occupancy (22.89 mW against 51.58 mW), ideal clock | at most 45% | `make power` | d2e159c |
 | Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | d2e159c |
-| CI duration | 1,059 s for `.ci/run` beside the last minutes of `make power` | half an hour | `.ci/run` | bad7e94 |
+| CI duration | 1,255 s for `.ci/run` beside `make gate` and `make power` | half an hour | `.ci/run` | 2b42a92 |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
 requirements and no known data corruption or hang, and the sign-off runs of
-the table above ran on d2e159c, but a release must also pass `make pnr` for
-every unit, and `deskew`, `weight_csr` and `weight_maintenance` are layout
-misses after two attempts each.
+the table above ran on 2b42a92, but a release must also pass `make pnr` for
+every unit and part, and `deskew_control` and `weight_csr` are layout misses
+after two attempts each.
 
 ## Known issues
 
-- `deskew` has no layout, a miss after two attempts, because its detailed routing (3,533 violations after the first repair pass of the second, at 20.0 GB) needs the machine alone for longer than these runs had.
-- `weight_csr` misses WC setup by 218.3 ps in its second layout attempt, because the read data on `slice_data`, due at 1,550 ps, still passes the read-response update into a read-queue gate enable, whose latch hands it on too late.
-- `weight_maintenance` has no layout after two attempts, because its detailed routing outgrows the machine's memory (stopped at 20.8 GB after a fifth of the first pass), so it needs a larger machine or parts of its own.
+- `deskew_control` misses WC setup by 9.3 ps in the better of its two layout attempts, because its lane select runs straight from `lane_read_data` (due at 1,030 ps) to `energy_beat` (required 1,210 ps before the edge) and gets only 260 ps.
+- `weight_csr` misses WC setup by 39.4 ps in the better of its two layout attempts on the current RTL, because `array_quiet` (due at 980 ps) runs straight through to `maint_read_valid` (required 1,330 ps before the edge).
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, so clock-tree power common to both windows can still move the 5% ratio over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only where the unit layouts confirm them.
@@ -160,7 +160,7 @@ misses after two attempts each.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - The proof that mutant M02 is equivalent ties the decoder's three reset inputs together, because the proof with free resets takes about two minutes on a loaded machine.
-- Mutants M36 and M37 were drawn from one file each (`sae_weight_swap.sv`, `sae_calib.sv`) rather than across their unit, because the draw that added them was given those files.
+- Mutants M36 to M46 were drawn from one file each rather than across their unit, because each draw that added them was given one new or changed file.
 - `top.upset_datapath` skips 23 of its 70 flips, those under a shut gate, because the gated hold checks would report such a flip late.
 - The upset runs switch every assertion off for two edges after a flip, because Verilator 5.052 applies `$assertoff` to the whole model.
 - The netlist started from X gives X frames in encoder mode, because synthesis folds the accumulator clear into the adder as `acc_q | ~acc_q`, so `make gate` compares from a seeded start.
