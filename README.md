@@ -110,8 +110,12 @@ Every run of the table below ran on 2b42a92, except `make test-full`, which
 ran on d2d2bf5, whose `rtl/` and `dv/` are those of 2b42a92. `make synth` on
 2b42a92 took the netlist that it had synthesized for bb33feb, whose `rtl/`
 is that of 2b42a92 (make found it up to date), and checked it against the
-budget table of 2b42a92, and `make gate` and `make power` read that netlist.
-The unit layouts ran on the commits that the layout document names.
+budget table of 2b42a92, and `make gate` read that netlist. Three rows still
+give d2e159c. `make power` on 2b42a92 had replayed two of its three windows
+without a failure but had not reported power when this state was submitted,
+and the counts of the configuration written in flight were not taken again,
+although those runs pass in `make test` on 2b42a92. The unit layouts ran on
+the commits that the layout document names.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -154,6 +158,7 @@ after two attempts each.
 - `deskew_control` misses WC setup by 9.3 ps in the better of its two layout attempts, because its lane select runs straight from `lane_read_data` (due at 1,030 ps) to `energy_beat` (required 1,210 ps before the edge) and gets only 260 ps.
 - `weight_csr` misses WC setup by 39.4 ps in the better of its two layout attempts on the current RTL, because `array_quiet` (due at 980 ps) runs straight through to `maint_read_valid` (required 1,330 ps before the edge).
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
+- The power figures are those of d2e159c, because `make power` on 2b42a92 had not finished when this state was submitted.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, so clock-tree power common to both windows can still move the 5% ratio over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only where the unit layouts confirm them.
 - The block is 753,602 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
