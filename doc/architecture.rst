@@ -311,7 +311,9 @@ when they disagree, and each unit counts those cycles. Each copy has its own
 reset synchronizer, so an upset in one synchronizer cannot clear all three
 copies at once. Clock gates hold their enable in three latches for the same
 reason: a single flipped latch would otherwise clock a weight word with another
-word's data and leave a valid codeword behind.
+word's data and leave a valid codeword behind. The second stage of each reset
+synchronizer takes the majority of the three first stages, so the copies
+always leave reset on the same edge and no voter sees a mismatch after a reset.
 
 Power
 -----

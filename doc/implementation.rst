@@ -80,6 +80,23 @@ The report walks the netlist down through every kept module and joins the
 instance names with dots, as ``flatten`` does, so a copy has the same name
 whether the module around it is kept or flattened.
 
+Reset synchronizers
+~~~~~~~~~~~~~~~~~~~
+
+``sae_top`` has three reset synchronizers (``g_reset[0..2].u_reset_sync``),
+one for each copy of the triplicated state (``rst_tmr_n``). Each has its own
+first stage (``stage1``), and its second stage (``stage2``) takes the majority
+of all three first stages. ``rst_n`` clears both stages at once. When it rises
+clear of a clock edge, the copies release on the second rising edge after it.
+When it rises so close to an edge that one first stage resolves differently
+from the other two, that stage is outvoted and the three copies still release
+together, on the edge that the other two give. An upset in a first stage is outvoted in
+the same way and resets nothing, while an upset in a second stage resets its
+own copy for one cycle, which the voters repair.
+
+The majority adds one gate between the stages. Like the rest of the reset
+tree, it is timed only with ``SAE_TIME_RESETS=1`` (see below).
+
 Constraints
 ~~~~~~~~~~~
 
