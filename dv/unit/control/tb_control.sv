@@ -75,6 +75,7 @@ module tb_control
 
   logic       clk = 1'b0;
   logic       rst_n = 1'b0;
+  logic [2:0] rst_first_stages;
   logic [2:0] rst_tmr_n;
   logic       rst_core_n;
 
@@ -82,9 +83,11 @@ module tb_control
 
   for (genvar i = 0; i < 3; i++) begin : g_reset
     sae_reset_sync u_reset_sync (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rst_sync_n (rst_tmr_n[i])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_stages (rst_first_stages),
+      .first_stage  (rst_first_stages[i]),
+      .rst_sync_n   (rst_tmr_n[i])
     );
   end
 

@@ -46,14 +46,17 @@ module tb_link
   end
 
   logic       rst_pin_n;
+  logic [2:0] rst_first_stages;
   logic [2:0] rst_tmr_n;
   logic       rst_core_n;
 
   for (genvar i = 0; i < 3; i++) begin : g_reset
     sae_reset_sync u_reset_sync (
-        .clk       (clk),
-        .rst_n     (rst_pin_n),
-        .rst_sync_n(rst_tmr_n[i])
+        .clk         (clk),
+        .rst_n       (rst_pin_n),
+        .first_stages(rst_first_stages),
+        .first_stage (rst_first_stages[i]),
+        .rst_sync_n  (rst_tmr_n[i])
     );
   end
 
