@@ -166,7 +166,7 @@ module sae_timing
   bx_t                     base_bx;
   bx_t                     new_bx;
   logic                    sequence_changed;
-  logic                    schedule_command;
+  logic                    clear_command;
 
   assign last = state.run && state.phase == LAST_PHASE && !state.short_period;
   assign short_end = state.run && state.phase == LAST_PHASE && state.short_period;
@@ -286,13 +286,14 @@ module sae_timing
   // Bank swap
   // ---------------------------------------------------------------------------
 
-  // Only a natural wrap is an orbit boundary for the swap. A bank-swap command
-  // that takes effect right after the cutoff is folded into that swap, so that
-  // a command and a SWAP write in the cutoff period still give one swap.
-  assign schedule_command = command.orbit_zero || command.resync || command.link_reset;
+  // Only a natural wrap is an orbit boundary for the swap. An orbit-zero in the
+  // cutoff's period finds the counter at 0 anyway, so only a resync or a
+  // link-reset blocks the cutoff. A bank-swap command that arrives up to the
+  // cutoff would take effect right after it, so we fold it into that swap.
+  assign clear_command = command.resync || command.link_reset;
 
-  assign swap_cutoff = last && state.bx == LAST_BX && state.counted && swap.armed &&
-                       !schedule_command && !move_due;
+  assign swap_cutoff = last && state.bx == LAST_BX && state.counted &&
+                       (swap.armed || command.bank_swap) && !clear_command && !move_due;
   assign swap_go = last && swap.committed;
 
   assign swap_next.armed     = (swap.armed && !swap_cutoff) || swap_req ||
@@ -581,6 +582,10 @@ module sae_timing
   ) |-> state.phase == '0);
   a_cutoff_single :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |-> !swap.committed);
+  a_cutoff_takes_commands :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_cutoff |=> !swap.armed || $past(
+      swap_req
+  ));
   a_go_commits :
   assert property (@(posedge clk) disable iff (!rst_n) swap_go |-> !swap_cutoff);
   a_pulse_resync :

@@ -936,9 +936,21 @@ module tb_control
   // Bank swap
   // ---------------------------------------------------------------------------
 
+  // Falling edge before cycle C+offset of the coming wrap, with C its cutoff
+  // cycle. Stimulus driven now lands in C+offset.
+  task automatic wait_cutoff_offset(int offset, output longint cutoff);
+    int position;
+    position = ((L - 1) * PERIOD + PERIOD - 1 + offset + L * PERIOD) % (L * PERIOD);
+    wait_bx_phase(position / PERIOD, position % PERIOD);
+    cutoff = now + 1 - offset;
+  endtask
+
   task automatic test_swap();
-    int cutoffs;
-    int seq_zero;
+    int          cutoffs;
+    int          seq_zero;
+    int          realigns;
+    longint      cutoff;
+    logic [31:0] misses;
 
     // Register arm well before the cutoff
     jump_to(L - 8);
@@ -986,16 +998,63 @@ module tb_control
     wait_swap_go(40);
     check(cutoff_count == cutoffs + 1, "command arm before the cutoff");
 
-    // Command in the cutoff period arms after the cutoff
+    // Command from C-12 to C+1 with nothing armed. Up to C it joins the swap
+    // at C and leaves nothing pending, from C+1 it arms the next wrap.
+    for (int offset = -12; offset <= 1; offset++) begin
+      // A swap left over from a failed case would hide the next one
+      if (swap_pending) begin
+        check(0, $sformatf("armed before the command at C%0d", offset));
+        jump_to(L - 3);
+        wait_swap_go(60);
+      end
+      jump_to(L - 4);
+      cutoffs = cutoff_count;
+      wait_cutoff_offset(offset, cutoff);
+      command(CMD_BANK_SWAP);
+      if (offset <= 0) begin
+        wait_swap_go(3 * PERIOD);
+        check(cutoff_count == cutoffs + 1 && cutoff_cycle == cutoff &&
+              go_cycle == cutoff + PERIOD,
+              $sformatf("command at C%0d: cutoff at %0d, expected %0d", offset, cutoff_cycle,
+                        cutoff));
+        @(negedge clk);
+        check(!swap_pending, $sformatf("command at C%0d: pending after the swap", offset));
+        csr_read(TIMING, ADDR_TIMING_STATUS, rd_data, rd_resp);
+        check(!rd_data[4], $sformatf("command at C%0d: timing STATUS pending", offset));
+      end else begin
+        wait_bx_phase(0, PERIOD - 1);
+        check(!swap_pending, "command at C+1: pending before the next period");
+        @(negedge clk);
+        check(cutoff_count == cutoffs && swap_pending, "command at C+1: not armed at C+11");
+        jump_to(L - 3);
+        wait_swap_go(60);
+        check(cutoff_count == cutoffs + 1, "command at C+1: no swap at the next wrap");
+        @(negedge clk);
+        check(!swap_pending, "command at C+1: pending after the swap");
+      end
+    end
+
+    // With an orbit-zero the command still joins the swap, with a resync it
+    // arms the next wrap
     jump_to(L - 4);
-    wait_bx_phase(L - 1, 3);
-    command(CMD_BANK_SWAP);
     cutoffs = cutoff_count;
-    wait_bx_phase(0, 5);
-    check(cutoff_count == cutoffs && swap_pending, "command in the cutoff period");
+    wait_cutoff_offset(-6, cutoff);
+    command(CMD_BANK_SWAP);
+    wait_cutoff_offset(-2, cutoff);
+    command(CMD_ORBIT_ZERO);
+    wait_swap_go(3 * PERIOD);
+    check(cutoff_count == cutoffs + 1 && cutoff_cycle == cutoff, "command with an orbit-zero");
+    jump_to(L - 4);
+    cutoffs = cutoff_count;
+    wait_cutoff_offset(-6, cutoff);
+    command(CMD_BANK_SWAP);
+    wait_cutoff_offset(-2, cutoff);
+    command(CMD_RESYNC);
+    wait_phase(0);
+    check(cutoff_count == cutoffs && swap_pending, "command with a resync");
     jump_to(L - 3);
     wait_swap_go(60);
-    check(cutoff_count == cutoffs + 1, "command arm did not swap at the next wrap");
+    check(cutoff_count == cutoffs + 1, "command with a resync: no swap at the next wrap");
 
     // Command and SWAP write in the cutoff period give one swap
     jump_to(L - 5);
@@ -1008,14 +1067,34 @@ module tb_control
     @(negedge clk);
     check(!swap_pending, "command and write gave two swaps");
 
-    // Orbit-zero at the wrap is no natural wrap
-    jump_to(L - 5);
+    // Orbit-zero from C-9 to C finds the counter at 0 and leaves the cutoff
+    for (int distance = 0; distance < PERIOD; distance++) begin
+      csr_read(TIMING, ADDR_OZ_MISS, misses, rd_resp);
+      jump_to(L - 4);
+      write(GLOBAL, ADDR_SWAP, 1);
+      cutoffs = cutoff_count;
+      wait_cutoff_offset(-distance, cutoff);
+      realigns = realign_count;
+      command(CMD_ORBIT_ZERO);
+      wait_swap_go(3 * PERIOD);
+      check(cutoff_count == cutoffs + 1 && cutoff_cycle == cutoff &&
+            go_cycle == cutoff + PERIOD,
+            $sformatf("orbit-zero at C-%0d: cutoff at %0d, expected %0d", distance, cutoff_cycle,
+                      cutoff));
+      @(negedge clk);
+      check(!swap_pending, $sformatf("orbit-zero at C-%0d: pending after the swap", distance));
+      check(realign_count == realigns, $sformatf("orbit-zero at C-%0d: realign flag", distance));
+      read_expect(TIMING, ADDR_OZ_MISS, misses, "OZ_MISS after an orbit-zero at the wrap");
+    end
+
+    // Orbit-zero at C-10 gives BX 0 in place of the cutoff's period
+    jump_to(L - 4);
     write(GLOBAL, ADDR_SWAP, 1);
-    wait_bx_phase(L - 1, 8);
     cutoffs = cutoff_count;
+    wait_cutoff_offset(-10, cutoff);
     command(CMD_ORBIT_ZERO);
     cycles(3 * PERIOD);
-    check(cutoff_count == cutoffs && swap_pending, "swap at an orbit-zero realignment");
+    check(cutoff_count == cutoffs && swap_pending, "swap after an orbit-zero miss");
 
     // Orbit-zero in mid orbit, then the natural wrap
     wait_phase(4);

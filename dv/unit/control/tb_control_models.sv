@@ -117,7 +117,7 @@ package tb_control_models;
     function void decide(longint now, bit fc_valid, logic [1:0] fc_cmd, bit align_req,
                          int align_bx, int align_phase);
       bit move_due;
-      bit schedule_cmd;
+      bit clear_cmd;
       if (align_req) begin
         request   = 1;
         anchor    = now - align_phase;
@@ -133,9 +133,11 @@ package tb_control_models;
       end
       move_due = request && !(last() && requested_phase(now) == PERIOD - 1 &&
                               requested_bx(now) == bx);
-      schedule_cmd = oz_cmd || resync_cmd || link_reset_cmd;
-      cutoff = last() && bx == int'(orbit_len) - 1 && counted && armed && !schedule_cmd &&
-               !move_due;
+      // An orbit-zero in the cutoff's period finds the counter at 0 and blocks
+      // nothing, and a bank-swap command up to the cutoff joins its swap
+      clear_cmd = resync_cmd || link_reset_cmd;
+      cutoff = last() && bx == int'(orbit_len) - 1 && counted && (armed || bank_swap_cmd) &&
+               !clear_cmd && !move_due;
       go = last() && committed;
     endfunction
 
