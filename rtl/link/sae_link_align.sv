@@ -1,7 +1,9 @@
 // Crossing alignment. Once the lanes are ready we take the first good frame
 // on any member lane, aim at the crossing five later and time every member's
 // CRC word of that crossing. The latest one sets the schedule, which we ask
-// for with a one-cycle request, and each lane keeps its offset to it.
+// for with a one-cycle request, and each lane keeps its offset to it. A member
+// disabled before its frame B drops out for good, and once no member is left
+// we wait for every enabled lane to lock, as after a link-reset.
 module sae_link_align
   import sae_pkg::*;
 #(
@@ -94,18 +96,22 @@ module sae_link_align
   result_t                result_next;
 
   lanes_t                 seen;
-  lanes_t                 seek_members;
+  lanes_t                 members_now;
+  lanes_t                 enabled_seen;
+  lanes_t                 member_seen;
   lanes_t                 candidates;
   lanes_t                 hits;
   lanes_t                 arrived_now;
   logic                   all_locked;
+  logic                   none_left;
+  logic                   waiting;
   logic                   seeking;
   logic                   started;
   logic                   finish;
   time_t                  now;
   time_t                  latest_now;
-  bx_t                    first_bx;
-  bx_t                    target_sum;
+  bx_t                    target_enabled;
+  bx_t                    target_member;
   bx_t                    target_next;
   time_t                  lane_time;
   time_t                  lane_offset_raw;
@@ -116,29 +122,43 @@ module sae_link_align
     return value >= BX_LAST ? '0 : value + 1'b1;
   endfunction
 
-  // Lane events
-  assign seen         = frame_done & frame_intact & frame_locked;
-  assign all_locked   = |lane_en && (lane_en & ~lane_locked) == '0;
-
-  // First good frame, lowest lane first when several arrive together
-  assign seek_members = measure.state == ST_WAIT_LOCK ? lane_en : measure.members;
-  assign candidates   = seen & seek_members;
-
-  always_comb begin
-    first_bx = '0;
+  // Crossing B of a first good frame, lowest lane first when several arrive
+  // together
+  function automatic bx_t target_of(lanes_t lanes, bx_t [N_LANES-1:0] bx);
+    bx_t first;
+    bx_t sum;
+    first = '0;
     for (int lane = N_LANES - 1; lane >= 0; lane--) begin
-      if (candidates[lane]) first_bx = frame_bx[lane];
+      if (lanes[lane]) first = bx[lane];
     end
-  end
+    sum = first + bx_t'(TARGET_AHEAD);
+    return sum > BX_LAST ? sum - bx_t'(CFG.orbit_len) : sum;
+  endfunction
 
-  assign target_sum  = first_bx + bx_t'(TARGET_AHEAD);
-  assign target_next = target_sum > BX_LAST ? target_sum - bx_t'(CFG.orbit_len) : target_sum;
+  // Lane events
+  assign seen = frame_done & frame_intact & frame_locked;
+  assign all_locked = |lane_en && (lane_en & ~lane_locked) == '0;
+
+  // Members still in. One that has delivered frame B stays when disabled.
+  assign members_now = measure.members & (lane_en | measure.arrived);
+  assign none_left = members_now == '0;
+  assign waiting      = measure.state == ST_WAIT_LOCK ||
+                        ((measure.state == ST_SEEK || measure.state == ST_MEASURE) && none_left);
+
+  // First good frame. Both choices are formed and one is taken at the end, so
+  // the wait decision stays off the select and adder path.
+  assign enabled_seen = seen & lane_en;
+  assign member_seen = enabled_seen & measure.members;
+  assign candidates = waiting ? enabled_seen : member_seen;
+  assign target_enabled = target_of(enabled_seen, frame_bx);
+  assign target_member = target_of(member_seen, frame_bx);
+  assign target_next = waiting ? target_enabled : target_member;
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
       hits[lane] = seen[lane] && frame_bx[lane] == measure.target;
     end
-    hits = hits & measure.members & ~measure.arrived;
+    hits = hits & members_now & ~measure.arrived;
   end
 
   assign started = measure.arrived != '0;
@@ -146,7 +166,8 @@ module sae_link_align
   assign latest_now = hits != '0 ? now : measure.latest;
   assign arrived_now = measure.arrived | hits;
   assign finish      = measure.state == ST_MEASURE &&
-                       (arrived_now == measure.members || (started && measure.timer == time_t'(TIMEOUT)));
+                       !none_left &&
+                       (arrived_now == members_now || (started && measure.timer == time_t'(TIMEOUT)));
 
   // Measurement
   always_comb begin
@@ -162,45 +183,49 @@ module sae_link_align
       measure_next.phase = measure.phase + 1'b1;
     end
 
-    case (measure.state)
-      ST_WAIT_LOCK: begin
-        if (all_locked) begin
-          measure_next.members = lane_en;
+    // Waiting for the lanes, also once no member is left
+    if (waiting) begin
+      measure_next.state = ST_WAIT_LOCK;
+      if (all_locked) begin
+        measure_next.members = lane_en;
+        seeking = 1'b1;
+      end
+    end else begin
+      case (measure.state)
+        ST_SEEK: begin
+          measure_next.members = members_now;
           seeking = 1'b1;
         end
-      end
 
-      ST_SEEK: begin
-        if ((measure.members & lane_locked) == '0) measure_next.state = ST_WAIT_LOCK;
-        else seeking = 1'b1;
-      end
+        ST_MEASURE: begin
+          measure_next.members = members_now;
 
-      ST_MEASURE: begin
-        if (started && !finish) measure_next.timer = measure.timer + 1'b1;
-        else if (!started && hits != '0) measure_next.timer = time_t'(1);
-        else if (!started) measure_next.timer = measure.timer + 1'b1;
+          if (started && !finish) measure_next.timer = measure.timer + 1'b1;
+          else if (!started && hits != '0) measure_next.timer = time_t'(1);
+          else if (!started) measure_next.timer = measure.timer + 1'b1;
 
-        if (!started && hits == '0 && measure.timer == time_t'(MISS_LIMIT)) begin
-          measure_next.state = ST_SEEK;
-          measure_next.timer = '0;
+          if (!started && hits == '0 && measure.timer == time_t'(MISS_LIMIT)) begin
+            measure_next.state = ST_SEEK;
+            measure_next.timer = '0;
+          end
+
+          if (hits != '0) begin
+            measure_next.latest = now;
+            measure_next.phase  = PHASE_AFTER_LATEST;
+            measure_next.bx     = bx_inc(measure.target);
+          end
+          measure_next.arrived = arrived_now;
+
+          for (int lane = 0; lane < N_LANES; lane++) begin
+            if (hits[lane]) arrival_next[lane] = now;
+          end
+
+          if (finish) measure_next.state = ST_IDLE;
         end
 
-        if (hits != '0) begin
-          measure_next.latest = now;
-          measure_next.phase  = PHASE_AFTER_LATEST;
-          measure_next.bx     = bx_inc(measure.target);
-        end
-        measure_next.arrived = arrived_now;
-
-        for (int lane = 0; lane < N_LANES; lane++) begin
-          if (hits[lane]) arrival_next[lane] = now;
-        end
-
-        if (finish) measure_next.state = ST_IDLE;
-      end
-
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
 
     if (seeking && candidates != '0) begin
       measure_next.state   = ST_MEASURE;
@@ -314,10 +339,22 @@ module sae_link_align
   assert property (@(posedge clk) disable iff (!rst_n) align_req |=> !align_req);
   a_req_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-    align_req |-> align_phase <= PHASE_LAST && align_bx <= BX_LAST && aligned);
+    align_req |-> align_phase <= PHASE_LAST && align_bx <= BX_LAST);
+  // A resync or link-reset in the finishing cycle clears aligned, and the
+  // request still leaves
+  a_req_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    finish && !link_reset && !resync |=> align_req && aligned);
+  a_command_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) link_reset || resync |=> !aligned);
   a_members_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    measure.state == ST_MEASURE |-> measure.members != '0 && (measure.arrived & ~measure.members) == '0);
+    measure.state inside {ST_SEEK, ST_MEASURE} |->
+      measure.members != '0 && (measure.arrived & ~measure.members) == '0);
+  a_members_shrink :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    measure.state inside {ST_SEEK, ST_MEASURE} && !waiting && !resync |->
+      (measure_next.members & ~measure.members) == '0);
   a_timer_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     measure.timer <= time_t'(MISS_LIMIT) && (measure.arrived == '0 || measure.timer <= time_t'(TIMEOUT)));

@@ -145,6 +145,9 @@ module tb_link
   int crc_time[N][4096];
   int odd_lane = -1;
   int odd_frame = -1;
+  bit [N-1:0] dead_lanes = '0;
+  int bad_from = -1;
+  int bad_until = -1;
 
   // Schedule
   int s_phase;
@@ -302,12 +305,25 @@ module tb_link
     wr_expect.delete();
   endfunction
 
-  // Alignment on the frame ends of one input cycle
-  function automatic void align_step(int word_cycle, frame_event_t events[N]);
+  // Alignment on the frame ends of one input cycle. The enables and the lock
+  // states are those of the cycle in which these frame ends reach the design.
+  function automatic void align_step(int word_cycle, frame_event_t events[N],
+                                     bit [N-1:0] locked_before);
     bit [N-1:0] enabled;
     bit         done;
     int         k;
     enabled = N'(cfg_lane_en);
+
+    // A member disabled before its frame B leaves for good
+    if (al_state == AL_SEEK || al_state == AL_MEASURE) begin
+      al_members &= enabled | al_arrived;
+      if (al_members == '0) al_state = AL_WAIT;
+    end
+
+    if (al_state == AL_WAIT && enabled != '0 && (enabled & ~locked_before) == '0) begin
+      al_members = enabled;
+      al_state   = AL_SEEK;
+    end
 
     case (al_state)
       AL_SEEK: begin
@@ -357,11 +373,6 @@ module tb_link
 
       default: ;
     endcase
-
-    if (al_state == AL_WAIT && enabled != '0 && (enabled & ~locked_mask()) == '0) begin
-      al_members = enabled;
-      al_state   = AL_SEEK;
-    end
   endfunction
 
   // Expected read data from the specification's register table
@@ -456,6 +467,7 @@ module tb_link
     bit                   align_event;
     rd_expect_t           rd_e;
     bit                   was_locked;
+    bit           [N-1:0] locked_before;
 
     if (cycle > WATCHDOG) begin
       $display("ERROR watchdog at cycle %0d", cycle);
@@ -576,7 +588,8 @@ module tb_link
 
       // Model step on the words of two cycles ago
       word_cycle = cycle - LAG;
-      if (resync) resync_members = N'(cfg_lane_en) & locked_mask();
+      locked_before = locked_mask();
+      if (resync) resync_members = N'(cfg_lane_en) & locked_before;
       if (history[word_cycle%HISTORY].live) begin
         for (int l = 0; l < N; l++) begin
           was_locked = lanes[l].locked;
@@ -589,7 +602,7 @@ module tb_link
           if (align_event) align_event_cycle[l] = cycle;
           if (was_locked && !lanes[l].locked) loss_event_cycle[l] = cycle;
         end
-        align_step(word_cycle, events);
+        align_step(word_cycle, events, locked_before);
       end
       if (link_reset) begin
         for (int l = 0; l < N; l++) lanes[l].link_reset();
@@ -691,11 +704,12 @@ module tb_link
         word     = word_of(l, n, w % 10);
         if (w % 10 == 9) begin
           crc_time[l][frame_bx] = cycle + 1;
-          if ($urandom_range(999) < crc_fault_permille || (frame_bx == fault_bx && fault_lanes[l]))
+          if ($urandom_range(999) < crc_fault_permille || (frame_bx == fault_bx && fault_lanes[l]) ||
+              (cycle + 1 >= bad_from && cycle + 1 < bad_until))
             word[$urandom_range(15)] ^= 1'b1;
         end
-        lane_data[l]  <= word;
-        lane_valid[l] <= $urandom_range(999) >= lost_permille;
+        lane_data[l]  <= dead_lanes[l] ? 16'h0000 : word;
+        lane_valid[l] <= !dead_lanes[l] && $urandom_range(999) >= lost_permille;
       end
     end
 
@@ -767,6 +781,65 @@ module tb_link
       for (int l = 0; l < N; l++) last_members[l] = al_offset[l] != 255;
     end
     check_last = on;
+  endtask
+
+  // Cycle in which lane l's CRC word of crossing bx is on the lane, for the
+  // frame nearest to now
+  function automatic int crc_cycle(int l, int bx);
+    int frame;
+    int ahead;
+    frame = (cycle - delay[l]) / 10;
+    ahead = (bx - (bx_start + frame + bx_shift[l]) % ORBIT_LEN + 2 * ORBIT_LEN) % ORBIT_LEN;
+    if (ahead > ORBIT_LEN / 2) ahead -= ORBIT_LEN;
+    return 10 * (frame + ahead) + 9 + delay[l];
+  endfunction
+
+  // First cycle after the given one in which a frame end of lane l reaches the
+  // alignment
+  function automatic int next_verdict(int l, int after);
+    int at;
+    at = after + 1;
+    while ((at - LAG - 9 - delay[l]) % 10 != 0) at++;
+    return at;
+  endfunction
+
+  // Cycle in which the alignment sees the latest member's frame B
+  function automatic int last_frame_b();
+    int latest;
+    latest = -1;
+    for (int l = 0; l < N; l++) begin
+      if (al_members[l] && crc_cycle(l, al_target) + LAG > latest)
+        latest = crc_cycle(l, al_target) + LAG;
+    end
+    return latest;
+  endfunction
+
+  // The enables change in cycle at, as the design and the model see them.
+  // They are written at a falling edge, clear of the cycle process.
+  task automatic lane_en_at(int at, bit [N-1:0] mask);
+    if (clk) @(negedge clk);
+    while (cycle < at) @(negedge clk);
+    if (cycle != at) fail($sformatf("enables due in cycle %0d changed in %0d", at, cycle));
+    cfg_lane_en = MAX_LANES'(mask);
+  endtask
+
+  task automatic wait_measure();
+    do @(negedge clk); while (al_state != AL_MEASURE);
+  endtask
+
+  task automatic expect_left_out(int l, string what);
+    if (al_offset[l] != 255 || al_window[l] || !al_aligned)
+      fail($sformatf("%s: lane %0d offset %0d window %0d, aligned %0d", what, l, al_offset[l],
+                     al_window[l], al_aligned));
+  endtask
+
+  task automatic section(string name);
+    $display("cycle %0d: %s, %0d errors so far", cycle, name, errors);
+  endtask
+
+  task automatic set_lock_counts(int good, int bad);
+    csr_write(16'h1000, 32'(good), 4'h1);
+    csr_write(16'h1004, 32'(bad), 4'h1);
   endtask
 
   task automatic set_delays();
@@ -951,7 +1024,12 @@ module tb_link
   endtask
 
   initial begin
-    int seed;
+    int         seed;
+    int         at;
+    int         start;
+    int         late;
+    int         dead;
+    bit [N-1:0] all_lanes;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -1158,6 +1236,192 @@ module tb_link
     wait_cycles(100);
     if (upsets != 0) fail($sformatf("upset seen in %0d cycles around the counter deposits", upsets));
     read_all();
+
+    // -------------------------------------------------------------------------
+    // Members and the enables during a measurement
+    // -------------------------------------------------------------------------
+
+    all_lanes = '1;
+    late      = N - 1;
+    dead      = N - 2;
+
+    // Lanes two cycles apart, the last one twenty cycles behind
+    watch_last(0);
+    for (int l = 0; l < N; l++) delay[l] = 2 * l;
+    delay[late] = 2 * (N - 2) + 20;
+    wait_cycles(600);
+    fast_command(0);
+    wait_pulse(3000);
+    read_all();
+
+    // The late lane moves two cycles later and is disabled before its frame B,
+    // so the schedule stays on the latest enabled lane
+    section("member disabled before its frame B");
+    delay[late] += 2;
+    wait_cycles(600);
+    fast_command(0);
+    wait_measure();
+    lane_en_at(cycle + 1, all_lanes & ~(1 << late));
+    if (crc_cycle(late, al_target) + LAG <= cycle) fail("late lane's frame B came before the write");
+    wait_pulse(3000);
+    expect_left_out(late, "disabled before frame B");
+    read_all();
+    watch_last(1);
+    wait_cycles(300);
+    watch_last(0);
+    lane_en_at(cycle + 1, all_lanes);
+    wait_cycles(100);
+    expect_left_out(late, "enabled again after the alignment");
+    read_all();
+
+    // Disabled for two cycles and enabled again, still before its frame B
+    section("member disabled and enabled again before its frame B");
+    fast_command(0);
+    wait_measure();
+    lane_en_at(cycle + 1, all_lanes & ~(1 << late));
+    lane_en_at(cycle + 2, all_lanes);
+    if (crc_cycle(late, al_target) + LAG <= cycle) fail("late lane's frame B came before the write");
+    wait_pulse(3000);
+    expect_left_out(late, "enabled again before frame B");
+    read_all();
+    watch_last(1);
+    wait_cycles(200);
+    watch_last(0);
+
+    // Lane 0 disabled in the cycle after its frame B keeps its offset, and
+    // disabled in the cycle of its frame B it is left out
+    section("member disabled after and at its frame B");
+    fast_command(0);
+    wait_measure();
+    while (!al_arrived[0]) @(negedge clk);
+    lane_en_at(cycle, all_lanes & ~1);
+    wait_pulse(3000);
+    if (al_offset[0] != delay[late] || !al_aligned)
+      fail($sformatf("lane 0 disabled after frame B: offset %0d", al_offset[0]));
+    read_all();
+    lane_en_at(cycle + 1, all_lanes);
+    fast_command(0);
+    wait_measure();
+    lane_en_at(crc_cycle(0, al_target) + LAG, all_lanes & ~1);
+    wait_pulse(3000);
+    expect_left_out(0, "disabled with frame B");
+    read_all();
+    lane_en_at(cycle + 1, all_lanes);
+
+    // A lane enabled after the resync does not join
+    section("lane enabled after the resync");
+    lane_en_at(cycle + 1, all_lanes & ~2);
+    fast_command(0);
+    wait_measure();
+    lane_en_at(cycle + 1, all_lanes);
+    wait_pulse(3000);
+    expect_left_out(1, "enabled after the resync");
+    read_all();
+
+    // Lanes 0 to N-2 in step, the late lane twenty cycles behind
+    for (int l = 0; l < N; l++) delay[l] = 5;
+    delay[late] = 25;
+    wait_cycles(600);
+    fast_command(0);
+    wait_pulse(3000);
+    read_all();
+
+    // The only member is disabled by the write that enables the others. With
+    // every enabled lane locked the frames seen in that very cycle start the
+    // new measurement.
+    section("last member disabled");
+    lane_en_at(cycle + 1, N'(1) << late);
+    fast_command(0);
+    wait_measure();
+    at = next_verdict(0, cycle + 1);
+    if (crc_cycle(late, al_target) + LAG <= at) fail("late lane's frame B came before the write");
+    lane_en_at(at, all_lanes & ~(1 << late));
+    @(negedge clk);
+    if (al_state != AL_MEASURE || al_seek != at - LAG || al_members != (all_lanes & ~(1 << late)))
+      fail($sformatf("no new measurement from cycle %0d: state %s", at, al_state.name()));
+    wait_pulse(3000);
+    expect_left_out(late, "last member disabled");
+    read_all();
+    watch_last(1);
+    wait_cycles(200);
+    watch_last(0);
+    lane_en_at(cycle + 1, all_lanes);
+
+    // -------------------------------------------------------------------------
+    // A resync or link-reset around the end of a measurement
+    // -------------------------------------------------------------------------
+
+    // Resync in the cycle that finishes the measurement: the request still
+    // leaves, with aligned low, and the resync's alignment follows
+    section("resync in the finishing cycle");
+    fast_command(0);
+    wait_measure();
+    at = last_frame_b();
+    fast_command(0, at);
+    wait_cycles(3);
+    if (last_pulse_cycle != at + 1 || aligned)
+      fail($sformatf("request of the measurement ending at %0d seen at %0d", at, last_pulse_cycle));
+    wait_pulse(3000);
+    read_all();
+
+    // One cycle earlier the measurement is given up
+    section("resync one cycle before the finishing cycle");
+    fast_command(0);
+    wait_measure();
+    at = last_frame_b() - 1;
+    fast_command(0, at);
+    wait_cycles(3);
+    if (last_pulse_cycle >= at) fail($sformatf("request of a measurement given up at %0d", at));
+    wait_pulse(3000);
+    read_all();
+
+    // Link-reset in the finishing cycle
+    section("link-reset in the finishing cycle");
+    fast_command(0);
+    wait_measure();
+    at = last_frame_b();
+    fast_command(1, at);
+    wait_cycles(3);
+    if (last_pulse_cycle != at + 1 || aligned)
+      fail($sformatf("request of the measurement ending at %0d seen at %0d", at, last_pulse_cycle));
+    wait_pulse(4000);
+    read_all();
+
+    // -------------------------------------------------------------------------
+    // A restarted measurement with a dead lane
+    // -------------------------------------------------------------------------
+
+    // Nine bad frames on every lane after the first good frame, so frame B
+    // never comes and every lane unlocks. One lane stops for good, the others
+    // relock and the measurement starts again without it.
+    for (int kind = 0; kind < 2; kind++) begin
+      section(kind == 0 ? "dead lane after a resync" : "dead lane after a link-reset");
+      set_lock_counts(1, 8);
+      start   = retries;
+      fast_command(kind == 1);
+      at = cycle;
+      wait_measure();
+      bad_from  = cycle + 1;
+      bad_until = cycle + 91;
+      while (cycle < at + 30) @(negedge clk);
+      dead_lanes[dead] = 1'b1;
+      wait_pulse(4000);
+      if (retries == start) fail("dead lane: the measurement did not start again");
+      expect_left_out(dead, "dead lane");
+      read_all();
+      watch_last(1);
+      wait_cycles(200);
+      watch_last(0);
+
+      dead_lanes = '0;
+      bad_from   = -1;
+      bad_until  = -1;
+      set_lock_counts(4, 4);
+      wait_cycles(600);
+      fast_command(0);
+      wait_pulse(3000);
+      read_all();
+    end
 
     for (int l = 0; l < N; l++) begin
       total_crc_err += lanes[l].crc_err;
