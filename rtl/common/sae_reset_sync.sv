@@ -3,20 +3,24 @@
 // own first stage, but its second stage takes the majority of all three first
 // stages, so the three copies release on the same edge even when rst_n rises
 // so close to an edge that one first stage resolves differently.
+//
+// The majority is written around the copy's own first stage, so each copy's
+// vote has inputs of its own and synthesis cannot merge the three votes into
+// one gate, whose glitch would reset every copy at once.
 module sae_reset_sync (
     input  logic       clk,
     input  logic       rst_n,
-    input  logic [2:0] first_stages,
+    input  logic [1:0] peer_stages,
     output logic       first_stage,
     output logic       rst_sync_n
 );
 
   (* keep *)logic stage1;
   (* keep *)logic stage2;
-  logic vote;
 
-  assign vote = (first_stages[0] & first_stages[1]) | (first_stages[0] & first_stages[2]) |
-                (first_stages[1] & first_stages[2]);
+  (* keep *)logic vote;
+
+  assign vote = stage1 ? (peer_stages[0] | peer_stages[1]) : (peer_stages[0] & peer_stages[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -66,11 +66,11 @@ module sae_top
   // Cross-voted synchronizers
   for (genvar i = 0; i < 3; i++) begin : g_reset
     sae_reset_sync u_reset_sync (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .first_stages(rst_first_stages),
-        .first_stage (rst_first_stages[i]),
-        .rst_sync_n  (rst_tmr_n[i])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .peer_stages({rst_first_stages[(i+2)%3], rst_first_stages[(i+1)%3]}),
+        .first_stage(rst_first_stages[i]),
+        .rst_sync_n (rst_tmr_n[i])
     );
   end
 

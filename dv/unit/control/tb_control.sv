@@ -85,7 +85,7 @@ module tb_control
     sae_reset_sync u_reset_sync (
       .clk          (clk),
       .rst_n        (rst_n),
-      .first_stages (rst_first_stages),
+      .peer_stages ({rst_first_stages[(i+2)%3], rst_first_stages[(i+1)%3]}),
       .first_stage  (rst_first_stages[i]),
       .rst_sync_n   (rst_tmr_n[i])
     );
