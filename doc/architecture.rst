@@ -83,13 +83,34 @@ channel per lane per cycle, and written into the slot as they come. The CRC
 word decides whether the slot is committed. A bad frame simply never commits,
 and the read finds the slot without the expected BX and flags the lane.
 
+A lane gives a crossing at most one frame. Once a slot holds a committed frame
+of BX b, the words and the commit of any later frame of b for that slot are
+dropped, whether that frame is a repeat, a mislabelled neighbour or one that
+arrives after phase 9. The read clears the slot's valid bit at its check,
+before the lane's turn in the stream, so the crossing checked last also stays
+closed to its BX until the next check, by which time every frame that could
+still reach it has ended. A commit reaches the slot registers at the next edge,
+two cycles before the first word of the lane's next frame, so the guard needs
+no delay. A frame that loses a word to the guard never commits, and a slot
+therefore never mixes two frames. A frame that does not commit takes nothing,
+so a later good frame of its crossing is still used. For example, a frame
+whose corrupted header names the next crossing fails its CRC, and the true
+frame of that crossing right behind it fills the slot.
+
 A resync or link-reset clears the buffer at the start of a full period, but the
 lanes' commits reach the buffer five cycles after their CRC word. We therefore
 apply the clear four cycles late, in the cycle in which the read of the period
 just before it takes its last commit. Frames whose CRC word came before the
 period start are then gone, and frames from the period start on are kept. The
 lane applies a link-reset after the verdict of the frame whose CRC word came
-just before the period start, for the same reason.
+just before the period start, for the same reason. From the resync pulse to
+the clear, every committed slot except the one of the crossing still to be
+read is about to go, so only that slot closes its BX to later frames. The
+guard cannot see a resync before its pulse, though. When a lane sends two good
+frames with the same BX, the first with its CRC word before the period start
+and the second with its CRC word at the period start or in the two cycles
+after it, the second loses its first words to the first, which the clear then
+drops, and the lane is flagged for that crossing.
 
 Each lane also sums its eight calibrated energies while writing, and the sum is
 kept beside the slot. The read therefore needs only the partial sums to form

@@ -47,6 +47,10 @@ module sae_deskew
   logic                                                drop_valid;
   logic [  SEQ_W-1:0]                                  drop_slot;
   logic                                                clear;
+  logic                                                clear_pending;
+  logic                                                closed_valid;
+  logic [  SEQ_W-1:0]                                  closed_slot;
+  bx_t                                                 closed_bx;
   logic [  SEQ_W-1:0]                                  read_slot;
   logic [N_LANES-1:0]                                  lane_read;
   logic [N_LANES-1:0]                                  lane_found;
@@ -74,6 +78,10 @@ module sae_deskew
       .drop_valid     (drop_valid),
       .drop_slot      (drop_slot),
       .clear          (clear),
+      .clear_pending  (clear_pending),
+      .closed_valid   (closed_valid),
+      .closed_slot    (closed_slot),
+      .closed_bx      (closed_bx),
       .read_slot      (read_slot),
       .lane_read      (lane_read),
       .lane_found     (lane_found),
@@ -89,25 +97,29 @@ module sae_deskew
   // Lanes
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     sae_deskew_lane u_lane (
-        .clk        (clk),
-        .unit_gclk  (unit_clk),
-        .rst_n      (rst_n),
-        .rst_tmr_n  (rst_tmr_n),
-        .clk_en     (clk_en),
-        .beat       (beat_in[lane]),
-        .check_full (check_full),
-        .check_slot (check_slot),
-        .check_bx   (check_bx),
-        .drop_valid (drop_valid),
-        .drop_slot  (drop_slot),
-        .clear      (clear),
-        .read_slot  (read_slot),
-        .read_turn  (lane_read[lane]),
-        .check_found(lane_found[lane]),
-        .check_psum (lane_check_psum[lane]),
-        .read_zero  (lane_read_zero[lane]),
-        .read_data  (lane_read_data[lane]),
-        .upset      (lane_upset[lane])
+        .clk          (clk),
+        .unit_gclk    (unit_clk),
+        .rst_n        (rst_n),
+        .rst_tmr_n    (rst_tmr_n),
+        .clk_en       (clk_en),
+        .beat         (beat_in[lane]),
+        .check_full   (check_full),
+        .check_slot   (check_slot),
+        .check_bx     (check_bx),
+        .drop_valid   (drop_valid),
+        .drop_slot    (drop_slot),
+        .clear        (clear),
+        .clear_pending(clear_pending),
+        .closed_valid (closed_valid),
+        .closed_slot  (closed_slot),
+        .closed_bx    (closed_bx),
+        .read_slot    (read_slot),
+        .read_turn    (lane_read[lane]),
+        .check_found  (lane_found[lane]),
+        .check_psum   (lane_check_psum[lane]),
+        .read_zero    (lane_read_zero[lane]),
+        .read_data    (lane_read_data[lane]),
+        .upset        (lane_upset[lane])
     );
   end
 

@@ -30,6 +30,10 @@ module sae_deskew_control
     output logic                                                              drop_valid,
     output logic             [    SEQ_W-1:0]                                  drop_slot,
     output logic                                                              clear,
+    output logic                                                              clear_pending,
+    output logic                                                              closed_valid,
+    output logic             [    SEQ_W-1:0]                                  closed_slot,
+    output bx_t                                                               closed_bx,
     output logic             [    SEQ_W-1:0]                                  read_slot,
     output logic             [  N_LANES-1:0]                                  lane_read,
     input  logic             [  N_LANES-1:0]                                  lane_found,
@@ -70,6 +74,13 @@ module sae_deskew_control
     slot_t slot;
   } drop_t;
   typedef drop_t [CHECK_DELAY-1:0] drop_line_t;
+
+  // Last crossing checked, whose slot takes no more frames of its BX
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+    bx_t   bx;
+  } closed_t;
 
   // Crossing captured at sched.last
   typedef struct packed {
@@ -186,8 +197,9 @@ module sae_deskew_control
   logic         drop_upset;
   drop_t        drop;
 
-  assign clear_line_d = {clear_line[CLEAR_DELAY-2:0], resync};
-  assign clear        = clear_line[CLEAR_DELAY-1];
+  assign clear_line_d  = {clear_line[CLEAR_DELAY-2:0], resync};
+  assign clear         = clear_line[CLEAR_DELAY-1];
+  assign clear_pending = resync || (|clear_line);
 
   sae_tmr_reg #(
       .T    (clear_delay_t),
@@ -265,6 +277,30 @@ module sae_deskew_control
     assign lane_err[lane]  = cfg_lane_en[lane] && !lane_ok[lane];
     assign lane_psum[lane] = !lane_ok[lane] ? '0 : lane_check_psum[lane];
   end
+
+  // Closed crossing. Every frame of a crossing that reaches its slot after the
+  // check has committed or failed by the next full period's check.
+  closed_t closed;
+  closed_t closed_d;
+  logic    closed_upset;
+
+  assign closed_d = '{valid: 1'b1, slot: capture.slot, bx: capture.bx};
+
+  sae_tmr_reg #(
+      .T    (closed_t),
+      .RESET('0)
+  ) u_closed (
+      .clk      (unit_gclk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (check_full),
+      .d        (closed_d),
+      .q        (closed),
+      .upset    (closed_upset)
+  );
+
+  assign closed_valid = closed.valid;
+  assign closed_slot  = closed.slot;
+  assign closed_bx    = closed.bx;
 
   // ---------------------------------------------------------------------------
   // Crossing start
@@ -421,7 +457,7 @@ module sae_deskew_control
   end
 
   assign upset = capture_upset || start_upset || stream_upset || beat_upset || clear_upset ||
-                 drop_upset || gap_upset;
+                 drop_upset || gap_upset || closed_upset;
 
   // Slot writes, commits and reads all need clk_en. The rest is schedule work.
   assign busy = (gap_d != gap) || capture_we || resync || (|clear_line) ||
@@ -445,6 +481,9 @@ module sae_deskew_control
   assert property (@(posedge clk) disable iff (!rst_n) sched.last |-> !(|capture.pending));
   a_empty_alone :
   assert property (@(posedge clk) disable iff (!rst_n) empty_last |-> !(|capture.pending));
+  a_closed_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_full && closed.valid |-> closed.slot != capture.slot || closed.bx != capture.bx);
   a_drop_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     drop.valid && check_full |-> drop.slot != capture.slot);

@@ -1,8 +1,9 @@
 // One lane of the deskew buffer. Each word position has its own 8 x 16
 // register file indexed by the slot number of the beat, and the slot's BX,
 // partial sum and zero flags sit in flops beside them. The unit checks the
-// captured slot of every lane at once through check_found and check_psum, and
-// later reads the lane's energies out of the stream slot at the lane's turn.
+// captured slot of every lane at once and later reads the lane's energies out
+// of the stream slot at the lane's turn. Once a frame is committed to a slot,
+// later frames of its BX for that slot change nothing.
 module sae_deskew_lane
   import sae_pkg::*;
 (
@@ -19,6 +20,10 @@ module sae_deskew_lane
     input  logic                                             drop_valid,
     input  logic           [        SEQ_W-1:0]               drop_slot,
     input  logic                                             clear,
+    input  logic                                             clear_pending,
+    input  logic                                             closed_valid,
+    input  logic           [        SEQ_W-1:0]               closed_slot,
+    input  bx_t                                              closed_bx,
     input  logic           [        SEQ_W-1:0]               read_slot,
     input  logic                                             read_turn,
     output logic                                             check_found,
@@ -41,6 +46,8 @@ module sae_deskew_lane
 
   logic                                              write_en;
   logic                                              commit_en;
+  logic                                              store_en;
+  logic                                              commit_keep;
   logic                                              sum_en;
   logic                                              sum_clk;
   psum_t                                             sum_run;
@@ -54,9 +61,54 @@ module sae_deskew_lane
   logic                                              stored_ok;
   logic                                              bypass_ok;
   logic       [LANE_CHANNELS-1:0]                    rd_en;
+  logic                                              valid_upset;
 
   assign write_en  = beat.energy_valid && clk_en;
   assign commit_en = beat.commit && clk_en;
+
+  // Slot taken. A word or commit for a slot that holds a committed frame of the
+  // same BX is dropped. A commit reaches the slot registers at the next edge,
+  // ahead of the first word of the lane's next frame. The check clears the
+  // valid bit ahead of the lane's read, so the crossing checked last stays
+  // taken until the next check. This also stops frames whose CRC word comes
+  // after the check. Between a resync and its clear, every valid slot but the
+  // one of the crossing still to be checked is about to be dropped, and only
+  // that one counts.
+  logic taken;
+  logic stored_hit;
+  logic check_hit;
+  logic closed_hit;
+  logic frame_cut;
+  logic frame_cut_d;
+  logic frame_cut_upset;
+
+  assign stored_hit = slot_valid[beat.slot] && (slot_bx[beat.slot] == beat.bx);
+  assign check_hit = (beat.slot == check_slot) && (beat.bx == check_bx);
+  assign closed_hit = closed_valid && (beat.slot == closed_slot) && (beat.bx == closed_bx);
+  assign taken = (stored_hit && (!clear_pending || check_hit)) || closed_hit;
+
+  // A frame that lost a word to a taken slot never commits, so a slot never
+  // holds a mix of two frames
+  always_comb begin
+    frame_cut_d = frame_cut;
+    if (write_en) frame_cut_d = taken || (frame_cut && beat.word != '0);
+    if (commit_en) frame_cut_d = 1'b0;
+  end
+
+  sae_tmr_reg #(
+      .T    (logic),
+      .RESET(1'b0)
+  ) u_frame_cut (
+      .clk      (unit_gclk),
+      .rst_tmr_n(rst_tmr_n),
+      .we       (write_en || commit_en),
+      .d        (frame_cut_d),
+      .q        (frame_cut),
+      .upset    (frame_cut_upset)
+  );
+
+  assign store_en    = write_en && !taken;
+  assign commit_keep = commit_en && !taken && !frame_cut;
 
   // Partial sum, kept until the commit of its frame. Zero words clock no sum
   // register. A zero first word only sets run_zero, and at the last word we
@@ -113,7 +165,7 @@ module sae_deskew_lane
   for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_word
     logic wr_en;
 
-    assign wr_en = write_en && (beat.word == 3'(word)) && (beat.energy != '0);
+    assign wr_en = store_en && (beat.word == 3'(word)) && (beat.energy != '0);
 
     sae_regfile #(
         .WORDS(DESKEW_SLOTS),
@@ -138,8 +190,8 @@ module sae_deskew_lane
     psum_t                     psum_q;
     logic  [LANE_CHANNELS-1:0] zero_q;
 
-    assign slot_write  = write_en && (beat.slot == slot_t'(slot));
-    assign slot_commit = commit_en && (beat.slot == slot_t'(slot));
+    assign slot_write  = store_en && (beat.slot == slot_t'(slot));
+    assign slot_commit = commit_keep && (beat.slot == slot_t'(slot));
 
     sae_clock_gate u_slot_gate (
         .clk (unit_gclk),
@@ -166,7 +218,7 @@ module sae_deskew_lane
   // BX compare rejects it.
   always_comb begin
     slot_valid_d = slot_valid;
-    if (commit_en) slot_valid_d[beat.slot] = 1'b1;
+    if (commit_keep) slot_valid_d[beat.slot] = 1'b1;
     if (check_full) slot_valid_d[check_slot] = 1'b0;
     if (drop_valid) slot_valid_d[drop_slot] = 1'b0;
     if (clear) slot_valid_d = '0;
@@ -178,21 +230,26 @@ module sae_deskew_lane
   ) u_slot_valid (
       .clk      (unit_gclk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (commit_en || check_full || drop_valid || clear),
+      .we       (commit_keep || check_full || drop_valid || clear),
       .d        (slot_valid_d),
       .q        (slot_valid),
-      .upset    (upset)
+      .upset    (valid_upset)
   );
 
-  // Slot check
-  assign stored_ok   = slot_valid[check_slot] && (slot_bx[check_slot] == check_bx);
-  assign bypass_ok   = commit_en && (beat.slot == check_slot) && (beat.bx == check_bx);
+  assign upset = valid_upset || frame_cut_upset;
+
+  // Slot check. A commit in the cycle of the check is bypassed into it. The
+  // bypass leaves out the slot guard, to keep it off the path to check_found.
+  // For the slot and BX of the check the guard can only be a stored frame,
+  // which is taken first anyway.
+  assign stored_ok = slot_valid[check_slot] && (slot_bx[check_slot] == check_bx);
+  assign bypass_ok = commit_en && !frame_cut && check_hit;
 
   assign check_found = stored_ok || bypass_ok;
-  assign check_psum  = bypass_ok ? sum_final : slot_psum[check_slot];
+  assign check_psum = stored_ok ? slot_psum[check_slot] : sum_final;
 
   // Stream reads skip zero words
-  assign read_zero   = slot_zero[read_slot];
+  assign read_zero = slot_zero[read_slot];
 
   for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_read
     assign rd_en[word] = read_turn && !read_zero[word] && clk_en;
@@ -222,6 +279,9 @@ module sae_deskew_lane
   assert property (@(posedge clk) disable iff (!rst_n) |rd_en |-> read_turn && clk_en);
   a_beat_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(beat.energy_valid && beat.commit));
+  a_one_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_keep |-> !(slot_valid[beat.slot] && slot_bx[beat.slot] == beat.bx));
 `endif
 
 endmodule

@@ -1,7 +1,27 @@
-// Behavioural model of calibration and quantization
+// Behavioural model of calibration, the lane frame of each crossing and quantization
 package front_model_pkg;
 
+  // One frame of a lane filed under a crossing's slot
+  typedef struct {
+    bit committed;  // good pattern and CRC, no lost word
+    int bx;
+    int commit;     // cycle of the commit beat
+    bit dropped;    // cleared by a resync before the read
+  } lane_frame_t;
+
   class front_model;
+
+    // A lane gives a crossing at most one frame, the first one in arrival order
+    // that meets every condition of use. Frames after it change nothing, and a
+    // frame that is not used keeps no later one out. Returns its index, or -1.
+    static function int used_frame(lane_frame_t frames[$], int bx, int deadline);
+      foreach (frames[i]) begin
+        if (frames[i].committed && frames[i].bx == bx && frames[i].commit <= deadline &&
+            !frames[i].dropped)
+          return i;
+      end
+      return -1;
+    endfunction
 
     static function int unsigned calibrate(int unsigned raw, int unsigned pedestal,
                                            int unsigned gain);

@@ -33,6 +33,7 @@ module tb_front;
   import sae_pkg::sae_act_beat_t;
   import sae_pkg::sae_xing_info_t;
   import front_model_pkg::front_model;
+  import front_model_pkg::lane_frame_t;
 
   parameter int unsigned CHANNELS = 64;
 
@@ -88,6 +89,13 @@ module tb_front;
     int unsigned raw[8];
     int unsigned energy[8];
   } frame_t;
+
+  // A frame beside the one planned for its slot, such as a second frame of a crossing
+  typedef struct {
+    int     period;
+    int     lane;
+    frame_t frame;
+  } extra_frame_t;
 
   typedef struct {
     int          last;
@@ -221,6 +229,8 @@ module tb_front;
   int unsigned                    epoch_qoff           [ EPOCHS];
 
   frame_t                         frames               [PERIODS] [ N_LANES];
+  extra_frame_t                   extra_frames         [      $];
+  bit                             directed             [PERIODS] [ N_LANES];
 
   sae_sched_t                     sched_at             [ CYCLES];
   sae_lane_beat_t [  N_LANES-1:0] beat_at              [ CYCLES];
@@ -256,6 +266,8 @@ module tb_front;
   int                             seen_lane_err;
   int                             seen_bypass;
   int                             seen_stretch;
+  int                             seen_later_frame;
+  int                             seen_earlier_unused;
 
   function automatic void fail(string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
@@ -348,6 +360,119 @@ module tb_front;
       beat.bx                     = frame.bx;
       beat_at[frame.commit][lane] = beat;
     end
+  endfunction
+
+  // Put a frame with its own start and BX into the beat plan, filed under the
+  // slot of period. A frame placed here must not collide with another one.
+  function automatic frame_t put_frame(int period, int lane, frame_kind_e kind, bx_t bx, int start,
+                                       int drop_word);
+    frame_t frame;
+    int     epoch;
+
+    epoch        = period_epoch[period];
+    frame.kind   = kind;
+    frame.bx     = bx;
+    frame.start  = start;
+    frame.commit = start + 8;
+    for (int word = 0; word < 8; word++) begin
+      int channel = lane * 8 + word;
+      frame.raw[word]    = $urandom_range(1, 4095);
+      frame.energy[word] = front_model::calibrate(frame.raw[word], epoch_ped[epoch][channel],
+                                                  epoch_gain[epoch][channel]);
+    end
+
+    for (int c = frame.start; c <= frame.commit; c++) begin
+      if (busy_at[c][lane]) $fatal(1, "directed frame of lane %0d collides at cycle %0d", lane, c);
+      busy_at[c][lane] = 1'b1;
+    end
+    for (int word = 0; word < 8; word++) begin
+      sae_lane_beat_t beat;
+      beat                            = '0;
+      beat.energy_valid               = (word != drop_word);
+      beat.word                       = 3'(word);
+      beat.energy                     = 16'(frame.raw[word]);
+      beat.slot                       = period_seq[period];
+      beat.bx                         = frame.bx;
+      beat_at[frame.start+word][lane] = beat;
+    end
+    if (kind != FRAME_BAD) begin
+      sae_lane_beat_t beat;
+      beat                        = '0;
+      beat.commit                 = 1'b1;
+      beat.slot                   = period_seq[period];
+      beat.bx                     = frame.bx;
+      beat_at[frame.commit][lane] = beat;
+    end
+    return frame;
+  endfunction
+
+  function automatic void put_extra(int period, int lane, frame_t frame);
+    extra_frame_t extra;
+    extra.period = period;
+    extra.lane   = lane;
+    extra.frame  = frame;
+    extra_frames.push_back(extra);
+  endfunction
+
+  // Two frames of one lane for one crossing. The link sends the next frame's
+  // first word two cycles after a commit.
+  function automatic void place_directed();
+    int     p;
+    int     lane;
+    int     last;
+    int     resync_cycle;
+    frame_t first;
+    frame_t second;
+
+    // A used frame, then a second frame of its BX right behind it with a bad
+    // CRC, with a good CRC and with a lost word
+    p    = epoch_first[0] + 18;
+    last = period_last[p];
+    for (lane = 0; lane < 3; lane++) begin
+      first = put_frame(p, lane, FRAME_GOOD, period_bx[p], last - 25, -1);
+      second = put_frame(p, lane, lane == 1 ? FRAME_GOOD : FRAME_BAD, period_bx[p],
+                         first.commit + 2, lane == 2 ? 3 : -1);
+      frames[p][lane]   = first;
+      directed[p][lane] = 1'b1;
+      put_extra(p, lane, second);
+    end
+
+    // A second good frame whose last words arrive after the check and whose
+    // commit is late, on the lane that is read last
+    p                 = epoch_first[0] + 20;
+    last              = period_last[p];
+    lane              = N_LANES - 1;
+    first             = put_frame(p, lane, FRAME_GOOD, period_bx[p], last - 13, -1);
+    second            = put_frame(p, lane, FRAME_GOOD, period_bx[p], first.commit + 2, -1);
+    frames[p][lane]   = first;
+    directed[p][lane] = 1'b1;
+    put_extra(p, lane, second);
+
+    // The frame of crossing p with a header that reads p + 1 fails its CRC, and
+    // the true frame of p + 1 right behind it must still be used
+    p                     = epoch_first[0] + 24;
+    last                  = period_last[p];
+    lane                  = 1;
+    first                 = put_frame(p + 1, lane, FRAME_BAD, period_bx[p+1], last - 10, -1);
+    second                = put_frame(p + 1, lane, FRAME_GOOD, period_bx[p+1], first.start + 10, -1);
+    frames[p][lane].kind  = FRAME_MISSING;
+    directed[p][lane]     = 1'b1;
+    frames[p+1][lane]     = second;
+    directed[p+1][lane]   = 1'b1;
+    put_extra(p + 1, lane, first);
+
+    // A frame cleared by a resync keeps no later frame of its crossing out. The
+    // second frame's first words reach the slot between the resync and the clear.
+    resync_cycle = resync_cycles[0];
+    p            = epoch_first[1] + 52;
+    lane         = N_LANES > 2 ? 2 : 0;
+    if (period_last[p] + COMMIT_DEADLINE < resync_cycle + 8) $fatal(1, "resync case does not fit");
+    first             = put_frame(p, lane, FRAME_GOOD, period_bx[p], resync_cycle - 10, -1);
+    second            = put_frame(p, lane, FRAME_GOOD, period_bx[p], resync_cycle, -1);
+    frames[p][lane]   = first;
+    directed[p][lane] = 1'b1;
+    put_extra(p, lane, second);
+    for (int c = period_start[p] + 6; c < period_start[p+1] + 6; c++) lane_en_at[c][lane] = 1'b1;
   endfunction
 
   function automatic void build_plan();
@@ -476,6 +601,8 @@ module tb_front;
     foreach (resync_cycles[i]) resync_at[resync_cycles[i]] = 1'b1;
 
     // Frames
+    foreach (directed[p, lane]) directed[p][lane] = 1'b0;
+    place_directed();
     for (int lane = 0; lane < N_LANES; lane++) offsets[lane] = $urandom_range(40);
     offsets[$urandom_range(N_LANES-1)] = 0;
     for (int p = 0; p < PERIODS; p++) begin
@@ -485,6 +612,7 @@ module tb_front;
         int          offset;
         int          pick;
 
+        if (directed[p][lane]) continue;
         for (int word = 0; word < 8; word++) begin
           case (period_pattern[p])
             PATTERN_ZERO: frames[p][lane].raw[word] = 0;
@@ -571,15 +699,42 @@ module tb_front;
       end
 
       for (int lane = 0; lane < N_LANES; lane++) begin
-        frame_t frame;
-        bit     used;
-        bit     committed;
-        frame = frames[p][lane];
+        frame_t      frame;
+        frame_t      lane_frames[$];
+        lane_frame_t candidates [$];
+        int          pick;
+        bit          used;
+        bit          committed;
+
+        // Every frame filed under this slot, in arrival order
+        if (frames[p][lane].kind != FRAME_MISSING) lane_frames.push_back(frames[p][lane]);
+        foreach (extra_frames[i]) begin
+          if (extra_frames[i].period == p && extra_frames[i].lane == lane) begin
+            int at = 0;
+            while (at < lane_frames.size() && lane_frames[at].start < extra_frames[i].frame.start)
+              at++;
+            lane_frames.insert(at, extra_frames[i].frame);
+          end
+        end
+        foreach (lane_frames[i]) begin
+          lane_frame_t candidate;
+          candidate.committed = lane_frames[i].kind != FRAME_BAD;
+          candidate.bx        = int'(lane_frames[i].bx);
+          candidate.commit    = lane_frames[i].commit;
+          candidate.dropped   = resync_between(lane_frames[i].commit, read_cycle);
+          candidates.push_back(candidate);
+        end
+        pick = front_model::used_frame(candidates, int'(period_bx[p]),
+                                       period_last[p] + COMMIT_DEADLINE);
+        used = lane_en[lane] && pick >= 0;
+        if (used && lane_frames.size() > pick + 1) seen_later_frame++;
+        if (used && pick > 0) seen_earlier_unused++;
+
+        frame     = frames[p][lane];
         committed = frame.kind != FRAME_MISSING && frame.kind != FRAME_BAD;
-        used      = lane_en[lane] && committed && frame.commit <= period_last[p] + COMMIT_DEADLINE &&
-                    frame.bx == period_bx[p] && !resync_between(frame.commit, read_cycle);
         if (lane_en[lane] && committed && frame.bx == period_bx[p] &&
-            frame.commit <= period_last[p] + COMMIT_DEADLINE && !used) begin
+            frame.commit <= period_last[p] + COMMIT_DEADLINE &&
+            resync_between(frame.commit, read_cycle)) begin
           seen_resync_drop++;
         end
         if (!lane_en[lane]) seen_disabled++;
@@ -589,8 +744,8 @@ module tb_front;
         end
         if (used) begin
           for (int word = 0; word < 8; word++) begin
-            crossing.energy[lane][word] = frame.energy[word];
-            crossing.psum[lane] += frame.energy[word];
+            crossing.energy[lane][word] = lane_frames[pick].energy[word];
+            crossing.psum[lane] += lane_frames[pick].energy[word];
           end
         end
         crossing.module_sum += crossing.psum[lane];
@@ -1234,6 +1389,8 @@ module tb_front;
     if (seen_lane_err == 0) fail("not covered: lane error");
     if (seen_bypass == 0) fail("not covered: bypass crossing");
     if (seen_stretch == 0) fail("not covered: stretched period");
+    if (seen_later_frame < 4) fail("not covered: later frame of a used crossing");
+    if (seen_earlier_unused < 2) fail("not covered: unused frame ahead of the used one");
     if (calib_upsets == 0 || deskew_upsets == 0 || quant_upsets == 0) begin
       fail($sformatf(
            "injected upsets not reported: calib %0d, deskew %0d, quant %0d",
@@ -1247,9 +1404,10 @@ module tb_front;
         "tb_front: %0d crossings, latency after last: start %0d, energy %0d, act %0d, info %0d, bypass %0d",
         expected_count, start_latency, energy_latency, act_latency, info_latency, byp_latency);
     $display(
-        "tb_front: covered sum0 %0d sum127 %0d sum128 %0d large %0d full %0d clipped %0d resync %0d disabled %0d err %0d bypass %0d",
+        "tb_front: covered sum0 %0d sum127 %0d sum128 %0d large %0d full %0d clipped %0d resync %0d disabled %0d err %0d bypass %0d later %0d unused %0d",
         seen_sum_zero, seen_sum_127, seen_sum_128, seen_sum_large, seen_full_saturation,
-        seen_clipped, seen_resync_drop, seen_disabled, seen_lane_err, seen_bypass);
+        seen_clipped, seen_resync_drop, seen_disabled, seen_lane_err, seen_bypass,
+        seen_later_frame, seen_earlier_unused);
     $display("tb_front: upset cycles calib %0d deskew %0d quant %0d", calib_upsets, deskew_upsets,
              quant_upsets);
     verdict_given = 1'b1;
