@@ -72,9 +72,11 @@ latency of the new schedule.
 ``dv/model/sae_model_test.c`` is a small self-test of the model (CRC check
 value, every single and double SECDED error, rounding, lock, alignment and
 latency on lanes with fixed delays, the moves of the specification's
-table, earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9, the
-release of the old bank with 0, 3, 7 and 9 added cycles after the cutoff, in
-encoder mode and with the encoder clock off, and ``PRESCALE`` lowered from 7
+table, earlier by 1, 9, 10, 25, 39 and 49 cycles and later by 1 and 9, a
+bank-swap command in every cycle from C-12 to C+1 and the other fast commands
+in the cutoff's period, the release of the old bank with 0, 3, 7 and 9 added
+cycles after the cutoff, in encoder mode and with the encoder clock off, and
+``PRESCALE`` lowered from 7
 to every smaller value at every count). ``make model-test`` builds and runs
 it. ``make test`` and ``make test-full`` start with it, and a fault in the
 model stops the runs that take their expected values from it.
@@ -545,6 +547,25 @@ The top-level runs are listed below without their ``top.`` prefix.
      - The same with ``CLK_EN`` bit 2, set in encoder mode and cleared in a
        bypass mode entered late enough that the drain of the mode change
        still clocks the encoder
+   * - ``swap_orbit_zero``
+     - Three orbit wraps in a row with the schedule running, each with a
+       fresh image in the shadow bank, a swap armed by ``SWAP`` and an
+       orbit-zero 1, 8 or 4 cycles before the cutoff. The weight store
+       STATUS read in C+60 must show the new bank active with nothing
+       pending, and ``OZ_MISS`` must stay 0
+   * - ``swap_command_cutoff``
+     - Nothing armed and one bank-swap command in C+k, for k from -12 to +1,
+       each from a fresh reset with an image in bank 1. The weight store
+       STATUS read in C+60 must show the swap at C for every k up to 0 and a
+       swap pending for k = +1
+   * - ``reset_sync_late``, ``reset_sync_early``
+     - One reset synchronizer released one edge after the other two, or one
+       edge before them, once for each copy. The late copy's first stage is
+       forced to 0 across the first edge after ``rst_n`` rises, and the early
+       copy's is forced to 1 as ``rst_n`` rises. Every upset counter must
+       read 0 right after the release and again after a random configuration,
+       a weight swap and 100 crossings of traffic, whose frames are compared
+       with the model
 
 In ``registers_modes`` a write whose effect on the frames would depend on
 the exact cycle it lands in is left out or shaped. ``MODE``, ``OUT_LANES``,
@@ -1328,9 +1349,9 @@ a case open. These choices are the ones most likely to differ from the
 design:
 
 * The swap cutoff needs a full period reached by counting. We take every
-  applied request that counts in ``ALIGNS``, and an orbit-zero, as breaking
-  the count. A fast command other than bank-swap, or a request that is due,
-  at the end of the period also blocks the cutoff.
+  applied request that counts in ``ALIGNS``, and an orbit-zero that starts a
+  period, as breaking the count. A resync or link-reset in the cutoff's
+  period, or a request that is due at its end, also blocks the cutoff.
 * A resync or link-reset drops a request that has not been applied yet.
 * Earlier moves are run end to end only at 1, 9, 10, 25, 39 and 49 cycles.
 * The specification leaves the payload of a crossing undefined when the

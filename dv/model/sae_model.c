@@ -916,9 +916,10 @@ static void align_check(sae_model_t *m)
 /* Schedule                                                                  */
 
 
-static int command_pending(const sae_model_t *m)
+/* An orbit-zero at the cutoff finds the counter at 0 anyway, so only a clear blocks the swap */
+static int clear_pending(const sae_model_t *m)
 {
-  return (m->fc_pending & ~(1u << SAE_FC_BANK_SWAP)) != 0;
+  return (m->fc_pending & ((1u << SAE_FC_RESYNC) | (1u << SAE_FC_LINK_RESET))) != 0;
 }
 
 static int move_due(const sae_model_t *m, long cycle)
@@ -1037,6 +1038,7 @@ static void next_period(sae_model_t *m)
 static void end_period(sae_model_t *m)
 {
   xing_t *x = &m->ring[m->head % RING];
+  int swap_command;
 
   memset(x, 0, sizeof *x);
   x->t_last = m->cycle;
@@ -1066,11 +1068,12 @@ static void end_period(sae_model_t *m)
     }
   }
 
-  if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && m->swap_armed && !command_pending(m) &&
-      !move_due(m, m->cycle)) {
+  /* A bank-swap command from this period, up to the cutoff, is folded into the swap instead of
+     arming another one at the next period start. */
+  swap_command = (m->fc_pending >> SAE_FC_BANK_SWAP) & 1;
+  if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && (m->swap_armed || swap_command) &&
+      !clear_pending(m) && !move_due(m, m->cycle)) {
     m->swap_armed = 0;
-    /* A bank-swap command from this period would arm at the next period start, just after the
-       swap it belongs to, so it is dropped here instead of arming a second swap. */
     m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);
     m->active_bank ^= 1;
     m->last_cutoff = m->cycle;

@@ -287,12 +287,14 @@ static unsigned swap_status(sae_model_t *m)
   return data;
 }
 
-/* Bank-swap command offset cycles from the cutoff T, with a SWAP write at T + write_at.
+/* A fast command offset cycles from the cutoff T, with a SWAP write at T + write_at.
    swap_now says whether the swap takes place at T, and pending_after whether a swap stays armed
    for the next wrap, where it must take place. NO_WRITE lies past the end of the run. */
 #define NO_WRITE 100000
 
-static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending_after)
+static const char *const command_names[4] = {"orbit-zero", "resync", "link-reset", "swap command"};
+
+static void test_swap_cutoff(int command, int write_at, int offset, int swap_now, int pending_after)
 {
   sae_model_t *m = sae_model_new(64, 16);
   uint16_t words[8];
@@ -301,7 +303,9 @@ static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending
   long cutoff;
   long last_cutoff;
   int swapped_now = 0;
-  int pending_before = write_at < 0 || offset <= -10;
+  int pending_before = write_at < 0 || (command == SAE_FC_BANK_SWAP && offset <= -10);
+  uint32_t oz_miss;
+  uint32_t mask;
   int ok = 1;
   char what[120];
 
@@ -316,16 +320,19 @@ static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending
     if (cycle == cutoff + write_at)
       sae_model_write(m, 0x0018, 1, 0xF);
     lane_words(cycle, 3400, words);
-    sae_model_cycle(m, words, 0xFF, cycle == cutoff + offset, SAE_FC_BANK_SWAP, &out);
+    sae_model_cycle(m, words, 0xFF, cycle == cutoff + offset, command, &out);
     if (cycle == cutoff - 1)
       ok = ok && (int)((swap_status(m) >> 2) & 1) == pending_before;
+    /* the cutoff cycle still reads pending, as for an armed swap */
     if (cycle == cutoff) {
       swapped_now = sae_model_info(m, SAE_INFO_LAST_CUTOFF) == cutoff;
       ok = ok && swapped_now == swap_now;
-      ok = ok && (int)((swap_status(m) >> 2) & 1) == pending_before;
+      ok = ok && (int)((swap_status(m) >> 2) & 1) == (pending_before || swap_now);
     }
     if (cycle == cutoff + 1 && swap_now)
       ok = ok && ((swap_status(m) >> 2) & 1) == 0;
+    if (cycle == cutoff + 1 && command == SAE_FC_ORBIT_ZERO)
+      ok = ok && sae_model_info(m, SAE_INFO_BX) == 0;
     if (cycle == cutoff + 30) {
       unsigned status = swap_status(m);
       ok = ok && (int)((status >> 3) & 1) == swap_now && (int)((status >> 2) & 1) == pending_after;
@@ -333,15 +340,17 @@ static void test_swap_cutoff(int write_at, int offset, int swap_now, int pending
   }
 
   last_cutoff = sae_model_info(m, SAE_INFO_LAST_CUTOFF);
+  sae_model_read(m, 0x080C, &oz_miss, &mask);
   ok = ok && sae_model_info(m, SAE_INFO_ACTIVE_BANK) == (swap_now ^ pending_after) &&
        sae_model_info(m, SAE_INFO_SWAP_PENDING) == 0 &&
-       (last_cutoff == cutoff + SAE_ORBIT_LEN * SAE_PERIOD) == pending_after;
-  snprintf(what, sizeof what, "swap cutoff, SWAP write at %d, command at %d", write_at, offset);
+       (last_cutoff == cutoff + SAE_ORBIT_LEN * SAE_PERIOD) == pending_after && oz_miss == 0;
+  snprintf(what, sizeof what, "swap cutoff, SWAP write at %d, %s at %d", write_at, command_names[command],
+           offset);
   expect(ok, what);
   if (write_at == NO_WRITE)
-    printf("swap command at T%+d without a SWAP write:", offset);
+    printf("%s at T%+d without a SWAP write:", command_names[command], offset);
   else
-    printf("swap command at T%+d, SWAP write at T%+d:", offset, write_at);
+    printf("%s at T%+d, SWAP write at T%+d:", command_names[command], offset, write_at);
   printf(" %s at T, %s at T+%d\n", swapped_now ? "swap" : "no swap",
          last_cutoff == cutoff + SAE_ORBIT_LEN * SAE_PERIOD ? "swap" : "no swap", SAE_ORBIT_LEN * SAE_PERIOD);
   sae_model_free(m);
@@ -982,14 +991,23 @@ int main(void)
   test_move(32, 9, 0, 0, 10);
 
   /* bank-swap command around the cutoff */
-  test_swap_cutoff(NO_WRITE, -10, 1, 0);
-  test_swap_cutoff(-600, -9, 1, 0);
-  test_swap_cutoff(-600, -5, 1, 0);
-  test_swap_cutoff(-600, 0, 1, 0);
-  test_swap_cutoff(-600, 1, 1, 1);
-  test_swap_cutoff(-7, -3, 1, 0);
-  test_swap_cutoff(NO_WRITE, -5, 0, 1);
-  test_swap_cutoff(NO_WRITE, 1, 0, 1);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, NO_WRITE, -10, 1, 0);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, -600, -9, 1, 0);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, -600, -5, 1, 0);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, -600, 0, 1, 0);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, -600, 1, 1, 1);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, -7, -3, 1, 0);
+  for (int offset = -12; offset <= 0; offset++)
+    test_swap_cutoff(SAE_FC_BANK_SWAP, NO_WRITE, offset, 1, 0);
+  test_swap_cutoff(SAE_FC_BANK_SWAP, NO_WRITE, 1, 0, 1);
+
+  /* other commands in the cutoff's period */
+  for (int offset = -9; offset <= 0; offset++)
+    test_swap_cutoff(SAE_FC_ORBIT_ZERO, -600, offset, 1, 0);
+  test_swap_cutoff(SAE_FC_RESYNC, -600, -5, 0, 1);
+  test_swap_cutoff(SAE_FC_RESYNC, -600, 0, 0, 1);
+  test_swap_cutoff(SAE_FC_RESYNC, -600, 1, 1, 0);
+  test_swap_cutoff(SAE_FC_LINK_RESET, -600, -5, 0, 1);
 
   /* release of the old bank */
   test_swap_release(0, 0, 0x1F);

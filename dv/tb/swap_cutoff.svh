@@ -117,7 +117,7 @@
 
   // A round without a SWAP write or command after each folded command shows in
   // the frames whether the design armed a second swap. A command in the cutoff
-  // period without an armed swap arms the swap of the following wrap.
+  // period is folded into the swap at C, armed or not.
   task automatic test_swap_cutoff();
     if ($test$plusargs("bypass")) begin
       test_swap_bypass();
@@ -134,8 +134,8 @@
     cutoff_round(0, NO_COMMAND, 0, 0, 3);
     cutoff_round(1, 1, 1, 1, 3);
     cutoff_round(0, NO_COMMAND, 1, 0);
-    cutoff_round(0, -5, 0, 1, 3);
-    cutoff_round(0, NO_COMMAND, 1, 0);
+    cutoff_round(0, -5, 1, 0, 3);
+    cutoff_round(0, NO_COMMAND, 0, 0);
 
     // the encoder clock off, which leaves the release at C+D as well
     config_write(32'h0008, 32'h1);

@@ -1521,6 +1521,8 @@ module tb_top
   `include "op_lock.svh"
   `include "weights_slices.svh"
   `include "lane_slots.svh"
+  `include "swap_commands.svh"
+  `include "reset_skew.svh"
 
   initial begin
     string name;
@@ -1584,6 +1586,9 @@ module tb_top
       "op_lock_flight": test_op_lock_flight();
       "weights_slices": test_weights_slices();
       "lane_slots": test_lane_slots();
+      "swap_orbit_zero": test_swap_orbit_zero();
+      "swap_command_cutoff": test_swap_command_cutoff();
+      "reset_sync_skew": test_reset_sync_skew();
       default: upset_run(name);
     endcase
     finish();
