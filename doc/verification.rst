@@ -98,7 +98,9 @@ cycles behind C+40. Until D is reached the model reports it as if no further
 such cycle came. Every crossing takes the bank that was active at the start of
 its period, so the crossings up to the cutoff's own use the old bank. In the
 cutoff cycle itself the three STATUS registers still show the old roles, while
-a bank write passed in that cycle already meets the new ones.
+a bank write passed in that cycle already meets the new ones. A bank-swap
+command from the cutoff's period is folded into the swap without arming it,
+so it never shows as pending.
 
 Pass cycles
 ~~~~~~~~~~~
@@ -557,7 +559,9 @@ The top-level runs are listed below without their ``top.`` prefix.
      - Nothing armed and one bank-swap command in C+k, for k from -12 to +1,
        each from a fresh reset with an image in bank 1. The weight store
        STATUS read in C+60 must show the swap at C for every k up to 0 and a
-       swap pending for k = +1
+       swap pending for k = +1. For k up to -5 a read passed in C must show
+       the old roles, with the swap pending only for a command that took
+       effect at the start of the cutoff's period (k of -10 or less)
    * - ``reset_sync_late``, ``reset_sync_early``
      - One reset synchronizer released one edge after the other two, or one
        edge before them, once for each copy. The late copy's first stage is

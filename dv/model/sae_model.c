@@ -156,6 +156,7 @@ struct sae_model {
   codeword_t bank[2][SAE_SLICES][SAE_SLICE_WORDS];
   int      active_bank;
   int      swap_armed;
+  int      cutoff_armed;
   long     swap_arm_at;
   long     last_cutoff;
   long     release;
@@ -1073,6 +1074,7 @@ static void end_period(sae_model_t *m)
   swap_command = (m->fc_pending >> SAE_FC_BANK_SWAP) & 1;
   if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && (m->swap_armed || swap_command) &&
       !clear_pending(m) && !move_due(m, m->cycle)) {
+    m->cutoff_armed = m->swap_armed;
     m->swap_armed = 0;
     m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);
     m->active_bank ^= 1;
@@ -1301,10 +1303,11 @@ static unsigned locked_lanes(const sae_model_t *m)
 }
 
 /* STATUS still shows the old roles in the cutoff cycle itself, while bank writes of that
-   cycle already meet the new ones */
+   cycle already meet the new ones. A bank-swap command folded into the swap never arms it,
+   so it never shows as pending. */
 static int status_pending(const sae_model_t *m)
 {
-  return m->swap_armed || m->cycle == m->last_cutoff;
+  return m->swap_armed || (m->cycle == m->last_cutoff && m->cutoff_armed);
 }
 
 static int status_bank(const sae_model_t *m)

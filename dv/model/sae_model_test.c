@@ -323,11 +323,10 @@ static void test_swap_cutoff(int command, int write_at, int offset, int swap_now
     sae_model_cycle(m, words, 0xFF, cycle == cutoff + offset, command, &out);
     if (cycle == cutoff - 1)
       ok = ok && (int)((swap_status(m) >> 2) & 1) == pending_before;
-    /* the cutoff cycle still reads pending, as for an armed swap */
     if (cycle == cutoff) {
       swapped_now = sae_model_info(m, SAE_INFO_LAST_CUTOFF) == cutoff;
       ok = ok && swapped_now == swap_now;
-      ok = ok && (int)((swap_status(m) >> 2) & 1) == (pending_before || swap_now);
+      ok = ok && (int)((swap_status(m) >> 2) & 1) == pending_before;
     }
     if (cycle == cutoff + 1 && swap_now)
       ok = ok && ((swap_status(m) >> 2) & 1) == 0;

@@ -92,6 +92,13 @@
       cutoff = next_cutoff();
       sae_checks::check(cutoff - sae_dpi_info(INFO_CYCLE) > 30, "cutoff too close after the alignment");
       command_at(cutoff + offset, 3);
+
+      // the old roles in C, with nothing pending unless the command armed the swap first
+      if (offset <= -5) begin
+        read_passed_at(cutoff, WEIGHT_STATUS, status);
+        $display("command at C%0d: STATUS at C %h", offset, status);
+      end
+
       read_passed_at(cutoff + 60, WEIGHT_STATUS, status);
       expected = offset <= 0 ? STATUS_INIT_DONE | 32'h1 : STATUS_INIT_DONE | STATUS_PENDING;
       sae_checks::check((sae_dpi_info(INFO_LAST_CUTOFF) == cutoff) == (offset <= 0),
