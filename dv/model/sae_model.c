@@ -156,6 +156,7 @@ struct sae_model {
   codeword_t bank[2][SAE_SLICES][SAE_SLICE_WORDS];
   int      active_bank;
   int      swap_armed;
+  int      cutoff_armed;
   long     swap_arm_at;
   long     last_cutoff;
   long     release;
@@ -916,9 +917,10 @@ static void align_check(sae_model_t *m)
 /* Schedule                                                                  */
 
 
-static int command_pending(const sae_model_t *m)
+/* An orbit-zero at the cutoff finds the counter at 0 anyway, so only a clear blocks the swap */
+static int clear_pending(const sae_model_t *m)
 {
-  return (m->fc_pending & ~(1u << SAE_FC_BANK_SWAP)) != 0;
+  return (m->fc_pending & ((1u << SAE_FC_RESYNC) | (1u << SAE_FC_LINK_RESET))) != 0;
 }
 
 static int move_due(const sae_model_t *m, long cycle)
@@ -1037,6 +1039,7 @@ static void next_period(sae_model_t *m)
 static void end_period(sae_model_t *m)
 {
   xing_t *x = &m->ring[m->head % RING];
+  int swap_command;
 
   memset(x, 0, sizeof *x);
   x->t_last = m->cycle;
@@ -1066,11 +1069,13 @@ static void end_period(sae_model_t *m)
     }
   }
 
-  if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && m->swap_armed && !command_pending(m) &&
-      !move_due(m, m->cycle)) {
+  /* A bank-swap command from this period, up to the cutoff, is folded into the swap instead of
+     arming another one at the next period start. */
+  swap_command = (m->fc_pending >> SAE_FC_BANK_SWAP) & 1;
+  if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && (m->swap_armed || swap_command) &&
+      !clear_pending(m) && !move_due(m, m->cycle)) {
+    m->cutoff_armed = m->swap_armed;
     m->swap_armed = 0;
-    /* A bank-swap command from this period would arm at the next period start, just after the
-       swap it belongs to, so it is dropped here instead of arming a second swap. */
     m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);
     m->active_bank ^= 1;
     m->last_cutoff = m->cycle;
@@ -1298,10 +1303,11 @@ static unsigned locked_lanes(const sae_model_t *m)
 }
 
 /* STATUS still shows the old roles in the cutoff cycle itself, while bank writes of that
-   cycle already meet the new ones */
+   cycle already meet the new ones. A bank-swap command folded into the swap never arms it,
+   so it never shows as pending. */
 static int status_pending(const sae_model_t *m)
 {
-  return m->swap_armed || m->cycle == m->last_cutoff;
+  return m->swap_armed || (m->cycle == m->last_cutoff && m->cutoff_armed);
 }
 
 static int status_bank(const sae_model_t *m)
