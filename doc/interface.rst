@@ -74,9 +74,11 @@ ignored. There is one clock domain, and ``rst_n`` resets all of it.
 
 Reset returns every register to its reset value, puts every lane in word hunt,
 starts the schedule at phase 0 of BX 0 with the orbit counter at 0, makes bank
-0 the active bank, and clears both weight banks. The banks are cleared by an
-init engine that writes zero words (whose check bits are also zero) to every
-word in 10 cycles after the release. Weight-bank accesses that arrive before it
+0 the active bank, and clears both weight banks. Each lane takes the word of the
+first cycle after the release, sampled at the third rising edge, as its first
+candidate header. The banks are cleared by an init engine that writes zero
+words (whose check bits are also zero) to every word in 10 cycles after the
+release. Weight-bank accesses that arrive before it
 finishes are accepted and answered after it. Other registers can be accessed
 from the first cycle. After a reset the link behaves as after a link-reset: the
 alignment runs once every enabled lane has locked.
@@ -110,11 +112,14 @@ higher than the previous frame's, with ``ORBIT_LEN-1`` followed by 0
 (``ORBIT_LEN`` is 3564). The previous frame's BX is the header BX of the last
 frame with a good pattern and CRC and no lost word, or one more than the
 previous reference after a frame without them. The first frame at a candidate
-position counts as good on pattern and CRC alone. A bad frame in hunt moves the candidate one word
-later. The lane locks after ``LOCK_GOOD`` consecutive good frames and returns to
-hunt after ``LOCK_BAD`` consecutive bad frames, counting one lock loss. Hunt
-resumes at the current word position. A word slip therefore costs a lane
-``LOCK_BAD`` frames and a relock at the new position.
+position counts as good on pattern and CRC alone. A bad frame in hunt moves
+the candidate one word later. A frame's verdict falls two cycles after its CRC
+word is on ``lane_data``. The lane locks after ``LOCK_GOOD`` consecutive good
+frames and returns to hunt after ``LOCK_BAD`` consecutive bad frames, counting
+one lock loss. A frame takes the lock state that the previous frame's verdict
+left, even where that verdict falls after its header. Hunt resumes at the
+current word position. A word slip therefore costs a lane ``LOCK_BAD`` frames
+and a relock at the new position.
 
 A link-reset returns every lane to hunt in the first cycle R of the full period
 at which it takes effect. Frames whose CRC word arrives before R are judged as
@@ -128,30 +133,56 @@ Alignment
 
 Alignment decides when each crossing is read out of the deskew buffer. It runs
 after reset and after a link-reset once every enabled lane is locked, and at
-each resync with the lanes that are enabled and locked at that time.
+each resync with the lanes that are enabled and locked at that time. These
+lanes are the participants, and a lane enabled after that does not join them.
+A participant disabled before it delivers frame B leaves the measurement for
+good, with offset 255. A participant that has delivered frame B keeps its
+offset when it is disabled. A frame counts with the enables of its verdict
+cycle.
 
 1. The target crossing B is the BX of the first good frame seen on any
    participating lane, plus five. Here a good frame is one with a correct
-   pattern and CRC and no lost word whose lane was locked at its header. After a reset or a link-reset, the first
-   good frame is the first whose CRC word arrives after the CRC word of the
-   frame that locked the last enabled lane. At a resync it is the first whose
-   CRC word arrives in the last cycle before the period start at which the
-   resync takes effect, or later. When several lanes qualify in one cycle, the
-   lowest lane is taken.
+   pattern and CRC, no lost word and the locked state (see Word lock). After
+   a reset or a link-reset, the first good frame is the first whose CRC word
+   arrives after the CRC word of the frame that locked the last enabled lane.
+   When the alignment waits for the lanes to lock and a ``LANE_EN`` write
+   leaves every enabled lane locked, the first good frame is the first whose
+   verdict comes in the cycle E in which the write takes effect, or later. At
+   a resync it is the first whose CRC word arrives in the last cycle before
+   the period start at which the resync takes effect, or later. When several
+   lanes qualify in one cycle, the lowest lane is taken.
 2. Each participating lane's CRC word of its good frame with BX B is timed. The
    latest of them is the crossing's last input word.
 3. The schedule is moved so that this word falls at phase 9 of the full period
    of crossing B (see Moving the schedule). Lanes that have not delivered
-   frame B within 50 cycles of the first one are left out of the measurement. If no lane
-   delivers frame B within 100 cycles, the measurement starts again.
+   frame B within 50 cycles of the first one are left out of the measurement,
+   and the request then reaches the timing unit 53 cycles after the first CRC
+   word of frame B. If no lane delivers frame B within 101 cycles of the first
+   good frame's CRC word, the measurement starts again. Its first good frame
+   is then the first whose CRC word arrives 102 or more cycles after that of
+   the first good frame before it.
 
 A resync that finds no enabled lane locked waits, as after a link-reset, for
-every enabled lane to lock.
+every enabled lane to lock, and so does an alignment that has no participant
+left.
+
+Suppose a resync or link-reset takes effect at period start R while a
+measurement runs. If the measurement's request reaches the timing unit by R+1,
+as it does when its latest frame B has its CRC word at R-2 or earlier, the
+request is still made and applied. A measurement that would end later is given
+up, and the new alignment takes over.
+
 Each lane's offset is the number of cycles by which its CRC word of frame B
 came before the latest one. A lane is in the window when its offset is at most
 40. Offsets and window results stay readable until the next alignment. A lane
 left out of an alignment reads offset 255 and out of the window, and before the
 first alignment every lane reads offset 0.
+
+The aligned bit (bit 1 of the global ``STATUS`` and bit 16 of the link
+``STATUS``) is 0 from reset until the first alignment's request reaches the
+timing unit, and 1 from that cycle. A resync or link-reset that takes effect at
+period start R clears it from R+1 until its own alignment's request reaches the
+timing unit. An orbit-zero does not change it.
 
 Lane verdicts
 ~~~~~~~~~~~~~
@@ -161,19 +192,23 @@ period of crossing c with ``j = (b - c) mod ORBIT_LEN`` at most 4. Added cycles
 belong to the period before them. A frame is used for crossing b when all of
 these hold:
 
-* it was accepted, its pattern and CRC are correct and no word of it was lost,
+* it was accepted, its pattern and CRC are correct, no word of it was lost and
+  its CRC word arrives by phase 9 of the full period of crossing b,
 * the period that comes j periods after the period of c, counting short
   periods, is a full period of crossing b,
 * no deskew clear drops it (see Deskew clear).
+
+A lane gives a crossing at most one frame. Once a frame is used, a later frame
+of that lane for the same crossing, good or bad, changes nothing.
 
 In steady running the period j periods later is always the one of crossing b.
 The second condition only drops frames of crossings that get a short period and
 frames that straddle a change of the BX sequence. The BX sequence matters for
 the lock only. For each full period, an enabled lane whose frame for that BX was
-not used (the lane is unlocked, the frame was out of the window, had a bad CRC,
-a lost word, was dropped or never came) contributes zero energies and sets its
-bit in the lane error mask. A disabled lane contributes zeros and leaves its bit
-clear. Lane error mask bits above N-1 are zero.
+not used (the lane is unlocked, the frame was out of the window or late, had a
+bad CRC, a lost word, was dropped or never came) contributes zero energies and
+sets its bit in the lane error mask. A disabled lane contributes zeros and
+leaves its bit clear. Lane error mask bits above N-1 are zero.
 
 Schedule and latency
 --------------------
@@ -273,11 +308,15 @@ A change of the BX sequence (rule 3 with b different from c) sets the realign
 flag in the frame of the new full period, and ``SKIPS`` counts
 ``(b - c) mod ORBIT_LEN``, except that a period which repeats the current
 crossing (b one below c) counts nothing. A move to a schedule more than 49
-cycles earlier, a move to one ten or more cycles later, and the first alignment
-after reset change the BX sequence. ``ALIGNS`` counts every applied request
-except one that meets rule 1 at phase 9 of a full period, which matches the
-running schedule. Frames whose crossings were already being processed at the
-move are sent at their normal time.
+cycles earlier and a move to one ten or more cycles later change the BX
+sequence. The first alignment after reset follows the same rules, so it changes
+the BX sequence only when it asks for such a move. Frames whose crossings were
+already being processed at the move are sent at their normal time.
+
+A request that meets rule 1 at phase 9 of a full period matches the running
+schedule and is no move. It is not counted in ``ALIGNS``, it does not block a
+cutoff, and the period it starts counts as reached by counting. ``ALIGNS``
+counts every other applied request.
 
 Fast commands
 ~~~~~~~~~~~~~
@@ -312,7 +351,9 @@ move waits for the first full period on the new schedule.
      - Arms a weight-bank swap, as a write of 1 to ``SWAP`` does.
 
 The orbit counter counts the periods, full or short, that start with BX 0, and
-is 32 bits wide.
+is 32 bits wide. A resync or link-reset clears it at the start of the full
+period at which it takes effect. When that period starts with BX 0, the clear
+wins.
 
 Deskew clear
 ~~~~~~~~~~~~
@@ -478,9 +519,11 @@ Bank swap
 Bank 0 is active after reset. A swap is armed by the bank-swap command or by a
 write of 1 to ``SWAP``, and it takes effect at the next natural orbit wrap. Its
 cutoff C is phase 9 of a full period with BX ``ORBIT_LEN-1`` that was reached
-by counting, in a cycle without an orbit-zero, resync or link-reset command and
-without a schedule move due. The first full period after a move or an
-orbit-zero is not reached by counting, and a short period is never a cutoff.
+by counting, with no resync or link-reset command arrived in the cutoff's
+period up to C and no schedule move due. An orbit-zero that arrives there
+finds the counter at 0 and blocks nothing. The first full period after a move
+or an orbit-zero is not reached by counting, and a short period is never a
+cutoff.
 The crossing of the period after the cutoff is the first to use the new bank.
 The old bank is draining until the last crossing before the swap has finished
 its layer two and requantization, and then becomes the shadow bank.
@@ -532,11 +575,11 @@ Pass cycle
 
 A bank write is checked against the bank roles, and a STATUS read takes its
 value, in the cycle in which the decoder passes the request to its register
-child. We call this the pass cycle. The child of both banks and of 0x2000 to 0x23FF is
-the weight store, and the child of the global or timing STATUS is the global
-or timing register file. With both order queues empty, a read is passed one cycle
-after its AR handshake, and a write two cycles after the later of its AW and W
-handshakes.
+child. We call this the pass cycle. The child of both banks and of 0x2000 to
+0x23FF is the weight store, and the child of the global, timing or link STATUS
+is the global, timing or link register file. With both order queues empty, a
+read is passed one cycle after its AR handshake, and a write two cycles after
+the later of its AW and W handshakes.
 
 Under traffic, the pass cycle of a request is the first cycle that meets all
 three conditions:
@@ -544,8 +587,11 @@ three conditions:
 1. It is at least one cycle after the AR handshake of a read, or at least two
    cycles after the later of the AW and W handshakes of a write.
 2. It is later than the pass cycle of the previous request of the same
-   direction, whatever that request's target. A request that ends in DECERR
-   has no child and is passed in the first cycle that meets conditions 1 and 2.
+   direction, whatever that request's target. A request with any of bits
+   31:16 set or outside every region has no child and is passed in the first
+   cycle that meets conditions 1 and 2. A request inside a region goes to that
+   region's child, which answers DECERR where the region holds no register or
+   bit 1 or 0 is set.
 3. The child has room. The weight store holds four requests per direction and
    has room once the response of its fourth-previous request of that direction
    has appeared, in this cycle or earlier. Every other register child holds one
@@ -795,10 +841,17 @@ Register map
 ------------
 
 The low 16 address bits are decoded. All registers are 32 bits wide and word
-aligned, and an address with bit 1 or 0 set answers DECERR. RW registers honour the byte strobes. A write to a read-only register
-ends in SLVERR and changes nothing. A counter is cleared by any write to it
-(OKAY), and a clear wins over a count in the same cycle. Counters saturate at
-0xFFFFFFFF. Addresses inside a region that hold no register answer DECERR.
+aligned, and an address with bit 1 or 0 set answers DECERR. Addresses inside a
+region that hold no register answer DECERR. Per-lane registers exist for lanes
+0 to N-1, and ``PED`` and ``GAIN`` for the build's channels. The others answer
+DECERR.
+
+RW registers honour the byte strobes. A write with partial strobes merges into
+the register's latest written value, even before that write is in effect. Bits
+outside a field are ignored on write and read 0. A write to a read-only
+register ends in SLVERR and changes nothing. A counter is cleared by any write
+to it (OKAY). An event within one cycle of the clear's E (see Where requests
+meet) may be counted or lost. Counters saturate at 0xFFFFFFFF.
 
 .. list-table:: Regions
    :header-rows: 1
@@ -868,7 +921,7 @@ ends in SLVERR and changes nothing. A counter is cleared by any write to it
      - all lanes
      - 7:0 input lane enables. Bits at or above N read 0. The lane error
        mask of a crossing uses the enables in effect at its read-out, and the
-       alignment uses them as they stand in each cycle.
+       alignment uses them as given in Alignment.
    * - 0x014
      - CLK_EN
      - RW
@@ -886,7 +939,8 @@ ends in SLVERR and changes nothing. A counter is cleared by any write to it
      - STATUS
      - RO
      - 0
-     - 0 weight init done, 1 aligned, 2 swap pending, 3 active bank
+     - 0 weight init done, 1 aligned (see Alignment), 2 swap pending, 3 active
+       bank
    * - 0x020
      - SCRATCH
      - RW
@@ -952,7 +1006,7 @@ trigger, 10 bypass, 11 formatter, 12 slow-control decoder.
      - STATUS
      - RO
      - 0
-     - 7:0 locked lanes, 15:8 lanes in the window, 16 aligned
+     - 7:0 locked lanes, 15:8 lanes in the window, 16 aligned (see Alignment)
    * - 0x100 + 0x20l
      - L_STATUS
      - RO
@@ -1099,8 +1153,8 @@ Where requests meet
 
    * - Case
      - Outcome
-   * - Register write and a hardware update of the same counter in one cycle
-     - The clear wins and the count of that cycle is lost.
+   * - A counter clear and an event of that counter
+     - The event is counted or lost as given for counters under Register map.
    * - MODE, OUT_LANES or LANE_EN written while crossings are in flight
      - A crossing is read out of the deskew buffer in the fifth cycle after
        phase 9 of its full period (T+5 for phase 9 at T). Short periods and
@@ -1232,10 +1286,10 @@ Where requests meet
        first decides the selection of the encoder crossing after the one that
        takes it.
    * - LOCK_GOOD or LOCK_BAD written while the lanes run
-     - They are not taken per crossing. A frame's verdict falls two cycles
-       after its CRC word is on ``lane_data`` (A+2, with A the CRC word's
-       cycle), and the lane compares its run of good or bad frames with the
-       values in effect in that cycle, from E = D+1 on. A write with E at A+2
+     - They are not taken per crossing. A frame's verdict falls at A+2, with A
+       the cycle of its CRC word on ``lane_data`` (see Word lock), and the
+       lane compares its run of good or bad frames with the values in effect
+       in that cycle, from E = D+1 on. A write with E at A+2
        or earlier therefore decides that frame. The lock state shows in the
        lane error mask and the energies of the crossings read out after that.
    * - A write to the shadow bank and a swap
