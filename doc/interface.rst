@@ -538,6 +538,7 @@ arrives in the period of the cutoff, up to and including cycle C, is folded
 into that swap. A ``SWAP`` write arms the swap two cycles after its pass cycle
 (defined below). A ``SWAP`` write passed in cycle C-2 or earlier therefore
 belongs to the swap at C, and one passed in C-1 or later arms the next wrap.
+A command folded into the swap at C never shows as swap pending.
 
 The old bank is released after cycle D, the 43rd cycle after C that belongs
 to a full period (C+1 is the first that counts). Added cycles and the two
