@@ -928,6 +928,17 @@ static int move_due(const sae_model_t *m, long cycle)
   return m->move_pending && cycle >= m->move_ready;
 }
 
+/* A request that puts phase 9 of the current crossing in this cycle matches the running schedule
+   and is no move, so it does not block a cutoff */
+static int move_identical(const sae_model_t *m, long cycle)
+{
+  long delta = cycle - m->move_t;
+
+  if (delta < 0 || delta % 10 != 0)
+    return 0;
+  return (unsigned)((m->move_b + delta / 10) % SAE_ORBIT_LEN) == m->bx;
+}
+
 static void start_full(sae_model_t *m, unsigned next, int realign, int counted)
 {
   unsigned natural = (m->bx + 1) % SAE_ORBIT_LEN;
@@ -1073,7 +1084,7 @@ static void end_period(sae_model_t *m)
      arming another one at the next period start. */
   swap_command = (m->fc_pending >> SAE_FC_BANK_SWAP) & 1;
   if (m->bx == SAE_ORBIT_LEN - 1 && m->period_counted && (m->swap_armed || swap_command) &&
-      !clear_pending(m) && !move_due(m, m->cycle)) {
+      !clear_pending(m) && !(move_due(m, m->cycle) && !move_identical(m, m->cycle))) {
     m->cutoff_armed = m->swap_armed;
     m->swap_armed = 0;
     m->fc_pending &= ~(1u << SAE_FC_BANK_SWAP);

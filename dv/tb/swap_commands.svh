@@ -113,3 +113,34 @@
     end
     read_counters();
   endtask
+
+  // A resync 60 to 69 cycles before the cutoff, with the lanes where they
+  // were, asks for the running schedule in the cutoff's period. That request
+  // is no move, so the armed swap still takes place at C.
+  task automatic test_swap_resync_matching();
+    int offsets[3] = '{-69, -65, -60};
+    foreach (offsets[round]) begin
+      int cutoff;
+      logic [31:0] status;
+      reset_design(4);
+      lanes.active = 0;
+      make_image(1, 0, 0);
+      load_image(1, 1);
+      start_lanes(20);
+      wait_aligned();
+      write_reg(32'h0018, 32'h1);
+      cutoff = next_cutoff();
+      sae_checks::check(cutoff + offsets[round] - sae_dpi_info(INFO_CYCLE) > 10,
+                        "cutoff too close after the alignment");
+      command_at(cutoff + offsets[round], 1);
+      read_passed_at(cutoff + 60, WEIGHT_STATUS, status);
+      sae_checks::check(sae_dpi_info(INFO_LAST_CUTOFF) == cutoff,
+                        $sformatf("model: resync at C%0d, last cutoff %0d, cutoff %0d", offsets[round],
+                                  sae_dpi_info(INFO_LAST_CUTOFF), cutoff));
+      sae_checks::check(status == (STATUS_INIT_DONE | 32'h1),
+                        $sformatf("resync at C%0d: STATUS at C+60 %h", offsets[round], status));
+      $display("resync at C%0d: STATUS at C+60 %h", offsets[round], status);
+      wait_crossings(20);
+    end
+    read_counters();
+  endtask

@@ -1588,6 +1588,7 @@ module tb_top
       "lane_slots": test_lane_slots();
       "swap_orbit_zero": test_swap_orbit_zero();
       "swap_command_cutoff": test_swap_command_cutoff();
+      "swap_resync_matching": test_swap_resync_matching();
       "reset_sync_skew": test_reset_sync_skew();
       default: upset_run(name);
     endcase
