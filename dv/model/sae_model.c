@@ -1,8 +1,13 @@
 /* Sigtuna-AE transaction-level reference model */
 #include "sae_model.h"
 
-/* The move request reaches the schedule this many cycles after the latest CRC word */
-#define SAE_ALIGN_REQUEST_DELAY 3
+/* The alignment takes a lane frame at its verdict, two cycles after the CRC word, and its
+   request reaches the schedule in the cycle after the measurement ends. Lanes are left out
+   50 cycles after the first CRC word of frame B, and a measurement without frame B starts
+   again on a good frame whose CRC word comes 102 cycles after the first one's. */
+#define ALIGN_VERDICT_DELAY 2
+#define ALIGN_LEAVE_OUT     50
+#define ALIGN_RESTART       102
 
 #include <stdio.h>
 #include <stdlib.h>
@@ -77,8 +82,10 @@ typedef struct {
 
   long     word_cycle[10];
   stored_frame_t slot[8];
-  long     good_cycle;
-  unsigned good_bx;
+  long     lock_cycle;
+  int      verdict_due;
+  long     verdict_crc;
+  unsigned verdict_bx;
 } lane_t;
 
 typedef struct {
@@ -103,6 +110,7 @@ typedef struct {
 } xing_t;
 
 enum { ALIGN_IDLE, ALIGN_WAIT_LOCK, ALIGN_WAIT_FIRST, ALIGN_MEASURE };
+enum { RESTART_NONE, RESTART_RESYNC, RESTART_LINK_RESET };
 
 struct sae_model {
   int channels;
@@ -130,12 +138,17 @@ struct sae_model {
   /* alignment */
   int      align_state;
   long     wait_first_at;
+  long     first_verdict_from;
+  long     first_good_cycle;
   unsigned participants;
   unsigned target_b;
   long     first_b_cycle;
   unsigned delivered;
   long     deliver_cycle[SAE_MAX_LANES];
+  int      restart;
+  unsigned restart_participants;
   int      aligned;
+  long     aligned_at;
   long     last_move;
 
   /* link */
@@ -730,8 +743,10 @@ static void lane_recheck(sae_model_t *m, int l)
            lane->recheck_lock ? (now ? "locks" : "does not lock") : (now ? "loses lock" : "keeps lock"));
   if (lane->recheck_lock) {
     lane->locked = now;
-    if (now)
+    if (now) {
       lane->bad_count = 0;
+      lane->lock_cycle = crc_cycle;
+    }
     else if (m->align_state == ALIGN_WAIT_FIRST && m->wait_first_at >= crc_cycle)
       m->align_state = ALIGN_WAIT_LOCK;
   } else if (now) {
@@ -750,20 +765,39 @@ static void lane_recheck(sae_model_t *m, int l)
     lane->header_locked = lane->locked;
 }
 
-static void align_delivery(sae_model_t *m, int l, unsigned bx)
+static void align_first(sae_model_t *m, unsigned bx, long crc)
 {
-  if (m->align_state == ALIGN_WAIT_FIRST && ((m->participants >> l) & 1)) {
-    m->target_b = (bx + 5) % SAE_ORBIT_LEN;
-    m->align_state = ALIGN_MEASURE;
-    m->delivered = 0;
+  m->target_b = (bx + 5) % SAE_ORBIT_LEN;
+  m->align_state = ALIGN_MEASURE;
+  m->delivered = 0;
+  m->first_good_cycle = crc;
+}
+
+/* A good frame of a participant, at its verdict */
+static void align_verdict(sae_model_t *m, int l, unsigned bx, long crc)
+{
+  unsigned bit = 1u << l;
+
+  if (!(m->participants & bit))
+    return;
+  if (m->align_state == ALIGN_WAIT_FIRST) {
+    if (m->cycle >= m->first_verdict_from)
+      align_first(m, bx, crc);
     return;
   }
-  if (m->align_state == ALIGN_MEASURE && ((m->participants >> l) & 1) && bx == m->target_b &&
-      !((m->delivered >> l) & 1)) {
+  if (m->align_state != ALIGN_MEASURE)
+    return;
+  if (m->delivered == 0 && crc >= m->first_good_cycle + ALIGN_RESTART) {
+    if (m->trace)
+      printf("model %ld: no frame b, alignment starts again on lane %d bx %u\n", m->cycle, l, bx);
+    align_first(m, bx, crc);
+    return;
+  }
+  if (bx == m->target_b && !(m->delivered & bit)) {
     if (m->delivered == 0)
-      m->first_b_cycle = m->cycle;
-    m->delivered |= 1u << l;
-    m->deliver_cycle[l] = m->cycle;
+      m->first_b_cycle = crc;
+    m->delivered |= bit;
+    m->deliver_cycle[l] = crc;
   }
 }
 
@@ -798,6 +832,7 @@ static void lane_frame_done(sae_model_t *m, int l)
           printf("model %ld: lane %d locks\n", m->cycle, l);
         lane->locked = 1;
         lane->bad_count = 0;
+        lane->lock_cycle = m->cycle;
       }
     } else {
       lane->first = 1;
@@ -812,20 +847,22 @@ static void lane_frame_done(sae_model_t *m, int l)
   good = good && bx == lane->expect_bx;
   lane->expect_bx = ((intact ? bx : lane->expect_bx) + 1) % SAE_ORBIT_LEN;
   if (intact && lane->header_locked) {
-      lane->good_cycle = m->cycle;
-      lane->good_bx = bx;
-      align_delivery(m, l, bx);
+      lane->verdict_due = 1;
+      lane->verdict_crc = m->cycle;
+      lane->verdict_bx = bx;
       unsigned ahead = (bx + SAE_ORBIT_LEN - lane->header_period_bx) % SAE_ORBIT_LEN;
-      if (ahead <= 4) {
-        long period = lane->header_period + (long)ahead;
-        stored_frame_t *slot = &lane->slot[period % 8];
+      long period = lane->header_period + (long)ahead;
+      stored_frame_t *slot = &lane->slot[period % 8];
+      /* a lane gives a crossing at most one frame, so a used slot keeps its frame */
+      int taken = slot->valid && slot->epoch == m->epoch && slot->period == period && slot->bx == bx;
+      if (ahead <= 4 && !taken) {
         slot->valid = 1;
         slot->epoch = m->epoch;
         slot->period = period;
         slot->bx = bx;
         memcpy(slot->energy, &lane->words[1], sizeof slot->energy);
         memcpy(slot->arrival, &lane->word_cycle[1], sizeof slot->arrival);
-      } else {
+      } else if (ahead > 4) {
         lane->align_err += lane->align_err != 0xFFFFFFFFu;
       }
   }
@@ -871,6 +908,34 @@ static void lane_word(sae_model_t *m, int l, uint16_t data, int valid)
   }
 }
 
+static void align_finish(sae_model_t *m)
+{
+  long latest = 0;
+  for (int l = 0; l < m->lanes; l++)
+    if ((m->delivered >> l) & 1 && m->deliver_cycle[l] > latest)
+      latest = m->deliver_cycle[l];
+  for (int l = 0; l < m->lanes; l++) {
+    lane_t *lane = &m->lane[l];
+    if ((m->delivered >> l) & 1) {
+      lane->offset = (unsigned)(latest - m->deliver_cycle[l]);
+      lane->in_window = lane->offset <= 40;
+    } else {
+      lane->offset = 255;
+      lane->in_window = 0;
+    }
+  }
+  if (m->trace)
+    printf("model %ld: alignment on bx %u, latest crc word in cycle %ld\n", m->cycle, m->target_b, latest);
+  m->move_pending = 1;
+  m->move_t = latest;
+  m->move_ready = m->cycle + 1;
+  m->move_b = m->target_b;
+  m->align_state = ALIGN_IDLE;
+  /* the request of a measurement that ends at a resync's period start does not make it aligned */
+  if (m->restart == RESTART_NONE)
+    m->aligned_at = m->move_ready;
+}
+
 static void align_check(sae_model_t *m)
 {
   unsigned enabled = m->lane_en & ((1u << m->lanes) - 1);
@@ -878,37 +943,55 @@ static void align_check(sae_model_t *m)
   for (int l = 0; l < m->lanes; l++)
     locked |= (unsigned)m->lane[l].locked << l;
 
+  /* participants disabled before frame B leave for good */
+  if (m->align_state == ALIGN_WAIT_FIRST || m->align_state == ALIGN_MEASURE) {
+    m->participants &= enabled | m->delivered;
+    if (m->participants == 0)
+      m->align_state = ALIGN_WAIT_LOCK;
+  }
+
   if (m->align_state == ALIGN_WAIT_LOCK && enabled && (locked & enabled) == enabled) {
     m->participants = enabled;
+    m->delivered = 0;
     m->align_state = ALIGN_WAIT_FIRST;
     m->wait_first_at = m->cycle;
-    return;
-  }
-  if (m->align_state != ALIGN_MEASURE || m->delivered == 0)
-    return;
-  if (m->delivered == m->participants || m->cycle >= m->first_b_cycle + 50) {
-    long latest = 0;
+    /* after a lock, frames whose CRC word follows the locking one; after an enable, every
+       verdict from this cycle on */
+    m->first_verdict_from = m->cycle;
     for (int l = 0; l < m->lanes; l++)
-      if ((m->delivered >> l) & 1 && m->deliver_cycle[l] > latest)
-        latest = m->deliver_cycle[l];
-    for (int l = 0; l < m->lanes; l++) {
-      lane_t *lane = &m->lane[l];
-      if ((m->delivered >> l) & 1) {
-        lane->offset = (unsigned)(latest - m->deliver_cycle[l]);
-        lane->in_window = lane->offset <= 40;
-      } else {
-        lane->offset = 255;
-        lane->in_window = 0;
-      }
+      if ((enabled >> l) & 1 && m->lane[l].lock_cycle + ALIGN_VERDICT_DELAY + 1 > m->first_verdict_from)
+        m->first_verdict_from = m->lane[l].lock_cycle + ALIGN_VERDICT_DELAY + 1;
+  }
+
+  for (int l = 0; l < m->lanes; l++) {
+    lane_t *lane = &m->lane[l];
+    if (lane->verdict_due && m->cycle >= lane->verdict_crc + ALIGN_VERDICT_DELAY) {
+      lane->verdict_due = 0;
+      align_verdict(m, l, lane->verdict_bx, lane->verdict_crc);
     }
-    if (m->trace)
-      printf("model %ld: alignment on bx %u, latest crc word in cycle %ld\n", m->cycle, m->target_b, latest);
-    m->move_pending = 1;
-    m->move_t = latest;
-    m->move_ready = latest + SAE_ALIGN_REQUEST_DELAY;
-    m->move_b = m->target_b;
-    m->aligned = 1;
-    m->align_state = ALIGN_IDLE;
+  }
+
+  if (m->align_state == ALIGN_MEASURE && m->delivered &&
+      (m->delivered == m->participants ||
+       m->cycle >= m->first_b_cycle + ALIGN_LEAVE_OUT + ALIGN_VERDICT_DELAY))
+    align_finish(m);
+
+  /* A resync or link-reset starts its own alignment once a measurement that could still end
+     in this cycle has done so */
+  if (m->restart != RESTART_NONE) {
+    if (m->align_state != ALIGN_IDLE && m->trace)
+      printf("model %ld: alignment given up\n", m->cycle);
+    if (m->restart == RESTART_LINK_RESET) {
+      m->align_state = ALIGN_WAIT_LOCK;
+    } else {
+      m->participants = m->restart_participants;
+      m->delivered = 0;
+      m->align_state = m->participants ? ALIGN_WAIT_FIRST : ALIGN_WAIT_LOCK;
+      m->wait_first_at = m->cycle;
+      /* a frame whose CRC word came in the last cycle before the period start still counts */
+      m->first_verdict_from = m->cycle + ALIGN_VERDICT_DELAY - 1;
+    }
+    m->restart = RESTART_NONE;
   }
 }
 
@@ -944,20 +1027,16 @@ static void start_full(sae_model_t *m, unsigned next, int realign, int counted)
     if ((m->fc_pending >> SAE_FC_LINK_RESET) & 1) {
       for (int l = 0; l < m->lanes; l++)
         lane_to_hunt(&m->lane[l]);
-      m->align_state = ALIGN_WAIT_LOCK;
+      m->restart = RESTART_LINK_RESET;
     } else {
       unsigned locked = 0;
       for (int l = 0; l < m->lanes; l++)
         locked |= (unsigned)m->lane[l].locked << l;
-      m->participants = locked & m->lane_en & ((1u << m->lanes) - 1);
-      m->align_state = m->participants ? ALIGN_WAIT_FIRST : ALIGN_WAIT_LOCK;
-      /* A frame whose CRC word came in the last cycle before the period start still counts */
-      for (int l = 0; l < m->lanes && m->align_state == ALIGN_WAIT_FIRST; l++)
-        if (((m->participants >> l) & 1) && m->lane[l].good_cycle == m->cycle - 1)
-          align_delivery(m, l, m->lane[l].good_bx);
+      m->restart_participants = locked & m->lane_en & ((1u << m->lanes) - 1);
+      m->restart = RESTART_RESYNC;
     }
     m->aligned = 0;
-    m->move_pending = 0;
+    m->aligned_at = -1;
   }
   if ((m->fc_pending >> SAE_FC_BANK_SWAP) & 1)
     m->swap_armed = 1;
@@ -1147,9 +1226,10 @@ void sae_model_reset(sae_model_t *m)
   m->release = -1000000;
   m->swap_arm_at = -1;
   m->align_state = ALIGN_WAIT_LOCK;
+  m->aligned_at = -1;
   for (int l = 0; l < SAE_MAX_LANES; l++) {
     lane_to_hunt(&m->lane[l]);
-    m->lane[l].good_cycle = -1000000;
+    m->lane[l].lock_cycle = -1000000;
   }
 
   m->out_lanes = 2;
@@ -1199,6 +1279,11 @@ void sae_model_cycle(sae_model_t *m, const uint16_t *lane_data, unsigned lane_va
      release is reached, m->release assumes that no further such cycle comes. */
   if ((m->added || m->short_period) && m->cycle > m->last_cutoff && m->cycle <= m->release)
     m->release++;
+
+  if (m->aligned_at >= 0 && m->cycle >= m->aligned_at) {
+    m->aligned = 1;
+    m->aligned_at = -1;
+  }
 
   /* link */
   for (int l = 0; l < m->lanes; l++) {
@@ -1608,7 +1693,9 @@ long sae_model_info(sae_model_t *m, int key)
   case SAE_INFO_BX: return m->bx;
   case SAE_INFO_LOCKED: return locked_lanes(m);
   case SAE_INFO_FRAMES: return m->frames;
-  case SAE_INFO_ALIGN_BUSY: return m->align_state != ALIGN_IDLE || m->move_pending;
+  case SAE_INFO_ALIGN_BUSY: return m->align_state != ALIGN_IDLE || m->move_pending || m->aligned_at >= 0;
+  case SAE_INFO_ALIGN_TARGET: return m->align_state == ALIGN_MEASURE ? (long)m->target_b : -1;
+  case SAE_INFO_ALIGN_FIRST: return m->align_state == ALIGN_MEASURE ? m->first_good_cycle : -1;
   case SAE_INFO_LAST_READOUT: return m->last_readout;
   case SAE_INFO_RELEASE: return m->release;
   default: return -1;

@@ -963,6 +963,255 @@ static void test_flight_lock(void)
   printf("lock: lane 0 locks in cycle %ld and loses the lock in cycle %ld\n", base.lock, base.unlock);
 }
 
+/* Senders for the alignment tests: lane l sends frame k from cycle 3 + delay[l] + 10 k, with
+   energies of the frame index, so a relabelled frame carries other energies. A dead lane
+   sends nothing, and one frame per lane can carry another header BX with a correct CRC. */
+typedef struct {
+  int      delay[8];
+  int      dead[8];
+  long     label_frame[8];
+  unsigned label_bx[8];
+} senders_t;
+
+static void senders_init(senders_t *s, const int *delay)
+{
+  memset(s, 0, sizeof *s);
+  for (int l = 0; l < 8; l++) {
+    s->delay[l] = delay[l];
+    s->label_frame[l] = -1;
+  }
+}
+
+static long sender_crc_cycle(const senders_t *s, int l, long frame)
+{
+  return 3 + s->delay[l] + 10 * frame + 9;
+}
+
+static unsigned sender_bx(long frame)
+{
+  return (unsigned)((1000 + frame) % SAE_ORBIT_LEN);
+}
+
+static void sender_words(const senders_t *s, long cycle, uint16_t *words, unsigned *valid)
+{
+  *valid = 0;
+  for (int l = 0; l < 8; l++) {
+    long sent = cycle - 3 - s->delay[l];
+    words[l] = 0;
+    if (sent < 0 || s->dead[l])
+      continue;
+    long frame = sent / 10;
+    int index = (int)(sent % 10);
+    unsigned bx = frame == s->label_frame[l] ? s->label_bx[l] : sender_bx(frame);
+    uint16_t header = (uint16_t)(0xA000 | bx);
+    uint16_t crc = sae_crc16_word(0xFFFF, header);
+    for (int i = 0; i < 8; i++)
+      crc = sae_crc16_word(crc, (uint16_t)((frame * 37 + l * 8 + i * 11) & 0x3FF));
+    words[l] = index == 0 ? header : index < 9 ? (uint16_t)((frame * 37 + l * 8 + (index - 1) * 11) & 0x3FF) : crc;
+    *valid |= 1u << l;
+  }
+}
+
+/* Frames of a run, on two output lanes */
+#define FRAMES_KEPT 64
+
+typedef struct {
+  uint16_t words[FRAMES_KEPT][20];
+  unsigned bx[FRAMES_KEPT];
+  int      count;
+} frames_t;
+
+static void frames_take(frames_t *f, const sae_ports_t *out, int *at)
+{
+  if (out->out_sof) {
+    *at = 0;
+    if (f->count < FRAMES_KEPT)
+      f->bx[f->count] = out->out_data[0] & 0xFFF;
+  }
+  if (*at >= 0 && *at < 10 && f->count < FRAMES_KEPT)
+    for (int lane = 0; lane < 2; lane++)
+      f->words[f->count][2 * *at + lane] = out->out_data[lane];
+  if (out->out_eof && *at >= 0) {
+    f->count++;
+    *at = -1;
+  } else if (*at >= 0) {
+    (*at)++;
+  }
+}
+
+static const uint16_t *frame_of_bx(const frames_t *f, unsigned bx)
+{
+  for (int i = 0; i < f->count && i < FRAMES_KEPT; i++)
+    if (f->bx[i] == bx)
+      return f->words[i];
+  return NULL;
+}
+
+/* Lane 0 leads the others by lead cycles. A second good frame of crossing b on lane 0, sent
+   in the place of frame b + step, leaves the frame of b as it was, and b + step loses lane 0. */
+static void test_second_frame(int lead, int step)
+{
+  int delay[8] = {3, 3 + lead, 3 + lead, 3 + lead, 3 + lead, 3 + lead, 3 + lead, 3 + lead};
+  senders_t plain, twice;
+  sae_model_t *a = sae_model_new(64, 16);
+  sae_model_t *b = sae_model_new(64, 16);
+  frames_t *fa = calloc(1, sizeof *fa);
+  frames_t *fb = calloc(1, sizeof *fb);
+  long frame = 300;
+  int at_a = -1, at_b = -1;
+  char what[120];
+
+  senders_init(&plain, delay);
+  senders_init(&twice, delay);
+  twice.label_frame[0] = frame + step;
+  twice.label_bx[0] = sender_bx(frame);
+  for (long cycle = 0; cycle < 10 * frame + 300; cycle++) {
+    uint16_t words[8];
+    unsigned valid;
+    sae_ports_t out;
+    sender_words(&plain, cycle, words, &valid);
+    sae_model_cycle(a, words, 0xFF, 0, 0, &out);
+    if (cycle > 10 * frame - 100)
+      frames_take(fa, &out, &at_a);
+    sender_words(&twice, cycle, words, &valid);
+    sae_model_cycle(b, words, 0xFF, 0, 0, &out);
+    if (cycle > 10 * frame - 100)
+      frames_take(fb, &out, &at_b);
+  }
+  const uint16_t *first_a = frame_of_bx(fa, sender_bx(frame));
+  const uint16_t *first_b = frame_of_bx(fb, sender_bx(frame));
+  const uint16_t *later_b = frame_of_bx(fb, sender_bx(frame + step));
+  snprintf(what, sizeof what, "lane 0 %d cycles early, second frame of bx %u %d frames later", lead,
+           sender_bx(frame), step);
+  expect(first_a && first_b && later_b && memcmp(first_a, first_b, sizeof fa->words[0]) == 0 &&
+             ((first_b[1] >> 8) & 0xFF) == 0 && ((later_b[1] >> 8) & 0xFF) == 1,
+         what);
+  free(fa);
+  free(fb);
+  sae_model_free(a);
+  sae_model_free(b);
+}
+
+static void run_senders(sae_model_t *m, senders_t *s, long *cycle, long until, int fc_at, int fc)
+{
+  for (; *cycle < until; (*cycle)++) {
+    uint16_t words[8];
+    unsigned valid;
+    sae_ports_t out;
+    sender_words(s, *cycle, words, &valid);
+    sae_model_cycle(m, words, valid, *cycle == fc_at, fc, &out);
+  }
+}
+
+static uint32_t read_reg(sae_model_t *m, uint32_t addr)
+{
+  uint32_t data, mask;
+  sae_model_read(m, addr, &data, &mask);
+  return data;
+}
+
+/* LOCK_GOOD 1 and LOCK_BAD 8. After a resync or link-reset, every lane slips one word
+   earlier once the first good frame is in, so no lane delivers frame B, and lane 7, the
+   latest, dies. The measurement starts again on the lanes that lock again. */
+static void test_dead_lane(int command)
+{
+  int delay[8] = {5, 9, 12, 14, 17, 20, 22, 30};
+  senders_t s;
+  sae_model_t *m = sae_model_new(64, 16);
+  long cycle = 0;
+  char what[120];
+
+  senders_init(&s, delay);
+  sae_model_write(m, 0x1000, 1, 0xF);
+  sae_model_write(m, 0x1004, 8, 0xF);
+  run_senders(m, &s, &cycle, 2000, -1, 0);
+  expect(sae_model_info(m, SAE_INFO_ALIGNED) == 1, "aligned before the dead lane");
+  run_senders(m, &s, &cycle, 2001, 2000, command);
+  while (sae_model_info(m, SAE_INFO_ALIGN_TARGET) < 0 && cycle < 2600)
+    run_senders(m, &s, &cycle, cycle + 1, -1, 0);
+  for (int l = 0; l < 8; l++)
+    s.delay[l]--;
+  s.dead[7] = 1;
+  run_senders(m, &s, &cycle, cycle + 1500, -1, 0);
+  snprintf(what, sizeof what, "%s with a dead lane: aligned, lane 7 left out",
+           command == SAE_FC_RESYNC ? "resync" : "link-reset");
+  expect(sae_model_info(m, SAE_INFO_ALIGNED) == 1 && read_reg(m, 0x1110 + 7 * 0x20) == 255 &&
+             read_reg(m, 0x1100 + 7 * 0x20) == 0 && read_reg(m, 0x1110 + 6 * 0x20) == 0,
+         what);
+  sae_model_free(m);
+}
+
+/* Lane 3 is the latest lane. A LANE_EN write that clears it after the first good frame takes
+   it out of the measurement, and one that clears lane 0 after its frame B keeps lane 0's
+   offset. */
+static void test_lane_en_leaves(int lane, int again)
+{
+  int delay[8] = {3, 8, 15, 25, 10, 12, 18, 23};
+  senders_t s;
+  sae_model_t *m = sae_model_new(64, 16);
+  long cycle = 0;
+  char what[120];
+
+  senders_init(&s, delay);
+  run_senders(m, &s, &cycle, 2000, 1995, SAE_FC_RESYNC);
+  while (sae_model_info(m, SAE_INFO_ALIGN_TARGET) < 0 && cycle < 2600)
+    run_senders(m, &s, &cycle, cycle + 1, -1, 0);
+  long index = (sae_model_info(m, SAE_INFO_ALIGN_TARGET) + SAE_ORBIT_LEN - 1000) % SAE_ORBIT_LEN;
+  if (lane == 0)
+    run_senders(m, &s, &cycle, sender_crc_cycle(&s, 0, index) + 3, -1, 0);
+  else
+    run_senders(m, &s, &cycle, cycle + 5, -1, 0);
+  sae_model_write(m, 0x0010, 0xFFu & ~(1u << lane), 0xF);
+  if (again) {
+    run_senders(m, &s, &cycle, cycle + 5, -1, 0);
+    sae_model_write(m, 0x0010, 0xFF, 0xF);
+  }
+  run_senders(m, &s, &cycle, cycle + 400, -1, 0);
+  snprintf(what, sizeof what, "lane %d disabled during the measurement%s", lane, again ? " and enabled again" : "");
+  if (lane == 0)
+    expect(read_reg(m, 0x1110) == 22 && read_reg(m, 0x1110 + 3 * 0x20) == 0, what);
+  else
+    expect(read_reg(m, 0x1110 + 3 * 0x20) == 255 && read_reg(m, 0x1110 + 7 * 0x20) == 0 &&
+               sae_model_info(m, SAE_INFO_ALIGNED) == 1 && sae_model_info(m, SAE_INFO_LAST_MOVE) > 2000,
+           what);
+  sae_model_free(m);
+}
+
+/* A resync whose period start R falls at or after the latest CRC word of frame B plus two
+   keeps the request of the running measurement, and one that falls earlier gives it up.
+   Lane 7 is disabled, so the measurement moves the schedule onto lane 6, one cycle earlier. */
+static void test_resync_end(int second_at)
+{
+  int delay[8] = {3, 5, 8, 10, 12, 14, 16, 17};
+  senders_t s;
+  sae_model_t *m = sae_model_new(64, 16);
+  long cycle = 0;
+  char what[120];
+
+  senders_init(&s, delay);
+  run_senders(m, &s, &cycle, 2000, -1, 0);
+  sae_model_write(m, 0x0010, 0x7F, 0xF);
+  run_senders(m, &s, &cycle, 2001, 2000, SAE_FC_RESYNC);
+  while (sae_model_info(m, SAE_INFO_ALIGN_TARGET) < 0 && cycle < 2600)
+    run_senders(m, &s, &cycle, cycle + 1, -1, 0);
+  long index = (sae_model_info(m, SAE_INFO_ALIGN_TARGET) + SAE_ORBIT_LEN - 1000) % SAE_ORBIT_LEN;
+  long latest = sender_crc_cycle(&s, 6, index);
+  long start = latest + second_at;
+  uint32_t aligns = read_reg(m, 0x0810);
+  run_senders(m, &s, &cycle, start - 5, -1, 0);
+  expect(sae_model_info(m, SAE_INFO_PHASE) == (int)((start - 6 - latest + 8 + 100) % 10), "latest word at phase 8");
+  run_senders(m, &s, &cycle, start - 4, start - 5, SAE_FC_RESYNC);
+  run_senders(m, &s, &cycle, start + 1, -1, 0);
+  expect(sae_model_info(m, SAE_INFO_ALIGNED) == 0, "not aligned from the resync's period start");
+  run_senders(m, &s, &cycle, start + 30, -1, 0);
+  snprintf(what, sizeof what, "resync at the latest CRC word %+d: request %s", second_at,
+           second_at >= 2 ? "applied" : "given up");
+  expect((sae_model_info(m, SAE_INFO_LAST_MOVE) > start) == (second_at >= 2), what);
+  run_senders(m, &s, &cycle, start + 400, -1, 0);
+  expect(read_reg(m, 0x0810) == aligns + 1 && sae_model_info(m, SAE_INFO_ALIGNED) == 1, "one move in all");
+  sae_model_free(m);
+}
+
 int main(void)
 {
   test_unaligned();
@@ -1011,6 +1260,18 @@ int main(void)
   test_flight_move(10, 1);
   test_flight_move(25, 1);
   test_flight_lock();
+
+  /* alignment and lane verdicts */
+  for (int lead = 25; lead <= 38; lead += 3)
+    for (int step = 1; 10 * step <= lead + 9; step++)
+      test_second_frame(lead, step);
+  test_dead_lane(SAE_FC_RESYNC);
+  test_dead_lane(SAE_FC_LINK_RESET);
+  test_lane_en_leaves(3, 0);
+  test_lane_en_leaves(3, 1);
+  test_lane_en_leaves(0, 0);
+  test_resync_end(2);
+  test_resync_end(-8);
   printf("%s\n", failures ? "RESULT: FAIL" : "RESULT: PASS");
   return failures != 0;
 }
