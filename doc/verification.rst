@@ -498,6 +498,43 @@ The top-level runs are listed below without their ``top.`` prefix.
    * - ``clears`` on 64/16, 48/12 and 32/8
      - A resync, a link-reset and both in one period on a random phase in
        mid-traffic, in every mode and at every output lane count
+   * - ``deskew_repeat`` on 64/16 and 32/8
+     - Lane 0 placed 25 to 38 cycles before the latest lane, so that its
+       frames wait up to four periods for their read-out, one alignment per
+       distance. Behind a good frame of an even BX b, the next frame arrives
+       with header bit 0 flipped, so that it reads b and fails its CRC. Then
+       frame b itself arrives with that flip, so that it reads b+1, followed
+       by a good b+1. Then each later frame of lane 0 whose header still falls
+       in the period of b or earlier is sent as b with a correct CRC, the last
+       ones with their CRC word after phase 9. With lane 0 0, 8, 14 and 20
+       cycles early, frame b is sent as b+2, and the true b+2 follows with a
+       bad CRC, with a lost word or good. The lane error masks of the frames
+       around b are checked against the case, and every frame against the
+       model
+   * - ``align_dead_lane`` on 64/16 and 32/8
+     - ``LOCK_GOOD`` 1 and ``LOCK_BAD`` 8. Every lane slips one word earlier,
+       just before a resync or once the first good frame of a resync's or a
+       link-reset's measurement is in, twice each, so that no lane delivers
+       frame B and every lane loses lock. The latest lane stops sending for
+       good, 30 cycles after the resync or at the slip after the link-reset.
+       Global ``STATUS`` must read aligned within 1,500 cycles of the
+       command, and the dead lane must read offset 255 and out of the window
+   * - ``align_lane_en`` on 64/16 and 32/8
+     - Lane 3 two cycles after the latest other lane, and phase 9 on lane 3
+       before each round. A ``LANE_EN`` write clears lane 3 after the first
+       good frame of a resync's or a link-reset's measurement, clears it and
+       sets it again before its frame B, or sets it after a resync that found
+       it clear. Phase 9 must fall on the latest enabled lane (checked by the
+       latency of every frame) and lane 3 must read offset 255 and out of the
+       window. In a fifth round lane 0 is cleared after its own frame B and
+       must keep its offset
+   * - ``align_resync_end`` on 64/16 and 32/8
+     - With the latest lane disabled, a resync moves the schedule one cycle
+       earlier, and a second resync takes effect two cycles after the latest
+       CRC word of the first measurement's frame B (its request is still made
+       and applied) or eight cycles before it (the measurement is given up),
+       twice each. ``a_req_position`` must hold, aligned is read until it
+       shows 1, and ``ALIGNS`` must count exactly one move
    * - ``cov_fast_commands``
      - In each mode in turn, an orbit-zero followed by a resync, a link-reset
        and a bank-swap command, each with traffic after it

@@ -1521,6 +1521,8 @@ module tb_top
   `include "op_lock.svh"
   `include "weights_slices.svh"
   `include "lane_slots.svh"
+  `include "deskew_repeat.svh"
+  `include "align_rules.svh"
 
   initial begin
     string name;
@@ -1584,6 +1586,10 @@ module tb_top
       "op_lock_flight": test_op_lock_flight();
       "weights_slices": test_weights_slices();
       "lane_slots": test_lane_slots();
+      "deskew_repeat": test_deskew_repeat();
+      "align_dead_lane": test_align_dead_lane();
+      "align_lane_en": test_align_lane_en();
+      "align_resync_end": test_align_resync_end();
       default: upset_run(name);
     endcase
     finish();
