@@ -527,7 +527,9 @@ The top-level runs are listed below without their ``top.`` prefix.
        it clear. Phase 9 must fall on the latest enabled lane (checked by the
        latency of every frame) and lane 3 must read offset 255 and out of the
        window. In a fifth round lane 0 is cleared after its own frame B and
-       must keep its offset
+       must keep its offset. In a sixth every lane is cleared once the first
+       good frame is in and set again 30 cycles later, and the alignment
+       must run again on every lane
    * - ``align_resync_end`` on 64/16 and 32/8
      - With the latest lane disabled, a resync moves the schedule one cycle
        earlier, and a second resync takes effect two cycles after the latest

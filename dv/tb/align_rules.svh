@@ -139,6 +139,8 @@
   //   kind 2: lane 3 cleared and set again before its frame B
   //   kind 3: lane 3 clear at the resync and set once the measurement runs
   //   kind 4: lane 0, the earliest, cleared after its frame B, which keeps its offset
+  //   kind 5: every lane cleared after the first good frame, so that none is left, and set
+  //           again 30 cycles later, after which the alignment runs on every lane
   task automatic lane_en_round(int kind);
     bit [7:0] all_lanes = 8'((1 << N_LANES) - 1);
     bit [7:0] without = all_lanes & ~(8'(1) << VICTIM);
@@ -154,6 +156,11 @@
       lock_wait_cycle(lock_crc(0, index) + 3);
       lane_en_write(32'(all_lanes & 8'hFE));
       reference_lanes = all_lanes;
+    end else if (kind == 5) begin
+      lane_en_write(32'h0);
+      wait_cycles(30);
+      lane_en_write(32'(all_lanes));
+      reference_lanes = all_lanes;
     end else begin
       lane_en_write(32'(kind == 3 ? all_lanes : without));
       if (kind == 2) begin
@@ -168,6 +175,9 @@
     wait_crossings(10);
     if (kind == 4) begin
       rules_check_lane(0, lanes.delay[VICTIM] - lanes.delay[0], 1, lanes.delay[VICTIM] - lanes.delay[0] <= 40, what);
+      rules_check_lane(VICTIM, 0, 1, 1, what);
+    end else if (kind == 5) begin
+      rules_check_lane(0, lanes.delay[VICTIM] - lanes.delay[0], 1, 1, what);
       rules_check_lane(VICTIM, 0, 1, 1, what);
     end else begin
       rules_check_lane(VICTIM, 255, 1, 0, what);
@@ -196,7 +206,7 @@
     while (((sae_dpi_info(INFO_LOCKED) >> VICTIM) & 1) == 0 && cycle < limit) wait_cycles(1);
     sae_checks::check(cycle < limit, "lane 3 did not lock again after its slip");
     lane_en_restore();
-    for (int kind = 0; kind < 5; kind++) lane_en_round(kind);
+    for (int kind = 0; kind < 6; kind++) lane_en_round(kind);
     read_counters();
   endtask
 
