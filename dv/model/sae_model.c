@@ -1695,7 +1695,6 @@ long sae_model_info(sae_model_t *m, int key)
   case SAE_INFO_FRAMES: return m->frames;
   case SAE_INFO_ALIGN_BUSY: return m->align_state != ALIGN_IDLE || m->move_pending || m->aligned_at >= 0;
   case SAE_INFO_ALIGN_TARGET: return m->align_state == ALIGN_MEASURE ? (long)m->target_b : -1;
-  case SAE_INFO_ALIGN_FIRST: return m->align_state == ALIGN_MEASURE ? m->first_good_cycle : -1;
   case SAE_INFO_LAST_READOUT: return m->last_readout;
   case SAE_INFO_RELEASE: return m->release;
   default: return -1;

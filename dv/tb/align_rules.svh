@@ -1,7 +1,6 @@
 // Alignments with dead lanes, lanes disabled while they measure, and a resync as one ends
 
   localparam int ALIGN_INFO_TARGET = 13;
-  localparam int ALIGN_INFO_FIRST = 14;
 
   int  rules_rounds;
 
