@@ -1523,6 +1523,8 @@ module tb_top
   `include "lane_slots.svh"
   `include "swap_commands.svh"
   `include "reset_skew.svh"
+  `include "deskew_repeat.svh"
+  `include "align_rules.svh"
 
   initial begin
     string name;
@@ -1590,6 +1592,10 @@ module tb_top
       "swap_command_cutoff": test_swap_command_cutoff();
       "swap_resync_matching": test_swap_resync_matching();
       "reset_sync_skew": test_reset_sync_skew();
+      "deskew_repeat": test_deskew_repeat();
+      "align_dead_lane": test_align_dead_lane();
+      "align_lane_en": test_align_lane_en();
+      "align_resync_end": test_align_resync_end();
       default: upset_run(name);
     endcase
     finish();
