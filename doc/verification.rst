@@ -601,6 +601,12 @@ The top-level runs are listed below without their ``top.`` prefix.
        swap pending for k = +1. For k up to -5 a read passed in C must show
        the old roles, with the swap pending only for a command that took
        effect at the start of the cutoff's period (k of -10 or less)
+   * - ``swap_resync_matching``
+     - A swap armed by ``SWAP`` and a resync 69, 65 or 60 cycles before the
+       cutoff, each from a fresh reset, with the lanes where they were. The
+       alignment's request then matches the running schedule in the cutoff's
+       period, which is no move, so the weight store STATUS read in C+60
+       must show the swap at C
    * - ``reset_sync_late``, ``reset_sync_early``
      - One reset synchronizer released one edge after the other two, or one
        edge before them, once for each copy. The late copy's first stage is
