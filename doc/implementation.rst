@@ -96,9 +96,10 @@ single unit as top, so every port command accepts a design without that port.
      - 2,500 ps
      - 400 MHz core clock
    * - Input delay, every input but the clock ports
-     - max 500 ps, min 50 ps
-     - the neighbouring logic gets a fifth of the period, and its flops have
-       at least 50 ps of contamination delay
+     - max 500 ps, min 50 ps at ``sae_top``, min 0 ps at a laid-out unit
+     - the neighbouring logic gets a fifth of the period. The concentrator's
+       flops have at least 50 ps of contamination delay, while a unit output
+       inside the block promises none
    * - Output delay, every output
      - max 500 ps, min 0 ps
      - as for the inputs

@@ -58,8 +58,11 @@ placement and the sign-off figures must include them.
 Port delays in layout
 ---------------------
 
-``syn/constraints.sdc`` gives every input a minimum delay of 50 ps and every
-output 0 ps. The maximum delay is the port's budget, which is 500 ps unless
+``syn/constraints.sdc`` gives every input and every output of a laid-out unit a
+minimum delay of 0 ps. A unit output promises no contamination delay to the
+unit it drives, so each layout repairs the hold of its own inputs from zero.
+Only the ports of ``sae_top`` count on 50 ps, the contamination delay of the
+concentrator's flops. The maximum delay is the port's budget, which is 500 ps unless
 ``syn/budgets.tcl`` lists the port for the unit being laid out (see "Unit
 port budgets" in the implementation document). Each listed port that was
 applied is named in the synthesis log of the run, for example
@@ -68,8 +71,8 @@ applied is named in the synthesis log of the run, for example
 delays from the ideal clock edge. Once the clock tree is built, though, a flop that captures
 straight from an input port sees the whole insertion delay of its tree, while
 the neighbour that drives the port in the block sits on the same tree and
-launches just as late. Measured from the ideal edge, the 50 ps minimum delay
-would show hold violations that the block does not have.
+launches just as late. Measured from the ideal edge, the minimum delay would
+show hold violations that the block does not have.
 
 When ``SAE_TIME_RESETS=1``, the SDC therefore measures every port delay from
 the clock pin of one of the unit's own flops on the ungated clock (the first
@@ -84,9 +87,10 @@ its first gated flop.
 whose tree is about 250 ps deep at WC and 150 ps at BC. In ``make pnr`` on
 the ``quant`` RTL of 22c6af7, measured from the ideal edge, 622 endpoints failed hold after clock tree synthesis (worst
 -183 ps at WC, -91 ps at BC), and hold repair gave up after 1,071 buffers.
-Measured from the reference flop (215 ps at WC, 117 ps at BC), the same path
-has +32 ps at WC and +26 ps at BC before any repair, and the flow found no
-hold violation to repair.
+Measured from the reference flop (215 ps at WC, 117 ps at BC), with the
+50 ps minimum input delay that units then had, the same path had +32 ps at
+WC and +26 ps at BC before any repair, and the flow found no hold violation
+to repair.
 
 Setup on port paths loses about the same insertion delay, because the
 neighbour launches as late as the reference flop.
@@ -305,6 +309,12 @@ for them are the same. ``calib`` and ``zero_sup`` ran on 953700b, and
 the table of that commit. ``link_rx`` and ``formatter`` ran with the table of
 2d63691 on aae28de and 5eec309, and ``weight_swap`` and ``weight_port_ctrl``
 on fecfef0 and d2e159c.
+
+Every run in these tables was made with a minimum input delay of 50 ps, while
+the SDC gives a laid-out unit 0 ps. Their hold figures therefore count
+on 50 ps in front of each input port that the driving unit does not promise,
+and they stand for the block only once each unit is laid out again with hold
+repaired from 0 ps.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
 the run time in minutes. Most units ran on one or two threads, several at a
@@ -1111,6 +1121,5 @@ encoder columns or the lists passed between the merge nodes of the bypass.
 The port delays of a layout run assume that the neighbour's flops see the
 same insertion delay as the reference flop. The real skew between two units
 is only known once the block is laid out whole. Where the neighbour's clock
-arrives earlier than the reference by more than the 50 ps minimum input
-delay plus the capturing path, the block will need hold repair that the unit
-runs do not show.
+arrives earlier than the reference by more than the delay of the capturing
+path, the block will need hold repair that the unit runs do not show.

@@ -11,12 +11,17 @@ create_clock -name clk -period $clk_period $clk_ports
 # Port budgets
 #
 # The block sits next to concentrator logic on the same clock, and we give
-# that logic a fifth of the period on each side. The minimum delays stand for
-# the contamination delay of the neighbouring flops.
+# that logic a fifth of the period on each side. At the block's ports we count
+# on 50 ps of contamination delay in the concentrator's flops. Inside the block
+# a unit's outputs promise none (out_min 0), so a laid-out unit takes its
+# inputs at in_min 0 and its own hold repair covers them.
 set in_max  500
 set in_min  50
 set out_max 500
 set out_min 0
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "sae_top"} {
+  set in_min 0
+}
 
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
