@@ -66,18 +66,33 @@ synth_sta = SAE_CORNER=$(1) SAE_LIBS="$$$(1)_LIB_FILES" SAE_NETLIST=$(SYNTH_DIR)
             sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta_$(1).log 2>&1 \
             || { tail -20 $(SYNTH_DIR)/sta_$(1).log; exit 1; }
 
+# Reset release on the netlist with buffered reset trees. A failure here
+# leaves its reports missing, which the summary reports.
+reset_sta = SAE_CORNER=$(1) SAE_LIBS="$$$(1)_LIB_FILES" SAE_NETLIST=$(SYNTH_DIR)/reset_tree.v \
+            SAE_TOP=sae_top SAE_SDC=syn/constraints.sdc SAE_REPORTS=$(SYNTH_DIR) \
+            sta -no_init -exit syn/reset_sta.tcl > $(SYNTH_DIR)/reset_$(1).log 2>&1 \
+            || tail -20 $(SYNTH_DIR)/reset_$(1).log
+
 synth:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
 	@command -v sta > /dev/null || { echo "synth: sta (OpenSTA) not found"; exit 1; }
-	@mkdir -p $(SYNTH_DIR) && rm -f $(SYNTH_DIR)/*.rpt && date +%s > $(SYNTH_DIR)/start.txt
+	@command -v openroad > /dev/null || { echo "synth: openroad not found"; exit 1; }
+	@mkdir -p $(SYNTH_DIR) && rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/reset_tree.* \
+	  && date +%s > $(SYNTH_DIR)/start.txt
 	$(ORFS) synth
 	cp $(SYNTH_DIR)/flow/results/asap7/sae_top/base/1_2_yosys.v $(SYNTH_DIR)/sae_top.v
 	yosys -q -l $(SYNTH_DIR)/elab.log -p "read_slang -f rtl/sae.f --top sae_top \
 	  --keep-hierarchy -D SYNTHESIS --ignore-assertions -G CHANNELS=64 -G LATENT=16; \
 	  write_rtlil $(SYNTH_DIR)/elab.il"
-	$(ORFS) -s print-WC_LIB_FILES print-BC_LIB_FILES | sed 's/: /="/; s/ *$$/"/' > $(SYNTH_DIR)/libs.sh
+	$(ORFS) -s print-WC_LIB_FILES print-BC_LIB_FILES print-TECH_LEF print-SC_LEF \
+	  | sed 's/: /="/; s/ *$$/"/' > $(SYNTH_DIR)/libs.sh
 	. $(SYNTH_DIR)/libs.sh && $(call synth_sta,WC) && $(call synth_sta,BC)
+	. $(SYNTH_DIR)/libs.sh && SAE_NETLIST=$(SYNTH_DIR)/sae_top.v SAE_TOP=sae_top \
+	  SAE_LIBS="$$WC_LIB_FILES" SAE_LEFS="$$TECH_LEF $$SC_LEF" SAE_UNITS=$(SYNTH_DIR)/units.rpt \
+	  SAE_REPORTS=$(SYNTH_DIR) openroad -no_init -exit syn/reset_tree.tcl \
+	  > $(SYNTH_DIR)/reset_tree.log 2>&1 || tail -20 $(SYNTH_DIR)/reset_tree.log
+	. $(SYNTH_DIR)/libs.sh && $(call reset_sta,WC); $(call reset_sta,BC)
 	@echo "synth: run time $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start.txt) )) s" | tee $(SYNTH_DIR)/runtime.txt
 	. $(SYNTH_DIR)/libs.sh && python3 scripts/synth_report.py --reports $(SYNTH_DIR) \
 	  --netlist $(SYNTH_DIR)/sae_top.v --elab $(SYNTH_DIR)/elab.il --top sae_top \

@@ -31,10 +31,10 @@ OpenSTA then times the netlist in a separate run per corner:
    * - WC
      - SS, 0.63 V, 100 C
      - setup (``setup_wc.rpt``), hold, constraint checks (``checks.rpt``),
-       unit port budgets (``units.rpt``)
+       unit port budgets (``units.rpt``), reset release (``reset_wc.rpt``)
    * - BC
      - FF, 0.77 V, 25 C
-     - hold (``hold_bc.rpt``), setup
+     - hold (``hold_bc.rpt``), setup, reset release (``reset_bc.rpt``)
 
 The two corners are not loaded into one run because the platform's FF and SS
 libraries disagree on the arcs of the XOR and XNOR cells, and OpenSTA would
@@ -43,8 +43,9 @@ then time those cells at the fast corner with slow-corner arcs.
 Last, ``scripts/synth_report.py`` reads the reports and the netlist. It fails
 on a missing report or section, a report line it cannot parse, an unconstrained
 register data pin or output, negative setup slack at WC, a redundant copy
-that synthesis merged or removed, or a laid-out unit whose neighbours take
-more of the period than its layout allows. It prints cells, area and flops
+that synthesis merged or removed, a laid-out unit whose neighbours take
+more of the period than its layout allows, or a reset release that misses
+(see `Reset release`_). It prints cells, area and flops
 per unit and the worst paths into ``build/synth/summary.md``.
 
 Keeping the redundant copies
@@ -132,13 +133,57 @@ The SDC has two exceptions:
   enable reaches the gated flops only through the AND, as their clock. The
   gating check at the AND input already times it, and the rest is a clock
   path, which would otherwise stay unconstrained.
-- Before placement the reset is held inactive (``set_case_analysis`` on the
-  reset ports and the synchronizer outputs). Each synchronized reset drives
-  thousands of pins from one flop until the layout flow buffers it, and its
-  transition of several nanoseconds would spill into every gate that also uses
-  the reset as data. The layout flow sets ``SAE_TIME_RESETS=1`` after
-  buffering, and the reset paths and recovery and removal checks are then
-  timed as well.
+- The reset is held inactive (``set_case_analysis`` on the reset ports and
+  the synchronizer outputs) unless ``SAE_TIME_RESETS=1``. In the synthesized
+  netlist each synchronized reset drives thousands of pins from one flop, and
+  its transition of several nanoseconds would spill into every gate that also
+  uses the reset as data. The unit layouts set ``SAE_TIME_RESETS=1`` and time
+  recovery and removal inside each unit. ``make synth`` sets it only for the
+  copy of the netlist whose reset nets it has buffered (see `Reset release`_).
+
+Reset release
+~~~~~~~~~~~~~
+
+The block's reset is released by three synchronizers, whose outputs
+(``rst_tmr_n``) reset the three copies of every triplicated register, and
+their majority (``rst_core_n``) resets everything else. Each of these nets
+reaches thousands of pins, and the unit layouts only see their own part of
+it, from a reset port that they take at the default input budget. ``make
+synth`` therefore times the release of the whole block on a copy of the
+netlist with buffered reset nets, in two steps:
+
+1. ``syn/reset_tree.tcl`` reads the netlist into OpenROAD with the platform's
+   LEF and WC libraries, flat, and buffers without placement every net of
+   ``sae_top`` itself that reaches an asynchronous set or clear pin (``rst_n``,
+   the three synchronizer outputs and the voted reset). Every instance of a
+   laid-out module (the ``instance`` lines of ``units.rpt``) takes each of its
+   resets through one port buffer, as its layout does, and fans it out behind
+   that buffer. The port buffers and the loads outside the laid-out units are
+   fanned out from the root. Every buffer is a ``BUFx4f`` with at most 16
+   loads, grouped by name so that one buffer serves one part of the
+   hierarchy. A reset net made inside a unit with more than 16 such loads
+   would be left unbuffered, and the summary fails on it. The buffered
+   netlist is written to ``reset_tree.v`` and the trees to
+   ``reset_tree.txt``.
+2. ``syn/reset_sta.tcl`` times that netlist at WC and at BC with
+   ``SAE_TIME_RESETS=1``, an ideal clock and no wires, like the other runs.
+   For the paths from ``rst_n`` and from the synchronizers apart, it writes
+   the worst recovery and removal slack at the asynchronous set and clear
+   pins and the worst setup and hold slack where the reset reaches data pins,
+   outputs or clock-gate enables as logic. It also writes the latest and
+   earliest arrival of each reset at the port buffer of every laid-out
+   instance (``reset_wc.rpt``, ``reset_bc.rpt``).
+
+The summary fails on a missing or unparsed reset report, on negative slack in
+any of these checks at either corner, and on a unit reset port that the
+reset reaches at WC after the port's input budget in ``units.rpt`` (500 ps,
+the delay at which the unit's layout times recovery and removal from that
+port) or at BC before the clock edge.
+
+The trees are our own, balanced and without wires, so the figures hold for a
+block whose reset tree is no slower. The margin left at the unit ports has
+to cover the wires of the block's reset tree and the clock skew between the
+synchronizers and the units, which only a layout of the whole block gives.
 
 Unit port budgets
 ~~~~~~~~~~~~~~~~~

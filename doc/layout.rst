@@ -50,10 +50,12 @@ The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.
 
-The layout run sets ``SAE_TIME_RESETS=1``, so reset recovery and removal are
-timed from the start. ``make synth`` leaves them out because the reset nets
-are still unbuffered in its netlist, but the flow buffers them after global
-placement and the sign-off figures must include them.
+The layout run sets ``SAE_TIME_RESETS=1``, so the recovery and removal checks
+inside the unit are timed from the start, and the flow buffers the reset nets
+after global placement. A unit takes its resets at its ports like any other
+input, at the default input budget of 500 ps. Whether the block's reset trees
+deliver them by then is checked by ``make synth`` (see "Reset release" in the
+implementation document).
 
 Port delays in layout
 ---------------------

@@ -694,6 +694,181 @@ def report_units(units):
     print()
 
 
+# Reset release
+
+RESET_CHECKS = ["recovery", "removal", "setup", "hold", "setup_gating", "hold_gating"]
+RESET_SOURCES = ["synchronizers", "rst_n"]
+RESET_LINE_RES = {
+    "corner": re.compile(r"^corner (WC|BC)$"),
+    "async": re.compile(r"^async pins (\d+)$"),
+    "check": re.compile(r"^check (\S+) (\S+) " + TIME + r" (\S+) (\S+) (\d+) (\d+)$"),
+    "port": re.compile(r"^port (\S+) (\S+) (\S+) " + TIME + " " + TIME + "$"),
+}
+TREE_LINE_RES = {
+    "buffer": re.compile(r"^buffer (\S+) fanout (\d+) buffers (\d+) largest (\d+)$"),
+    "tree": re.compile(r"^tree (\S+) (\d+) (\d+) (\d+)$"),
+    "inner": re.compile(r"^inner (\d+) unbuffered (\d+)$"),
+    "unbuffered": re.compile(r"^unbuffered (\S+) (\d+)$"),
+    "port": re.compile(r"^port (\S+) (\S+) (\S+) (\S+)$"),
+}
+
+
+def read_reset_tree(directory):
+    path = directory / "reset_tree.txt"
+    if not path.exists():
+        fail(f"{path} is missing")
+        return None
+    tree = {"buffer": None, "nets": [], "ports": 0, "inner": None}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        kind = line.split(" ", 1)[0]
+        match = TREE_LINE_RES[kind].match(line) if kind in TREE_LINE_RES else None
+        if not match:
+            fail(f"reset_tree.txt:{number}: unparsed line: {line}")
+        elif kind == "buffer":
+            cell, fanout, buffers, largest = match.groups()
+            tree["buffer"] = (cell, int(fanout), int(buffers), int(largest))
+        elif kind == "inner":
+            tree["inner"] = (int(match.group(1)), int(match.group(2)))
+        elif kind == "unbuffered":
+            fail(f"reset tree: {match.group(1)} inside a unit reaches {match.group(2)} "
+                 f"asynchronous pins and is left unbuffered")
+        elif kind == "tree":
+            net, loads, ports, levels = match.groups()
+            tree["nets"].append((net, int(loads), int(ports), int(levels)))
+        else:
+            tree["ports"] += 1
+    if tree["buffer"] is None or tree["inner"] is None or not tree["nets"]:
+        fail("reset_tree.txt: buffer, inner or tree lines are missing")
+        return None
+    return tree
+
+
+def read_reset_report(directory, corner):
+    name = f"reset_{corner.lower()}.rpt"
+    lines = read_report(directory, name)
+    if lines is None:
+        return None
+    checks = {}
+    ports = {}
+    seen_corner = None
+    for number, line in enumerate(lines[1:-1], 2):
+        kind = line.split(" ", 1)[0]
+        match = RESET_LINE_RES[kind].match(line) if kind in RESET_LINE_RES else None
+        if not match:
+            fail(f"{name}:{number}: unparsed line: {line}")
+        elif kind == "corner":
+            seen_corner = match.group(1)
+        elif kind == "check":
+            check, source, slack, end, start, count, failing = match.groups()
+            checks[(check, source)] = {"slack": time_or_none(slack), "end": end, "start": start,
+                                       "count": int(count), "failing": int(failing)}
+        elif kind == "port":
+            instance, module, net, latest, earliest = match.groups()
+            ports[(instance, net)] = {"module": module, "latest": time_or_none(latest),
+                                       "earliest": time_or_none(earliest)}
+    if seen_corner != corner:
+        fail(f"{name}: corner line is missing or wrong")
+    for check in RESET_CHECKS:
+        for source in RESET_SOURCES:
+            if (check, source) not in checks:
+                fail(f"{name}: no line for {check} from {source}")
+                continue
+            row = checks[(check, source)]
+            if row["count"] and row["slack"] is None:
+                fail(f"{name}: {check} from {source} has paths but no slack")
+    for check in ("recovery", "removal"):
+        for source in RESET_SOURCES:
+            if not checks.get((check, source), {}).get("count"):
+                fail(f"{name}: no {check} check timed from {source}")
+    return checks, ports
+
+
+def report_resets(directory, units):
+    """Print and check the reset release timing of reset_sta.tcl."""
+    tree = read_reset_tree(directory)
+    corners = {corner: read_reset_report(directory, corner) for corner in ("WC", "BC")}
+    if tree is None or None in corners.values():
+        return
+
+    cell, fanout, buffers, largest = tree["buffer"]
+    print(f"Reset release: every reset net buffered without placement ({buffers} {cell}, at most "
+          f"{fanout} loads each, largest fanout left {largest}), with one port buffer per "
+          f"laid-out unit instance, ideal clock and no wires.")
+    print()
+    print("| Net | Loads | Unit ports | Levels above the unit ports |")
+    print("|---|---:|---:|---:|")
+    for net, loads, ports, levels in tree["nets"]:
+        print(f"| {net} | {loads} | {ports} | {levels} |")
+    print()
+    if largest > fanout + 8:
+        fail(f"reset tree: a net keeps {largest} loads")
+
+    print("| Check | From | WC slack (ps) | BC slack (ps) | Endpoints | Worst endpoint (WC) |")
+    print("|---|---|---:|---:|---:|---|")
+    for check in RESET_CHECKS:
+        for source in RESET_SOURCES:
+            rows = {corner: corners[corner][0].get((check, source)) for corner in corners}
+            if None in rows.values():
+                continue
+            slacks = []
+            for corner, row in rows.items():
+                slacks.append("-" if row["slack"] is None else f"{row['slack']:.1f}")
+                if row["slack"] is not None and row["slack"] < 0:
+                    fail(f"reset: {check} from {source} at {corner} is {row['slack']:.1f} ps "
+                         f"at {row['end']} ({row['failing']} endpoints)")
+            print(f"| {check} | {source} | {slacks[0]} | {slacks[1]} | {rows['WC']['count']} "
+                  f"| {rows['WC']['end']} |")
+    print()
+
+    # Unit reset ports against their input budgets
+    if units is None:
+        fail("reset: no units.rpt to take the reset port budgets from")
+        return
+    _, _, unit_ports, _, _, _ = units
+    budgets = {}
+    for port in unit_ports:
+        if port["direction"] == "input" and re.match(r"^rst_(n|tmr_n\[\d+\])$", port["name"]):
+            instance = port["instance"]
+            budgets[instance] = min(budgets.get(instance, port["budget"]), port["budget"])
+    late, early = corners["WC"][1], corners["BC"][1]
+    if len(late) != tree["ports"] or set(late) != set(early):
+        fail(f"reset: {tree['ports']} unit ports in the tree, {len(late)} at WC and "
+             f"{len(early)} at BC")
+    by_net = {}
+    for key, row in sorted(late.items()):
+        instance, net = key
+        if instance not in budgets:
+            fail(f"reset: {instance} has no reset input in units.rpt")
+            continue
+        earliest = early.get(key, {}).get("earliest")
+        if row["latest"] is None or earliest is None:
+            fail(f"reset: no arrival of {net} at {instance}")
+            continue
+        margin = budgets[instance] - row["latest"]
+        entry = by_net.setdefault(net, {"count": 0, "worst": None, "earliest": None})
+        entry["count"] += 1
+        if entry["worst"] is None or margin < entry["worst"][0]:
+            entry["worst"] = (margin, row["latest"], budgets[instance], instance)
+        if entry["earliest"] is None or earliest < entry["earliest"][0]:
+            entry["earliest"] = (earliest, instance)
+        if margin < 0:
+            fail(f"reset: {net} reaches {instance} at {row['latest']:.1f} ps at WC, "
+                 f"{-margin:.1f} ps after its budget of {budgets[instance]:.0f} ps")
+        if earliest < 0:
+            fail(f"reset: {net} reaches {instance} at {earliest:.1f} ps at BC, before the clock")
+    print("Reset arrival at the port buffers of the laid-out unit instances, latest at WC "
+          "against the unit's reset input budget and earliest at BC:")
+    print()
+    print("| Net | Instances | Latest at WC (ps) | Budget (ps) | Margin (ps) | Latest instance "
+          "| Earliest at BC (ps) |")
+    print("|---|---:|---:|---:|---:|---|---:|")
+    for net, entry in sorted(by_net.items()):
+        margin, latest, budget, instance = entry["worst"]
+        print(f"| {net} | {entry['count']} | {latest:.1f} | {budget:.0f} | {margin:.1f} "
+              f"| {instance} | {entry['earliest'][0]:.1f} |")
+    print()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", required=True, type=Path)
@@ -738,10 +913,12 @@ def main():
             print(f"| {label} | {count} | {expected} | {faults} |")
         print()
 
+    units = None
     if args.top in elab:
         units = read_units(args.reports, unit_modules(args.pnr), elab, args.top)
         if units is not None:
             report_units(units)
+    report_resets(args.reports, units)
 
     summary = check_reports(args.reports)
     if "clock pins" in summary:

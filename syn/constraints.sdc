@@ -109,15 +109,15 @@ set_clock_gating_check -setup 0 -hold 0 [get_clocks clk]
 # at the AND input, so it is cut here instead of being left unconstrained.
 set_false_path -from [all_registers -level_sensitive] -to [all_registers -clock_pins]
 
-# Resets before placement
+# Resets of an unbuffered netlist
 #
-# Until the layout flow has buffered them, each synchronized reset drives
-# thousands of pins from one flop, and its transition of several nanoseconds
-# spills into every gate that also uses the reset as data. Before placement we
-# therefore time the design with the reset released, by holding the reset
-# ports and the synchronizer outputs at their inactive value. The layout flow
-# sets SAE_TIME_RESETS=1 once the nets are buffered, and then times reset
-# recovery and removal and the reset fanout as well.
+# In the synthesized netlist each synchronized reset drives thousands of pins
+# from one flop, and its transition of several nanoseconds spills into every
+# gate that also uses the reset as data. We therefore time such a netlist with
+# the reset released, by holding the reset ports and the synchronizer outputs
+# at their inactive value. The unit layouts set SAE_TIME_RESETS=1 and time
+# recovery and removal behind their reset ports, and make synth sets it for
+# its copy of the netlist with buffered reset trees (syn/reset_tree.tcl).
 if {![info exists ::env(SAE_TIME_RESETS)] || $::env(SAE_TIME_RESETS) != 1} {
   set reset_ports [get_ports -quiet {rst_n rst_tmr_n*}]
   if {[llength $reset_ports]} {
