@@ -180,6 +180,12 @@ reset reaches at WC after the port's input budget in ``units.rpt`` (500 ps,
 the delay at which the unit's layout times recovery and removal from that
 port) or at BC before the clock edge.
 
+On the netlist of 0212e83, for example, each synchronizer output reaches
+7,425 pins and the voted reset 6,613, the trees take 2,205 buffers, and the
+latest unit port is the slow-control port of calibration
+(``u_calib/u_csr_slave``), reached at 371.0 ps at WC. The closest check is
+removal at BC, with 68.9 ps at ``u_encoder/u_array.u_mul_tag``.
+
 The trees are our own, balanced and without wires, so the figures hold for a
 block whose reset tree is no slower. The margin left at the unit ports has
 to cover the wires of the block's reset tree and the clock skew between the

@@ -63,7 +63,7 @@ Port delays in layout
 ``syn/constraints.sdc`` gives every input and every output of a laid-out unit a
 minimum delay of 0 ps. A unit output promises no contamination delay to the
 unit it drives, so each layout repairs the hold of its own inputs from zero.
-Only the ports of ``sae_top`` count on 50 ps, the contamination delay of the
+Only the inputs of ``sae_top`` count on 50 ps, the contamination delay of the
 concentrator's flops. The maximum delay is the port's budget, which is 500 ps unless
 ``syn/budgets.tcl`` lists the port for the unit being laid out (see "Unit
 port budgets" in the implementation document). Each listed port that was
