@@ -318,6 +318,12 @@ on 50 ps in front of each input port that the driving unit does not promise,
 and they stand for the block only once each unit is laid out again with hold
 repaired from 0 ps.
 
+The module files of ``deskew_lane``, ``deskew_control``, ``link_align`` and
+``timing`` have changed since their runs (one frame per crossing in the
+deskew lanes, alignment participants that follow ``LANE_EN``, the bank-swap
+cutoff), and ``link_rx`` contains ``link_align``, so the runs of these five
+stand for an earlier RTL.
+
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
 the run time in minutes. Most units ran on one or two threads, several at a
 time beside larger runs, so their run times are those of a loaded machine.
