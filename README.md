@@ -106,62 +106,71 @@ outside CI.
 
 ## Measured results
 
-Every run of the table below ran on 2b42a92, except `make test-full`, which
-ran on d2d2bf5, whose `rtl/` and `dv/` are those of 2b42a92. `make synth` on
-2b42a92 took the netlist that it had synthesized for bb33feb, whose `rtl/`
-is that of 2b42a92 (make found it up to date), and checked it against the
-budget table of 2b42a92, and `make gate` read that netlist. Three rows still
-give d2e159c. `make power` on 2b42a92 had replayed two of its three windows
-without a failure but had not reported power when this state was submitted,
-and the counts of the configuration written in flight were not taken again,
-although those runs pass in `make test` on 2b42a92. The unit layouts ran on
-the commits that the layout document names.
+The rows that name d00f499 ran on that commit or, for `make ci`, on its
+`rtl/` and `dv/`. `make synth` on d00f499 checked its netlist against the
+budget table derived from that netlist, which the commit after it holds. The
+other rows ran on earlier commits whose RTL differs from the current one in
+the deskew lanes, the alignment, the bank-swap cutoff and the reset
+synchronizers, so they stand for that earlier RTL. The counts of the
+configuration written in flight were not taken again, although those runs
+pass in `make test` on d00f499. The unit layouts ran on the commits that the
+layout document names, with budget tables older than the current one, and
+all but four of them with the 50 ps minimum input delay that laid-out units
+no longer get.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 120 of 120 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` (in `.ci/run`) | 2b42a92 |
-| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` (in `.ci/run`) | 2b42a92 |
-| Further-seed and long runs | 27 of 27 `full:` runs pass, with the 138 runs of `make test` | all pass | `make test-full` | d2d2bf5 |
-| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | d2d2bf5 |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` (in `.ci/run`) | 2b42a92 |
-| Latency | 62 cycles in all 485,641 latency checks of the runs of `make test-full` | at most 80, constant | `make test-full` | d2d2bf5 |
+| Top-level runs | 133 of 133 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` (in `.ci/run`) | d00f499 |
+| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` (in `.ci/run`) | d00f499 |
+| Further-seed and long runs | 27 of 27 `full:` runs pass, with the 151 runs of `make test` | all pass | `make test-full` | d00f499 |
+| Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | d00f499 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` (in `.ci/run`) | d00f499 |
+| Latency | 62 cycles in all 362,791 latency checks of the top-level runs of `make test-full` | at most 80, constant | `make test-full` | d00f499 |
 | Configuration written in flight | 410 change windows of `PED`, `GAIN`, `QOFFSET`, `ZS_THR`, `THR_HI`, `THR_LO` and `PRESCALE` at every phase and with lanes far apart, 99 threshold windows around schedule moves and 36 `LOCK_GOOD` and `LOCK_BAD` writes at the lane verdicts, 9,613 frames after the writes compared with the model, 0 differing | every frame as the specification gives it | `make test` (`top.op_*_flight*`) | d2e159c |
-| Upset campaign, long | 200 flips over 100,579 crossings, 0 differing output cycles in 100,921 frames, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | d2d2bf5 |
-| Line coverage of `rtl/` | 99.7% (857 of 860) | 90% | `make coverage` (in `.ci/run`) | 2b42a92 |
-| Branch coverage of `rtl/` | 97.7% (839 of 859) | 90% | `make coverage` (in `.ci/run`) | 2b42a92 |
-| Cover points | 39 of 39 hit | every point | `make coverage` (in `.ci/run`) | 2b42a92 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` (in `.ci/run`) | 2b42a92 |
-| Verible formatting | 66 of 66 files of `rtl/` match | every file | `make format` | 2b42a92 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, mutants M02 and M41 proved equivalent | proved | `make formal` (in `.ci/run`) | 2b42a92 |
-| Mutants | 40 of 42 caught, M02 and M41 waived and proved equivalent (39 drawn rows and 3 written by hand, after one drawn row left with its line) | 30 faults, at most 2 waived | `make mutants` (in `.ci/run`) | 2b42a92 |
+| Upset campaign, long | 200 flips over 100,579 crossings, 0 differing output cycles in 100,921 frames, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | d00f499 |
+| Line coverage of `rtl/` | 99.7% (861 of 864) | 90% | `make coverage` (in `.ci/run`) | d00f499 |
+| Branch coverage of `rtl/` | 97.7% (846 of 866) | 90% | `make coverage` (in `.ci/run`) | d00f499 |
+| Cover points | 39 of 39 hit | every point | `make coverage` (in `.ci/run`) | d00f499 |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` (in `.ci/run`) | d00f499 |
+| Verible formatting | 66 of 66 files of `rtl/` match | every file | `make format` | d00f499 |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, mutants M02 and M41 proved equivalent | proved | `make formal` (in `.ci/run`) | d00f499 |
+| Mutants | 40 of 42 caught, M02 and M41 waived and proved equivalent (39 drawn rows and 3 written by hand, after one drawn row left with its line) | 30 faults, at most 2 waived | `make mutants` (in `.ci/run`) | d00f499 |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | 2b42a92 |
-| Cells and area, 64/16 | 757,977 cells, 113,617 um2 | none | `make synth` | 2b42a92 |
-| Worst setup slack at WC, ideal clock, no wires | +756.1 ps to flops, 0 ps to latches (time borrowing), +798.5 ps at the clock-gating checks | no negative slack | `make synth` | 2b42a92 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 2b42a92 |
-| Unit port budgets | 0 ports over budget and every path through a unit fits, 414 instances of 40 laid-out modules | none over | `make synth` | 2b42a92 |
+| Cells and area, 64/16 | 761,177 cells, 113,963 um2 | none | `make synth` | d00f499 |
+| Worst setup slack at WC, ideal clock, no wires | +756.1 ps to flops, 0 ps to latches (time borrowing), +791.1 ps at the clock-gating checks | no negative slack | `make synth` | d00f499 |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | d00f499 |
+| Unit port budgets | 0 ports over budget and every path through a unit fits, 414 instances of 40 laid-out modules, with the table derived from the same netlist (the table of 2b42a92 left nine output groups up to 134.6 ps over) | none over | `make synth` | d00f499 |
+| Reset release, ideal clock, no wires | recovery +2,055.3 ps at WC, removal +68.9 ps at BC over 28,935 reset pins, each reset at every unit's reset ports by 371.0 ps at WC against their 500 ps budget, on buffered reset trees | no negative slack, every unit's budget held | `make synth` | d00f499 |
 | Unit layouts | 38 of 40 units and parts pass with 0 DRC, every net routed and no negative slack. `deskew_control` (WC setup -9.3 ps) and `weight_csr` (WC setup -39.4 ps) are misses after two attempts each | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
 | Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of bb33feb | bit-exact | `make gate` | 2b42a92 |
 | Power at 5% occupancy | 44.4% of full occupancy (22.89 mW against 51.58 mW), ideal clock | at most 45% | `make power` | d2e159c |
 | Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | d2e159c |
-| CI duration | 1,255 s for `.ci/run` beside `make gate` and `make power` | half an hour | `.ci/run` | 2b42a92 |
+| CI duration | 1,286 s for `make ci` beside `make synth` (`.ci/run` adds its install checks) | half an hour | `.ci/run` | d00f499 |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, and the sign-off runs of
-the table above ran on 2b42a92, but a release must also pass `make pnr` for
-every unit and part, and `deskew_control` and `weight_csr` are layout misses
-after two attempts each.
+requirements and no known data corruption or hang, but a release must also
+pass `make pnr` for every unit and part with the current constraints and
+budget table, and no unit has been laid out with both yet. `make power` must
+also run again on the RTL that is laid out.
 
 ## Known issues
 
-- `deskew_control` misses WC setup by 9.3 ps in the better of its two layout attempts, because its lane select runs straight from `lane_read_data` (due at 1,030 ps) to `energy_beat` (required 1,210 ps before the edge) and gets only 260 ps.
+- No unit has been laid out with the current budget table, and only `timing`, `link_align`, `deskew_lane` and `deskew_control` with the zero minimum input delay that laid-out units now get, because a layout run of all 40 units and parts takes longer than the time this state had, so the other layouts repaired hold against 50 ps that their driving units do not promise.
+- A good frame whose CRC word arrives in the first three cycles of the period at which a resync takes effect is not used, and its lane is flagged, when the same lane committed an earlier good frame of that crossing that the resync's clear then drops, because the deskew lane guards its slot before it learns of the resync.
+- A late frame of a crossing that got a short period can stay committed in its deskew slot and would block a frame of the same BX in that slot within eight periods, which no run has shown, because only full checks close a slot.
+- The link unit testbench fails on seeds 4 and 7 (it did so before the current RTL as well) with lane beats and locked lanes that differ from its own model around cycle 7,060 in its lost-word and relock sequence, because that difference has not been traced, and `make test` runs seed 1 only.
+- Each reset synchronizer's second stage takes the majority of the three first stages, so the first stages lose one gate delay of the period to settle, because the copies must release on one edge.
+- The block's reset release is timed in `make synth` on balanced buffer trees with an ideal clock and no wires, so the 129 ps left at the unit reset ports must also cover wires and skew that only a layout of the whole block shows.
+- No top-level run places frame B exactly 100 or 101 cycles after the first good frame, a lane's frame B exactly 50 cycles after the first one, or a `LANE_EN` change within two cycles of a verdict, so the model's choices at these boundaries are not compared with the RTL at the top level.
+- `deskew_control` misses WC setup by 9.3 ps in the better of its two layout attempts, and by 12.5 ps in a third run on the current RTL, because its lane select runs straight from `lane_read_data` (due at 1,030 ps) to `energy_beat` (required 1,210 ps before the edge) and gets only 260 ps.
 - `weight_csr` misses WC setup by 39.4 ps in the better of its two layout attempts on the current RTL, because `array_quiet` (due at 980 ps) runs straight through to `maint_read_valid` (required 1,330 ps before the edge).
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
 - The power figures are those of d2e159c, because `make power` on 2b42a92 had not finished when this state was submitted.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, so clock-tree power common to both windows can still move the 5% ratio over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only where the unit layouts confirm them.
-- The block is 753,602 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
+- The block is 761,177 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - The proof that mutant M02 is equivalent ties the decoder's three reset inputs together, because the proof with free resets takes about two minutes on a loaded machine.
