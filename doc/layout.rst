@@ -950,6 +950,84 @@ and the second run of ``trigger``, without CRPR, passed.
 ``clock_ctrl`` stopped there too, and in the final report, and passed when
 the script repeated each stage on one thread.
 
+Layouts with the zero minimum input delay
+-----------------------------------------
+
+The units below ran on d00f499 with the current SDC, whose minimum input
+delay of a laid-out unit is 0 ps, and with the budget table of 2b42a92. The
+table derived from the netlist of d00f499 came later, so these runs must be
+made again with it. The worst setup slack of 0.0 ps again ends at a borrowing
+enable latch, and the checks behind the latches were not read out of these
+runs.
+
+.. list-table:: ``make pnr`` on d00f499 with the table of 2b42a92
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Util.
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - DRC
+     - Peak memory
+     - Minutes
+     - Result
+   * - ``timing``
+     - 4,086
+     - 686
+     - 50.1 %
+     - 0.0
+     - 0.0
+     - +15.4
+     - +4.2
+     - 0
+     - 2.1
+     - 16
+     - pass
+   * - ``link_align``
+     - 4,216
+     - 677
+     - 50.0 %
+     - 0.0
+     - +49.7
+     - +2.6
+     - +3.1
+     - 0
+     - 2.1
+     - 13
+     - pass
+   * - ``deskew_control``
+     - 4,292
+     - 742
+     - 32.5 %
+     - -12.5
+     - +130.9
+     - +8.2
+     - +2.6
+     - 0
+     - 2.6
+     - 16
+     - fail
+   * - ``deskew_lane``
+     - 5,988
+     - 1,156
+     - 50.6 %
+     - 0.0
+     - 0.0
+     - +14.1
+     - +4.5
+     - 0
+     - 2.8
+     - 49
+     - pass
+
+The ``deskew_control`` run is a third attempt on a new RTL after the two
+misses below, and it misses on the same path from ``lane_read_data`` through
+the lane select to ``energy_beat``.
+
 Layouts with an earlier budget table
 ------------------------------------
 

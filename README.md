@@ -141,8 +141,8 @@ no longer get.
 | Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | d00f499 |
 | Unit port budgets | 0 ports over budget and every path through a unit fits, 414 instances of 40 laid-out modules, with the table derived from the same netlist (the table of 2b42a92 left nine output groups up to 134.6 ps over) | none over | `make synth` | d00f499 |
 | Reset release, ideal clock, no wires | recovery +2,055.3 ps at WC, removal +68.9 ps at BC over 28,935 reset pins, each reset at every unit's reset ports by 371.0 ps at WC against their 500 ps budget, on buffered reset trees | no negative slack, every unit's budget held | `make synth` | d00f499 |
-| Unit layouts | 38 of 40 units and parts pass with 0 DRC, every net routed and no negative slack. `deskew_control` (WC setup -9.3 ps) and `weight_csr` (WC setup -39.4 ps) are misses after two attempts each | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of bb33feb | bit-exact | `make gate` | 2b42a92 |
+| Unit layouts | 38 of 40 units and parts pass with 0 DRC, every net routed and no negative slack, on earlier RTL and constraints. On the current RTL and SDC, `timing`, `link_align` and `deskew_lane` pass and `deskew_control` misses (WC setup -12.5 ps). `deskew_control` and `weight_csr` (WC setup -39.4 ps) are misses after two attempts each | every unit, no negative slack at WC or BC | `make pnr` | see the layout document |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known after reset in a 1,000-cycle replay from X, on the netlist of d00f499 | bit-exact | `make gate` | d00f499 |
 | Power at 5% occupancy | 44.4% of full occupancy (22.89 mW against 51.58 mW), ideal clock | at most 45% | `make power` | d2e159c |
 | Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | d2e159c |
 | CI duration | 1,286 s for `make ci` beside `make synth` (`.ci/run` adds its install checks) | half an hour | `.ci/run` | d00f499 |
