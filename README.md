@@ -77,7 +77,7 @@ documents under `doc/`. Software takes the register map from `sw/sae_regs.h`.
 | `dv/mutants/` | Mutant table and waived survivors |
 | `formal/` | SymbiYosys proofs of the slow-control decoder and of the equivalent mutant |
 | `lint/` | Verilator and slang settings and waivers |
-| `syn/` | Synthesis settings, SDC, port budgets, STA script and unit layout settings |
+| `syn/` | Synthesis settings, SDC, port budgets, STA and reset-tree scripts and unit layout settings |
 | `scripts/` | Tool wrappers and report checks |
 | `sw/` | C register header |
 
@@ -98,7 +98,7 @@ outside CI.
 | `make format` | `verible-verilog-format --verify` on every file of `rtl/`, failing on any difference or a missing Verible |
 | `make test-full` | `make test` plus the `full:` runs (20,000-crossing bit-exact run, 100,000-crossing upset run, long upset variants, further seeds) |
 | `make onnx` | Checks the model's network against onnxruntime on 10,000 inputs |
-| `make synth` | ASAP7 synthesis of the 64/16 build, OpenSTA at WC and BC, netlist and port budget checks (`FLOW_HOME` must be set) |
+| `make synth` | ASAP7 synthesis of the 64/16 build, OpenSTA at WC and BC, netlist and port budget checks, and the reset release timed on a copy of the netlist with buffered reset trees (`FLOW_HOME` must be set) |
 | `make gate` | Gate-level replay of a recorded `top.bitexact` run on the netlist, then `make gate-rtl` |
 | `make gate-rtl` | The same replay on the RTL with every register without reset at X |
 | `make power` | Three power windows on the netlist with OpenSTA `report_power` |
