@@ -95,6 +95,13 @@ together, on the edge that the other two give. An upset in a first stage is outv
 the same way and resets nothing, while an upset in a second stage resets its
 own copy for one cycle, which the voters repair.
 
+Each copy writes its majority around its own first stage (its own first
+stage selects between the OR and the AND of the other two). The three votes
+therefore have different inputs, and synthesis keeps three gates where it
+would otherwise merge the identical majorities into one, whose glitch at a
+clock edge would reset every copy at once. The netlist of d00f499 has one
+vote driver in each synchronizer.
+
 The majority adds one gate between the stages. Like the rest of the reset
 tree, it is timed only with ``SAE_TIME_RESETS=1`` (see below).
 
