@@ -306,6 +306,29 @@ module tb_front;
     return 1'b0;
   endfunction
 
+  // Energy words of a frame, without the dropped one, and the commit of a
+  // frame that is not bad
+  function automatic void plan_beats(int period, int lane, frame_t frame, int drop_word);
+    for (int word = 0; word < 8; word++) begin
+      sae_lane_beat_t beat;
+      beat                            = '0;
+      beat.energy_valid               = (word != drop_word);
+      beat.word                       = 3'(word);
+      beat.energy                     = 16'(frame.raw[word]);
+      beat.slot                       = period_seq[period];
+      beat.bx                         = frame.bx;
+      beat_at[frame.start+word][lane] = beat;
+    end
+    if (frame.kind != FRAME_BAD) begin
+      sae_lane_beat_t beat;
+      beat                        = '0;
+      beat.commit                 = 1'b1;
+      beat.slot                   = period_seq[period];
+      beat.bx                     = frame.bx;
+      beat_at[frame.commit][lane] = beat;
+    end
+  endfunction
+
   // Put one lane frame into the beat plan, or leave it missing on a collision
   function automatic void place_frame(int period, int lane, frame_kind_e kind, int offset);
     frame_t frame;
@@ -342,24 +365,7 @@ module tb_front;
 
     drop_word = (kind == FRAME_BAD && $urandom_range(1) == 1) ? $urandom_range(7) : -1;
     for (int c = frame.start; c <= frame.commit; c++) busy_at[c][lane] = 1'b1;
-    for (int word = 0; word < 8; word++) begin
-      sae_lane_beat_t beat;
-      beat                            = '0;
-      beat.energy_valid               = (word != drop_word);
-      beat.word                       = 3'(word);
-      beat.energy                     = 16'(frame.raw[word]);
-      beat.slot                       = period_seq[period];
-      beat.bx                         = frame.bx;
-      beat_at[frame.start+word][lane] = beat;
-    end
-    if (kind != FRAME_BAD) begin
-      sae_lane_beat_t beat;
-      beat                        = '0;
-      beat.commit                 = 1'b1;
-      beat.slot                   = period_seq[period];
-      beat.bx                     = frame.bx;
-      beat_at[frame.commit][lane] = beat;
-    end
+    plan_beats(period, lane, frame, drop_word);
   endfunction
 
   // Put a frame with its own start and BX into the beat plan, filed under the
@@ -385,24 +391,7 @@ module tb_front;
       if (busy_at[c][lane]) $fatal(1, "directed frame of lane %0d collides at cycle %0d", lane, c);
       busy_at[c][lane] = 1'b1;
     end
-    for (int word = 0; word < 8; word++) begin
-      sae_lane_beat_t beat;
-      beat                            = '0;
-      beat.energy_valid               = (word != drop_word);
-      beat.word                       = 3'(word);
-      beat.energy                     = 16'(frame.raw[word]);
-      beat.slot                       = period_seq[period];
-      beat.bx                         = frame.bx;
-      beat_at[frame.start+word][lane] = beat;
-    end
-    if (kind != FRAME_BAD) begin
-      sae_lane_beat_t beat;
-      beat                        = '0;
-      beat.commit                 = 1'b1;
-      beat.slot                   = period_seq[period];
-      beat.bx                     = frame.bx;
-      beat_at[frame.commit][lane] = beat;
-    end
+    plan_beats(period, lane, frame, drop_word);
     return frame;
   endfunction
 
