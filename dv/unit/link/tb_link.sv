@@ -29,6 +29,7 @@ module tb_link
   localparam int MISS_LIMIT = 100;
   localparam int HISTORY = 4;
   localparam int LAG = 2;  // the model runs two cycles behind the inputs
+  localparam int LINK_RESET_GAPS[4] = '{1, 2, 0, 1};
 
   // Link register resets
   localparam int LOCK_GOOD_RESET = 4;
@@ -278,7 +279,7 @@ module tb_link
 
   function automatic bit [N-1:0] locked_mask();
     bit [N-1:0] mask;
-    for (int l = 0; l < N; l++) mask[l] = lanes[l].locked;
+    for (int l = 0; l < N; l++) mask[l] = lanes[l].shows_locked();
     return mask;
   endfunction
 
@@ -396,7 +397,7 @@ module tb_link
       index  = (offset - 'h100) % 'h20;
       e.resp = RESP_OKAY;
       case (index)
-        'h00: e.data = {30'd0, al_window[lane], lanes[lane].locked};
+        'h00: e.data = {30'd0, al_window[lane], lanes[lane].shows_locked()};
         'h04: e.data = 32'(lanes[lane].crc_err);
         'h08: e.data = 32'(lanes[lane].lock_loss);
         'h0C: e.data = 32'(lanes[lane].align_err);
@@ -468,8 +469,8 @@ module tb_link
     beat_t                beat;
     bit                   crc_event;
     bit                   align_event;
+    bit                   loss_event;
     rd_expect_t           rd_e;
-    bit                   was_locked;
     bit           [N-1:0] locked_before;
 
     if (cycle > WATCHDOG) begin
@@ -595,15 +596,14 @@ module tb_link
       if (resync) resync_members = N'(cfg_lane_en) & locked_before;
       if (history[word_cycle%HISTORY].live) begin
         for (int l = 0; l < N; l++) begin
-          was_locked = lanes[l].locked;
           lanes[l].step(history[word_cycle%HISTORY].data[l], history[word_cycle%HISTORY].valid[l],
                         history[word_cycle%HISTORY].bx, history[word_cycle%HISTORY].seq,
-                        good_needed(), bad_needed(), link_reset, beat, events[l], crc_event,
-                        align_event);
+                        good_needed(), bad_needed(), beat, events[l], crc_event, align_event,
+                        loss_event);
           expected[(word_cycle+BEAT_LAG)%HISTORY][l] = beat;
           if (crc_event) crc_event_cycle[l] = cycle;
           if (align_event) align_event_cycle[l] = cycle;
-          if (was_locked && !lanes[l].locked) loss_event_cycle[l] = cycle;
+          if (loss_event) loss_event_cycle[l] = cycle;
         end
         align_step(word_cycle, events, locked_before);
       end
@@ -1032,6 +1032,7 @@ module tb_link
     int         start;
     int         late;
     int         dead;
+    int         crc_word;
     bit [N-1:0] all_lanes;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1389,6 +1390,25 @@ module tb_link
       fail($sformatf("request of the measurement ending at %0d seen at %0d", at, last_pulse_cycle));
     wait_pulse(4000);
     read_all();
+
+    // Lane 0's CRC word one and two cycles before the link-reset and in its
+    // cycle, then one cycle before it with a bad CRC
+    foreach (LINK_RESET_GAPS[i]) begin
+      section($sformatf("link-reset at lane 0's CRC word plus %0d", LINK_RESET_GAPS[i]));
+      crc_word = next_verdict(0, cycle + 20) - LAG;
+      if (i == $size(LINK_RESET_GAPS) - 1) begin
+        fault_lanes = N'(1);
+        fault_bx    = (bx_start + (crc_word - delay[0]) / 10 + bx_shift[0]) % ORBIT_LEN;
+      end
+      fast_command(1, crc_word + LINK_RESET_GAPS[i]);
+      wait_pulse(4000);
+      if (fault_bx >= 0 && crc_event_cycle[0] != crc_word + LAG)
+        fail($sformatf("bad frame before the link-reset counted in cycle %0d, expected in %0d",
+                       crc_event_cycle[0], crc_word + LAG));
+      fault_bx    = -1;
+      fault_lanes = '1;
+      read_all();
+    end
 
     // -------------------------------------------------------------------------
     // A restarted measurement with a dead lane

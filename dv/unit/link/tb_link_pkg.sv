@@ -50,6 +50,7 @@ package tb_link_pkg;
     bit            fresh;
     int            run;
     int            prev_bx;
+    bit            reset_due;
 
     // Frame in flight
     bit     [15:0] words        [10];
@@ -76,6 +77,7 @@ package tb_link_pkg;
       fresh        = 1;
       run          = 0;
       prev_bx      = 0;
+      reset_due    = 0;
       lost         = 0;
       frame_locked = 0;
       accept       = 0;
@@ -85,20 +87,32 @@ package tb_link_pkg;
       align_err    = 0;
     endfunction
 
+    // A link-reset in cycle R takes the lane to hunt after the word of R-1, so a
+    // frame whose CRC word came just before R is still judged in its own lock
+    // state and counted. That word sends no energy, and the lane reads as
+    // unlocked from R+1.
     function void link_reset();
+      reset_due = 1;
+    endfunction
+
+    function bit shows_locked();
+      return locked && !reset_due;
+    endfunction
+
+    function void hunt_after_reset();
+      if (!reset_due) return;
       locked       = 0;
       fresh        = 1;
       run          = 0;
       frame_locked = 0;
+      reset_due    = 0;
     endfunction
 
     // One input word. Returns the beat expected BEAT_LAG cycles later and
-    // reports a frame end. hold_lock suppresses the lock update of a frame
-    // that ends in the cycle a link-reset reaches the lane.
+    // reports a frame end.
     function void step(bit [15:0] data, bit valid, int sched_bx, int sched_seq, int good_needed,
-                       int bad_needed, bit hold_lock, output beat_t beat,
-                       output frame_event_t event_out, output bit crc_event,
-                       output bit align_event);
+                       int bad_needed, output beat_t beat, output frame_event_t event_out,
+                       output bit crc_event, output bit align_event, output bit loss_event);
       bit        pattern_ok;
       bit        crc_ok;
       bit        intact;
@@ -112,9 +126,11 @@ package tb_link_pkg;
       event_out   = '{default: 0};
       crc_event   = 0;
       align_event = 0;
+      loss_event  = 0;
 
       if (skip) begin
         skip = 0;
+        hunt_after_reset();
         return;
       end
 
@@ -135,7 +151,7 @@ package tb_link_pkg;
 
       bx = int'(words[0][11:0]);
 
-      if (pos >= 1 && pos <= 8 && frame_locked && accept) begin
+      if (pos >= 1 && pos <= 8 && frame_locked && accept && !reset_due) begin
         beat.energy_valid = 1;
         beat.word         = pos - 1;
         beat.energy       = int'(data);
@@ -166,38 +182,38 @@ package tb_link_pkg;
 
         event_out = '{done: 1, intact: intact, locked: frame_locked, bx: bx};
 
-        if (!hold_lock) begin
-          seq_ok  = bx == bx_next(prev_bx);
-          good    = intact && (seq_ok || (!locked && fresh));
-          prev_bx = intact ? bx : bx_next(prev_bx);
-          if (!locked) begin
-            if (good) begin
-              fresh = 0;
-              run++;
-              if (run >= good_needed) begin
-                locked = 1;
-                run    = 0;
-              end
-            end else begin
-              run   = 0;
-              fresh = 1;
-              skip  = 1;
-            end
-          end else if (good) begin
-            run = 0;
-          end else begin
+        seq_ok  = bx == bx_next(prev_bx);
+        good    = intact && (seq_ok || (!locked && fresh));
+        prev_bx = intact ? bx : bx_next(prev_bx);
+        if (!locked) begin
+          if (good) begin
+            fresh = 0;
             run++;
-            if (run >= bad_needed) begin
-              locked = 0;
-              fresh  = 1;
+            if (run >= good_needed) begin
+              locked = 1;
               run    = 0;
-              lock_loss = count_up(lock_loss);
             end
+          end else begin
+            run   = 0;
+            fresh = 1;
+            skip  = 1;
+          end
+        end else if (good) begin
+          run = 0;
+        end else begin
+          run++;
+          if (run >= bad_needed) begin
+            locked     = 0;
+            fresh      = 1;
+            run        = 0;
+            lock_loss  = count_up(lock_loss);
+            loss_event = 1;
           end
         end
       end
 
       pos = pos == 9 ? 0 : pos + 1;
+      hunt_after_reset();
     endfunction
   endclass
 
