@@ -1022,7 +1022,9 @@ trigger, 10 bypass, 11 formatter, 12 slow-control decoder.
      - LOCK_LOSS
      - counter
      - 0
-     - Returns from lock to hunt, other than by link-reset
+     - Returns from lock to hunt after ``LOCK_BAD`` bad frames. A link-reset is
+       not counted, but the verdicts of frames whose CRC word arrives before it
+       are
    * - 0x10C + 0x20l
      - ALIGN_ERR
      - counter

@@ -160,7 +160,6 @@ also run again on the RTL that is laid out.
 - No unit has been laid out with the current budget table, and only `timing`, `link_align`, `deskew_lane` and `deskew_control` with the zero minimum input delay that laid-out units now get, because a layout run of all 40 units and parts takes longer than the time this state had, so the other layouts repaired hold against 50 ps that their driving units do not promise.
 - A good frame whose CRC word arrives in the first three cycles of the period at which a resync takes effect is not used, and its lane is flagged, when the same lane committed an earlier good frame of that crossing that the resync's clear then drops, because the deskew lane guards its slot before it learns of the resync.
 - A late frame of a crossing that got a short period can stay committed in its deskew slot and would block a frame of the same BX in that slot within eight periods, which no run has shown, because only full checks close a slot.
-- The link unit testbench fails on seeds 4 and 7 (it did so before the current RTL as well) with lane beats and locked lanes that differ from its own model around cycle 7,060 in its lost-word and relock sequence, because that difference has not been traced, and `make test` runs seed 1 only.
 - Each reset synchronizer's second stage takes the majority of the three first stages, so the first stages lose one gate delay of the period to settle, because the copies must release on one edge.
 - The block's reset release is timed in `make synth` on balanced buffer trees with an ideal clock and no wires, so the 129 ps left at the unit reset ports must also cover wires and skew that only a layout of the whole block shows.
 - No top-level run places frame B exactly 100 or 101 cycles after the first good frame, a lane's frame B exactly 50 cycles after the first one, or a `LANE_EN` change within two cycles of a verdict, so the model's choices at these boundaries are not compared with the RTL at the top level.
