@@ -1525,6 +1525,8 @@ module tb_top
   `include "reset_skew.svh"
   `include "deskew_repeat.svh"
   `include "align_rules.svh"
+  `include "deskew_clear_repeat.svh"
+  `include "deskew_short_slot.svh"
 
   initial begin
     string name;
@@ -1596,6 +1598,8 @@ module tb_top
       "align_dead_lane": test_align_dead_lane();
       "align_lane_en": test_align_lane_en();
       "align_resync_end": test_align_resync_end();
+      "deskew_clear_repeat": test_deskew_clear_repeat();
+      "deskew_short_slot": test_deskew_short_slot();
       default: upset_run(name);
     endcase
     finish();
