@@ -515,6 +515,30 @@ The top-level runs are listed below without their ``top.`` prefix.
        bad CRC, with a lost word or good. The lane error masks of the frames
        around b are checked against the case, and every frame against the
        model
+   * - ``deskew_clear_repeat``
+     - Lane 0 placed 16 to 20, 26 to 30 and 36 to 39 cycles before the latest
+       lane, one alignment per distance, in the three modes in turn. Lane 0
+       sends a good frame b and then, in place of b+1, a second good frame of
+       b. A resync takes effect at the period start R of crossing b, b-1 or
+       b-2, so that the second frame's CRC word arrives from R-1 to R+3 and
+       the first one's ten cycles earlier. Lane 0 must be used for b when that
+       word arrives at R or later and flagged when it arrives at R-1, and it
+       is flagged for b+1 in every case. Every frame is compared with the
+       model
+   * - ``deskew_short_slot``
+     - One lane placed 1, 9, 10, 25, 39 or 49 cycles behind the others
+       carries the schedule and is disabled before a resync, timed so that
+       the move to the earlier schedule ends its short periods with BX 7. The
+       frames of BX 7 then arrive after its short period. An orbit-zero sent
+       before the move turns the first full period after it into BX 0, and the
+       senders also follow 7 with 0, so the full period of BX 7 eight periods
+       later reads the slot of the short one. In one round per distance the
+       second frames of BX 0 to 6 fail their CRC on every lane (``LOCK_BAD``
+       15 keeps the lanes locked). The run works in zero suppression on four
+       output lanes with gains of 256, zero pedestals and ``ZS_THR`` 0, so
+       the payload of the second BX 7 is also checked against the energies
+       that the senders sent for it, and every frame is compared with the
+       model
    * - ``align_dead_lane`` on 64/16 and 32/8
      - ``LOCK_GOOD`` 1 and ``LOCK_BAD`` 8. Every lane slips one word earlier,
        just before a resync or once the first good frame of a resync's or a
