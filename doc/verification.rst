@@ -515,7 +515,7 @@ The top-level runs are listed below without their ``top.`` prefix.
        bad CRC, with a lost word or good. The lane error masks of the frames
        around b are checked against the case, and every frame against the
        model
-   * - ``deskew_clear_repeat``
+   * - ``deskew_clear_repeat`` on 64/16 and 32/8
      - Lane 0 placed 16 to 20, 26 to 30 and 36 to 39 cycles before the latest
        lane, one alignment per distance, in the three modes in turn. Lane 0
        sends a good frame b and then, in place of b+1, a second good frame of
@@ -525,7 +525,7 @@ The top-level runs are listed below without their ``top.`` prefix.
        word arrives at R or later and flagged when it arrives at R-1, and it
        is flagged for b+1 in every case. Every frame is compared with the
        model
-   * - ``deskew_short_slot``
+   * - ``deskew_short_slot`` on 64/16 and 32/8
      - One lane placed 1, 9, 10, 25, 39 or 49 cycles behind the others
        carries the schedule and is disabled before a resync, timed so that
        the move to the earlier schedule ends its short periods with BX 7. The
