@@ -541,6 +541,33 @@ The top-level runs are listed below without their ``top.`` prefix.
        and applied) or eight cycles before it (the measurement is given up),
        twice each. ``a_req_position`` must hold, aligned is read until it
        shows 1, and ``ALIGNS`` must count exactly one move
+   * - ``align_restart_edge`` on 64/16 and 32/8
+     - Lane 0 alone aligns first, so that a resync takes its frame at R-1 as
+       the first good frame, and the last lane is placed so that its frame B
+       has its CRC word 100, 101 or 102 cycles after that frame's, twice
+       each. Frame B has a bad CRC on every other lane. At 100 and 101 the
+       last lane must read offset 0 and every other lane 255. At 102 the
+       measurement must start again at the verdict of the frame in that
+       cycle, once on lane 1 (two cycles after lane 0), after which every
+       lane but the last joins, and once on the last lane's frame B itself,
+       after which lane 0 has sent the new frame B too early and is left out
+       as well. Offsets and ``L_STATUS`` are checked against the rules, and
+       global ``STATUS`` is read in every cycle around the request
+   * - ``align_window_edge`` on 64/16 and 32/8
+     - The same start, with the last lane's frame B 50 or 51 cycles after lane
+       0's and the other lanes 1 to 40 cycles after lane 0, three times each.
+       At 50 the last lane must join and take phase 9 (checked by the latency
+       of every frame), and at 51 it must read offset 255 and out of the
+       window while phase 9 falls on the latest other lane
+   * - ``align_enable_edge`` on 64/16 and 32/8
+     - The last lane two cycles after the next one and 20 to 36 cycles after
+       lane 0. A ``LANE_EN`` write is in effect from two cycles before to two
+       cycles after the verdict V of a lane's frame B, in turn clearing the
+       last lane, clearing lane 0, and setting lane 0 after a resync that
+       found it clear. A lane cleared by V must read offset 255, one cleared
+       at V+1 or later keeps its offset, and the lane set again must read 255
+       in every case. The run fails if a write misses its cycle, and global
+       ``STATUS`` is read in every cycle after each write
    * - ``cov_fast_commands``
      - In each mode in turn, an orbit-zero followed by a resync, a link-reset
        and a bank-swap command, each with traffic after it

@@ -1525,6 +1525,7 @@ module tb_top
   `include "reset_skew.svh"
   `include "deskew_repeat.svh"
   `include "align_rules.svh"
+  `include "align_bounds.svh"
 
   initial begin
     string name;
@@ -1596,6 +1597,9 @@ module tb_top
       "align_dead_lane": test_align_dead_lane();
       "align_lane_en": test_align_lane_en();
       "align_resync_end": test_align_resync_end();
+      "align_restart_edge": test_align_restart_edge();
+      "align_window_edge": test_align_window_edge();
+      "align_enable_edge": test_align_enable_edge();
       default: upset_run(name);
     endcase
     finish();
