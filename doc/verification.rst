@@ -560,14 +560,15 @@ The top-level runs are listed below without their ``top.`` prefix.
        of every frame), and at 51 it must read offset 255 and out of the
        window while phase 9 falls on the latest other lane
    * - ``align_enable_edge`` on 64/16 and 32/8
-     - The last lane two cycles after the next one and 20 to 36 cycles after
+     - The last lane two cycles after the next one and 20 to 32 cycles after
        lane 0. A ``LANE_EN`` write is in effect from two cycles before to two
        cycles after the verdict V of a lane's frame B, in turn clearing the
        last lane, clearing lane 0, and setting lane 0 after a resync that
        found it clear. A lane cleared by V must read offset 255, one cleared
        at V+1 or later keeps its offset, and the lane set again must read 255
        in every case. The run fails if a write misses its cycle, and global
-       ``STATUS`` is read in every cycle after each write
+       ``STATUS`` is read in every cycle from eight cycles before to eight
+       cycles after the write takes effect
    * - ``cov_fast_commands``
      - In each mode in turn, an orbit-zero followed by a resync, a link-reset
        and a bank-swap command, each with traffic after it

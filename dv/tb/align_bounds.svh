@@ -227,29 +227,39 @@
   // side -2 to 2. A frame counts with the enables of its verdict cycle, so a participant
   // cleared at V or earlier leaves with offset 255, and one cleared later keeps its offset.
   // A lane that was clear at the resync stays out whenever it is set. The last lane is the
-  // latest, two cycles after the next one, and lane 0 the earliest.
+  // latest, two cycles after the next one and 20 to 32 after lane 0, the earliest.
 
   task automatic edge_land(logic [31:0] value, int effect, string what);
     sae_axi_op op;
+    sae_axi_op reads[$];
     bit saved_rush = rush;
+    int aligned_from = -1;
+    string passes = "";
     drain_axi();
-    sae_checks::check(sae_dpi_info(INFO_CYCLE) < effect - 6, $sformatf("%s: too late to land LANE_EN at %0d",
+    sae_checks::check(sae_dpi_info(INFO_CYCLE) < effect - 8, $sformatf("%s: too late to land LANE_EN at %0d",
                                                                     what, effect));
-    lock_wait_cycle(effect - 5);
-    rush = 1;
-    op = post(1, 32'h0010, value);
 
-    // STATUS from the pass cycle on, so that the aligned bit is compared in every cycle
-    // around a request at V-1 to V+1. Reads go out only after the write's handshake, to
-    // leave its pass cycle alone.
-    while (op.paired < 0) wait_cycles(1);
-    wait_cycles(1);
-    bounds_reads(10, what);
+    // STATUS posted in every cycle from E-8 to E+8, so that the aligned bit is compared in
+    // every cycle around a request at V-1 to V+1. With empty queues the write's handshake
+    // comes two cycles after its post, and E = H+3.
+    rush = 1;
+    for (int at = effect - 8; at <= effect + 8; at++) begin
+      lock_wait_cycle(at);
+      if (at == effect - 5) op = post(1, 32'h0010, value);
+      reads.push_back(post(0, 32'h001C));
+      if (aligned_from < 0 && sae_dpi_info(INFO_ALIGNED) != 0) aligned_from = at;
+      if (at < effect + 8) wait_cycles(1);
+    end
     wait_op(op);
+    foreach (reads[i]) begin
+      wait_op(reads[i]);
+      passes = {passes, $sformatf(" %0d", reads[i].pass)};
+    end
     rush = saved_rush;
     sae_checks::check(op.pass + 1 == effect, $sformatf("%s: LANE_EN %h in effect from %0d, aimed at %0d", what, value,
                                                        op.pass + 1, effect));
-    $display("%s: LANE_EN %h in effect from cycle %0d", what, value, op.pass + 1);
+    $display("%s: LANE_EN %h in effect from cycle %0d, STATUS passes%s, model aligned by cycle %0d", what, value,
+             op.pass + 1, passes, aligned_from);
     drain_axi();
   endtask
 
@@ -295,7 +305,7 @@
     int delays[8];
     int last = int'(N_LANES) - 1;
     int next = $urandom_range(last - 1, 1);
-    int spread = $urandom_range(36, 20);
+    int spread = $urandom_range(32, 20);
     bring_up(20);
     for (int l = 0; l < 8; l++) delays[l] = 4 + $urandom_range(spread - 3, 1);
     delays[0] = 4;
