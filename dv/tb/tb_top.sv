@@ -1527,6 +1527,7 @@ module tb_top
   `include "align_rules.svh"
   `include "deskew_clear_repeat.svh"
   `include "deskew_short_slot.svh"
+  `include "align_bounds.svh"
 
   initial begin
     string name;
@@ -1600,6 +1601,9 @@ module tb_top
       "align_resync_end": test_align_resync_end();
       "deskew_clear_repeat": test_deskew_clear_repeat();
       "deskew_short_slot": test_deskew_short_slot();
+      "align_restart_edge": test_align_restart_edge();
+      "align_window_edge": test_align_window_edge();
+      "align_enable_edge": test_align_enable_edge();
       default: upset_run(name);
     endcase
     finish();
