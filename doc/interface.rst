@@ -160,7 +160,11 @@ cycle.
    word of frame B. If no lane delivers frame B within 101 cycles of the first
    good frame's CRC word, the measurement starts again. Its first good frame
    is then the first whose CRC word arrives 102 or more cycles after that of
-   the first good frame before it.
+   the first good frame before it, and a frame B whose CRC word came before
+   that frame does not count. When a ``LANE_EN`` write that takes effect in
+   cycle E leaves out the last participant still waiting for frame B, the
+   request reaches the timing unit three cycles after the latest CRC word of
+   frame B or in cycle E+1, whichever is later.
 
 A resync that finds no enabled lane locked waits, as after a link-reset, for
 every enabled lane to lock, and so does an alignment that has no participant

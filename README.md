@@ -162,7 +162,6 @@ also run again on the RTL that is laid out.
 - A late frame of a crossing that got a short period can stay committed in its deskew slot and would block a frame of the same BX in that slot within eight periods, which no run has shown, because only full checks close a slot.
 - Each reset synchronizer's second stage takes the majority of the three first stages, so the first stages lose one gate delay of the period to settle, because the copies must release on one edge.
 - The block's reset release is timed in `make synth` on balanced buffer trees with an ideal clock and no wires, so the 129 ps left at the unit reset ports must also cover wires and skew that only a layout of the whole block shows.
-- No top-level run places frame B exactly 100 or 101 cycles after the first good frame, a lane's frame B exactly 50 cycles after the first one, or a `LANE_EN` change within two cycles of a verdict, so the model's choices at these boundaries are not compared with the RTL at the top level.
 - `deskew_control` misses WC setup by 9.3 ps in the better of its two layout attempts, and by 12.5 ps in a third run on the current RTL, because its lane select runs straight from `lane_read_data` (due at 1,030 ps) to `energy_beat` (required 1,210 ps before the edge) and gets only 260 ps.
 - `weight_csr` misses WC setup by 39.4 ps in the better of its two layout attempts on the current RTL, because `array_quiet` (due at 980 ps) runs straight through to `maint_read_valid` (required 1,330 ps before the edge).
 - `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
