@@ -85,17 +85,27 @@ and the read finds the slot without the expected BX and flags the lane.
 
 A lane gives a crossing at most one frame. Once a slot holds a committed frame
 of BX b, the words and the commit of any later frame of b for that slot are
-dropped, whether that frame is a repeat, a mislabelled neighbour or one that
-arrives after phase 9. The read clears the slot's valid bit at its check,
-before the lane's turn in the stream, so the crossing checked last also stays
-closed to its BX until the next check, by which time every frame that could
-still reach it has ended. A commit reaches the slot registers at the next edge,
-two cycles before the first word of the lane's next frame, so the guard needs
-no delay. A frame that loses a word to the guard never commits, and a slot
-therefore never mixes two frames. A frame that does not commit takes nothing,
-so a later good frame of its crossing is still used. For example, a frame
-whose corrupted header names the next crossing fails its CRC, and the true
-frame of that crossing right behind it fills the slot.
+dropped, whether that frame is a repeat or a mislabelled neighbour. A commit
+reaches the slot registers at the next edge, two cycles before the first word
+of the lane's next frame, so the guard needs no delay. A frame that loses a
+word to the guard never commits, and a slot therefore never mixes two frames.
+A frame that does not commit takes nothing, so a later good frame of its
+crossing is still used. For example, a frame whose corrupted header names the
+next crossing fails its CRC, and the true frame of that crossing right behind
+it fills the slot.
+
+A slot also closes at the check of its crossing, or at the drop of a short
+period, and takes no frame at all while it is closed. The read clears the
+slot's valid bit at its check, before the lane's turn in the stream, and a
+frame whose CRC word comes after phase 9 finds the slot closed. The frames of
+a crossing have their headers in its own period or in the four before it, so
+the control part opens slot s+5 again at the end of the period with slot s.
+By then every frame of the old crossing has met the closed slot and stays cut
+up to its commit. Closing and opening by slot rather than by BX matters after
+short periods. For example, after a move 49 cycles earlier, the late frames of
+the short period of BX 7 arrive after its drop, and when an orbit-zero follows,
+the full period of BX 7 eight periods later uses the same slot. These late
+frames must not be read for it.
 
 A resync or link-reset clears the buffer at the start of a full period, but the
 lanes' commits reach the buffer five cycles after their CRC word. We therefore
@@ -105,12 +115,16 @@ period start are then gone, and frames from the period start on are kept. The
 lane applies a link-reset after the verdict of the frame whose CRC word came
 just before the period start, for the same reason. From the resync pulse to
 the clear, every committed slot except the one of the crossing still to be
-read is about to go, so only that slot closes its BX to later frames. The
-guard cannot see a resync before its pulse, though. When a lane sends two good
-frames with the same BX, the first with its CRC word before the period start
-and the second with its CRC word at the period start or in the two cycles
-after it, the second loses its first words to the first, which the clear then
-drops, and the lane is flagged for that crossing.
+read is about to go, so only that slot closes its BX to later frames.
+
+The guard cannot see a resync before its pulse, though. A frame whose CRC word
+comes at the period start or in the two cycles after it has already written up
+to three words by then, and these words may meet a committed frame of the same
+BX that the clear is going to drop. The lane therefore keeps such words aside
+in a small holding register instead of dropping them, and marks the cut as
+mendable. When the clear comes before the frame's commit, the cut is lifted and
+the held words are written into the slot along with the commit. Without a
+clear the frame stays cut, as any repeat does.
 
 Each lane also sums its eight calibrated energies while writing, and the sum is
 kept beside the slot. The read therefore needs only the partial sums to form
@@ -121,8 +135,8 @@ The buffer is built from one part per lane and one control part. A lane part
 (``sae_deskew_lane``) holds a register file for each of its eight word
 positions, with one 16-bit word per slot, and keeps the BX, partial sum, zero
 flags and valid bit of every slot beside them. The control part
-(``sae_deskew_control``) runs the read schedule, the delayed clear and the
-drops of short periods. It checks the crossing's slot in all lanes at once,
+(``sae_deskew_control``) runs the read schedule, the delayed clear, the
+drops of short periods and the closed slots. It checks the crossing's slot in all lanes at once,
 sends the crossing start with the lane errors and partial sums, and then
 gives the lanes their turns to read, one lane per cycle, selecting the read
 data of the lane in turn into the beat.
@@ -555,6 +569,9 @@ three pair registers stay shut. The pair activity flags run on the tree clock.
    * - deskew
      - slot BX, partial sum and zero flags, per lane and slot
      - a word or a commit for that slot arrives
+   * - deskew
+     - held words, per lane
+     - a word meets only a committed frame of its BX
    * - deskew
      - running partial sums, per lane
      - a nonzero energy, or the first or last word of a frame

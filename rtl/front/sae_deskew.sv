@@ -41,23 +41,21 @@ module sae_deskew
   );
 
   // Control
-  logic                                                check_full;
-  logic [  SEQ_W-1:0]                                  check_slot;
-  bx_t                                                 check_bx;
-  logic                                                drop_valid;
-  logic [  SEQ_W-1:0]                                  drop_slot;
-  logic                                                clear;
-  logic                                                clear_pending;
-  logic                                                closed_valid;
-  logic [  SEQ_W-1:0]                                  closed_slot;
-  bx_t                                                 closed_bx;
-  logic [  SEQ_W-1:0]                                  read_slot;
-  logic [N_LANES-1:0]                                  lane_read;
-  logic [N_LANES-1:0]                                  lane_found;
-  logic [N_LANES-1:0][       PSUM_W-1:0]               lane_check_psum;
-  logic [N_LANES-1:0][LANE_CHANNELS-1:0]               lane_read_zero;
-  logic [N_LANES-1:0][LANE_CHANNELS-1:0][ENERGY_W-1:0] lane_read_data;
-  logic [N_LANES-1:0]                                  lane_upset;
+  logic                                                     check_full;
+  logic [       SEQ_W-1:0]                                  check_slot;
+  bx_t                                                      check_bx;
+  logic                                                     drop_valid;
+  logic [       SEQ_W-1:0]                                  drop_slot;
+  logic                                                     clear;
+  logic                                                     clear_pending;
+  logic [DESKEW_SLOTS-1:0]                                  closed;
+  logic [       SEQ_W-1:0]                                  read_slot;
+  logic [     N_LANES-1:0]                                  lane_read;
+  logic [     N_LANES-1:0]                                  lane_found;
+  logic [     N_LANES-1:0][       PSUM_W-1:0]               lane_check_psum;
+  logic [     N_LANES-1:0][LANE_CHANNELS-1:0]               lane_read_zero;
+  logic [     N_LANES-1:0][LANE_CHANNELS-1:0][ENERGY_W-1:0] lane_read_data;
+  logic [     N_LANES-1:0]                                  lane_upset;
 
   sae_deskew_control #(
       .CFG(CFG)
@@ -79,9 +77,7 @@ module sae_deskew
       .drop_slot      (drop_slot),
       .clear          (clear),
       .clear_pending  (clear_pending),
-      .closed_valid   (closed_valid),
-      .closed_slot    (closed_slot),
-      .closed_bx      (closed_bx),
+      .closed         (closed),
       .read_slot      (read_slot),
       .lane_read      (lane_read),
       .lane_found     (lane_found),
@@ -110,9 +106,7 @@ module sae_deskew
         .drop_slot    (drop_slot),
         .clear        (clear),
         .clear_pending(clear_pending),
-        .closed_valid (closed_valid),
-        .closed_slot  (closed_slot),
-        .closed_bx    (closed_bx),
+        .closed       (closed),
         .read_slot    (read_slot),
         .read_turn    (lane_read[lane]),
         .check_found  (lane_found[lane]),

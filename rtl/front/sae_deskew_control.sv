@@ -14,36 +14,34 @@ module sae_deskew_control
     localparam int unsigned N_LANES = CFG.n_channels / LANE_CHANNELS
 ) (
     // The free clock and rst_n serve only the assertions
-    input  logic                                                              clk,
-    input  logic                                                              unit_gclk,
-    input  logic                                                              rst_n,
-    input  logic             [          2:0]                                  rst_tmr_n,
-    input  logic                                                              clk_en,
-    input  sae_sched_t                                                        sched,
-    input  logic                                                              resync,
-    input  logic             [MAX_LANES-1:0]                                  cfg_lane_en,
-    input  sae_mode_e                                                         cfg_mode,
-    input  logic             [          2:0]                                  cfg_out_lanes,
-    output logic                                                              check_full,
-    output logic             [    SEQ_W-1:0]                                  check_slot,
-    output bx_t                                                               check_bx,
-    output logic                                                              drop_valid,
-    output logic             [    SEQ_W-1:0]                                  drop_slot,
-    output logic                                                              clear,
-    output logic                                                              clear_pending,
-    output logic                                                              closed_valid,
-    output logic             [    SEQ_W-1:0]                                  closed_slot,
-    output bx_t                                                               closed_bx,
-    output logic             [    SEQ_W-1:0]                                  read_slot,
-    output logic             [  N_LANES-1:0]                                  lane_read,
-    input  logic             [  N_LANES-1:0]                                  lane_found,
-    input  logic             [  N_LANES-1:0][       PSUM_W-1:0]               lane_check_psum,
-    input  logic             [  N_LANES-1:0][LANE_CHANNELS-1:0]               lane_read_zero,
-    input  logic             [  N_LANES-1:0][LANE_CHANNELS-1:0][ENERGY_W-1:0] lane_read_data,
-    output sae_xing_start_t                                                   xing_start,
-    output sae_energy_beat_t                                                  energy_beat,
-    output logic                                                              busy,
-    output logic                                                              upset
+    input  logic                                                                 clk,
+    input  logic                                                                 unit_gclk,
+    input  logic                                                                 rst_n,
+    input  logic             [             2:0]                                  rst_tmr_n,
+    input  logic                                                                 clk_en,
+    input  sae_sched_t                                                           sched,
+    input  logic                                                                 resync,
+    input  logic             [   MAX_LANES-1:0]                                  cfg_lane_en,
+    input  sae_mode_e                                                            cfg_mode,
+    input  logic             [             2:0]                                  cfg_out_lanes,
+    output logic                                                                 check_full,
+    output logic             [       SEQ_W-1:0]                                  check_slot,
+    output bx_t                                                                  check_bx,
+    output logic                                                                 drop_valid,
+    output logic             [       SEQ_W-1:0]                                  drop_slot,
+    output logic                                                                 clear,
+    output logic                                                                 clear_pending,
+    output logic             [DESKEW_SLOTS-1:0]                                  closed,
+    output logic             [       SEQ_W-1:0]                                  read_slot,
+    output logic             [     N_LANES-1:0]                                  lane_read,
+    input  logic             [     N_LANES-1:0]                                  lane_found,
+    input  logic             [     N_LANES-1:0][       PSUM_W-1:0]               lane_check_psum,
+    input  logic             [     N_LANES-1:0][LANE_CHANNELS-1:0]               lane_read_zero,
+    input  logic             [     N_LANES-1:0][LANE_CHANNELS-1:0][ENERGY_W-1:0] lane_read_data,
+    output sae_xing_start_t                                                      xing_start,
+    output sae_energy_beat_t                                                     energy_beat,
+    output logic                                                                 busy,
+    output logic                                                                 upset
 );
 
   // The latest lane's commit leaves the link three cycles after sched.last and
@@ -68,19 +66,13 @@ module sae_deskew_control
   typedef logic [PSUM_W-1:0] psum_t;
   typedef logic [$clog2(MAX_LANES)-1:0] lane_t;
   typedef logic [CLEAR_DELAY-1:0] clear_delay_t;
+  typedef logic [DESKEW_SLOTS-1:0] slot_mask_t;
 
   typedef struct packed {
     logic  valid;
     slot_t slot;
   } drop_t;
   typedef drop_t [CHECK_DELAY-1:0] drop_line_t;
-
-  // Last crossing checked, whose slot takes no more frames of its BX
-  typedef struct packed {
-    logic  valid;
-    slot_t slot;
-    bx_t   bx;
-  } closed_t;
 
   // Crossing captured at sched.last
   typedef struct packed {
@@ -278,29 +270,38 @@ module sae_deskew_control
     assign lane_psum[lane] = !lane_ok[lane] ? '0 : lane_check_psum[lane];
   end
 
-  // Closed crossing. Every frame of a crossing that reaches its slot after the
-  // check has committed or failed by the next full period's check.
-  closed_t closed;
-  closed_t closed_d;
-  logic    closed_upset;
+  // Closed slots. A slot closes at the check or drop of its crossing and takes
+  // no frame until the next crossing that maps to it can send one. Frames of
+  // crossing b have their header in the periods of b-4 to b, so we free slot
+  // s+5 at the end of the period with slot s. A late frame of the old crossing
+  // has a beat while its slot is closed and stays cut to its commit, and this
+  // also holds after short periods, which have no check of their own.
+  slot_mask_t closed_d;
+  logic       closed_upset;
+  logic       period_end;
+  slot_t      free_slot;
 
-  assign closed_d = '{valid: 1'b1, slot: capture.slot, bx: capture.bx};
+  assign period_end = sched.last || sched.short_end;
+  assign free_slot  = sched.slot + slot_t'(5);
+
+  always_comb begin
+    closed_d = closed;
+    if (period_end) closed_d[free_slot] = 1'b0;
+    if (check_full) closed_d[capture.slot] = 1'b1;
+    if (drop.valid) closed_d[drop.slot] = 1'b1;
+  end
 
   sae_tmr_reg #(
-      .T    (closed_t),
+      .T    (slot_mask_t),
       .RESET('0)
   ) u_closed (
       .clk      (unit_gclk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (check_full),
+      .we       (period_end || check_full || drop.valid),
       .d        (closed_d),
       .q        (closed),
       .upset    (closed_upset)
   );
-
-  assign closed_valid = closed.valid;
-  assign closed_slot  = closed.slot;
-  assign closed_bx    = closed.bx;
 
   // ---------------------------------------------------------------------------
   // Crossing start
@@ -482,8 +483,13 @@ module sae_deskew_control
   a_empty_alone :
   assert property (@(posedge clk) disable iff (!rst_n) empty_last |-> !(|capture.pending));
   a_closed_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) check_full |-> !closed[capture.slot]);
+  a_drop_open :
+  assert property (@(posedge clk) disable iff (!rst_n) drop.valid |-> !closed[drop.slot]);
+  a_free_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_full && closed.valid |-> closed.slot != capture.slot || closed.bx != capture.bx);
+    period_end |-> !(check_full && capture.slot == free_slot) &&
+                   !(drop.valid && drop.slot == free_slot));
   a_drop_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     drop.valid && check_full |-> drop.slot != capture.slot);

@@ -21,9 +21,7 @@ module sae_deskew_lane
     input  logic           [        SEQ_W-1:0]               drop_slot,
     input  logic                                             clear,
     input  logic                                             clear_pending,
-    input  logic                                             closed_valid,
-    input  logic           [        SEQ_W-1:0]               closed_slot,
-    input  bx_t                                              closed_bx,
+    input  logic           [ DESKEW_SLOTS-1:0]               closed,
     input  logic           [        SEQ_W-1:0]               read_slot,
     input  logic                                             read_turn,
     output logic                                             check_found,
@@ -36,6 +34,21 @@ module sae_deskew_lane
   typedef logic [SEQ_W-1:0] slot_t;
   typedef logic [PSUM_W-1:0] psum_t;
   typedef logic [DESKEW_SLOTS-1:0] slot_mask_t;
+
+  // Words of a frame that can reach the buffer before a resync pulse while its
+  // CRC word still comes at or after the period start of the resync
+  localparam int unsigned HOLD_WORDS = LANE_CHANNELS - 5;
+  typedef logic [HOLD_WORDS-1:0] hold_mask_t;
+  typedef logic [$clog2(HOLD_WORDS)-1:0] hold_index_t;
+
+  // Guard state of the frame in progress
+  typedef struct packed {
+    logic       cut;
+    logic       mendable;
+    hold_mask_t held;
+  } cut_t;
+
+  localparam cut_t CUT_IDLE = '{cut: 1'b0, mendable: 1'b1, held: '0};
 
   // Where the finished frame sum is found
   typedef enum logic [1:0] {
@@ -67,45 +80,76 @@ module sae_deskew_lane
   assign commit_en = beat.commit && clk_en;
 
   // Slot taken. A word or commit for a slot that holds a committed frame of the
-  // same BX is dropped. A commit reaches the slot registers at the next edge,
-  // ahead of the first word of the lane's next frame. The check clears the
-  // valid bit ahead of the lane's read, so the crossing checked last stays
-  // taken until the next check. This also stops frames whose CRC word comes
-  // after the check. Between a resync and its clear, every valid slot but the
-  // one of the crossing still to be checked is about to be dropped, and only
-  // that one counts.
+  // same BX is dropped, and so is every one for a closed slot. A commit reaches
+  // the slot registers at the next edge, ahead of the first word of the lane's
+  // next frame. The slot closes at its check or drop, which stops frames whose
+  // CRC word comes later. Between a resync and its clear, every valid slot but
+  // the one of the crossing still to be checked is about to be dropped, and
+  // only that one counts.
   logic taken;
   logic stored_hit;
   logic check_hit;
-  logic closed_hit;
+  logic held_hit;
+  hold_index_t hold_index;
+  cut_t cut;
+  cut_t cut_d;
   logic frame_cut;
-  logic frame_cut_d;
   logic frame_cut_upset;
 
   assign stored_hit = slot_valid[beat.slot] && (slot_bx[beat.slot] == beat.bx);
   assign check_hit = (beat.slot == check_slot) && (beat.bx == check_bx);
-  assign closed_hit = closed_valid && (beat.slot == closed_slot) && (beat.bx == closed_bx);
-  assign taken = (stored_hit && (!clear_pending || check_hit)) || closed_hit;
+  assign taken = (stored_hit && (!clear_pending || check_hit)) || closed[beat.slot];
 
   // A frame that lost a word to a taken slot never commits, so a slot never
-  // holds a mix of two frames
+  // holds a mix of two frames. The guard cannot see a resync before its pulse,
+  // so the first words that only meet a committed frame of their BX are kept
+  // aside, and the cut stays mendable. If the clear then drops that frame
+  // before our commit, the held words go into the slot with the commit.
+  assign held_hit = stored_hit && !clear_pending && !closed[beat.slot] &&
+                    (beat.word < 3'(HOLD_WORDS));
+  assign hold_index = hold_index_t'(beat.word);
+
   always_comb begin
-    frame_cut_d = frame_cut;
-    if (write_en) frame_cut_d = taken || (frame_cut && beat.word != '0);
-    if (commit_en) frame_cut_d = 1'b0;
+    cut_d = cut;
+    if (write_en) begin
+      if (beat.word == '0) cut_d = CUT_IDLE;
+      if (taken) begin
+        cut_d.cut      = 1'b1;
+        cut_d.mendable = cut_d.mendable && held_hit;
+        if (held_hit) cut_d.held[hold_index] = 1'b1;
+      end
+    end
+    if (clear && cut_d.mendable) cut_d.cut = 1'b0;
+    if (commit_en) cut_d = CUT_IDLE;
   end
 
   sae_tmr_reg #(
-      .T    (logic),
-      .RESET(1'b0)
-  ) u_frame_cut (
+      .T    (cut_t),
+      .RESET(CUT_IDLE)
+  ) u_cut (
       .clk      (unit_gclk),
       .rst_tmr_n(rst_tmr_n),
-      .we       (write_en || commit_en),
-      .d        (frame_cut_d),
-      .q        (frame_cut),
+      .we       (write_en || commit_en || clear),
+      .d        (cut_d),
+      .q        (cut),
       .upset    (frame_cut_upset)
   );
+
+  assign frame_cut = cut.cut;
+
+  // Held words
+  logic                                hold_clk;
+  logic [HOLD_WORDS-1:0][ENERGY_W-1:0] hold_energy;
+
+  sae_clock_gate u_hold_gate (
+      .clk (unit_gclk),
+      .en  (write_en && held_hit),
+      .gclk(hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    hold_energy[hold_index] <= beat.energy;
+  end
 
   assign store_en    = write_en && !taken;
   assign commit_keep = commit_en && !taken && !frame_cut;
@@ -163,9 +207,19 @@ module sae_deskew_lane
 
   // Energies, one register file per word position
   for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_word
-    logic wr_en;
+    logic                wr_en;
+    logic [ENERGY_W-1:0] wr_data;
 
-    assign wr_en = store_en && (beat.word == 3'(word)) && (beat.energy != '0);
+    if (word < HOLD_WORDS) begin : g_held
+      logic held_write;
+
+      assign held_write = commit_keep && cut.held[word] && (hold_energy[word] != '0);
+      assign wr_en = (store_en && (beat.word == 3'(word)) && (beat.energy != '0)) || held_write;
+      assign wr_data = commit_en ? hold_energy[word] : beat.energy;
+    end else begin : g_direct
+      assign wr_en   = store_en && (beat.word == 3'(word)) && (beat.energy != '0);
+      assign wr_data = beat.energy;
+    end
 
     sae_regfile #(
         .WORDS(DESKEW_SLOTS),
@@ -174,7 +228,7 @@ module sae_deskew_lane
         .clk    (unit_gclk),
         .wr_en  (wr_en),
         .wr_addr(beat.slot),
-        .wr_data(beat.energy),
+        .wr_data(wr_data),
         .rd_en  (rd_en[word]),
         .rd_addr(read_slot),
         .rd_data(read_data[word])
@@ -204,6 +258,9 @@ module sae_deskew_lane
       if (slot_commit) begin
         bx_q   <= beat.bx;
         psum_q <= sum_final;
+        for (int word = 0; word < HOLD_WORDS; word++) begin
+          if (cut.held[word]) zero_q[word] <= (hold_energy[word] == '0);
+        end
       end
     end
 
@@ -214,8 +271,6 @@ module sae_deskew_lane
 
   // Slot valid bits. A read clears its slot even when a commit to it arrives
   // in the same cycle, because that commit has been bypassed into the check.
-  // A stale slot needs no clearing when its lane sends a new frame, since the
-  // BX compare rejects it.
   always_comb begin
     slot_valid_d = slot_valid;
     if (commit_keep) slot_valid_d[beat.slot] = 1'b1;
@@ -282,6 +337,26 @@ module sae_deskew_lane
   a_one_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_keep |-> !(slot_valid[beat.slot] && slot_bx[beat.slot] == beat.bx));
+
+  // A slot found at a check holds a frame committed since the slot last opened
+  logic [DESKEW_SLOTS-1:0] fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh <= '0;
+    end else begin
+      for (int slot = 0; slot < DESKEW_SLOTS; slot++) begin
+        if (closed[slot]) fresh[slot] <= 1'b0;
+        else if (commit_keep && beat.slot == slot_t'(slot)) fresh[slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_closed_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_keep |-> !closed[beat.slot]);
+  a_fresh_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_full && stored_ok |-> fresh[check_slot]);
 `endif
 
 endmodule
