@@ -118,8 +118,8 @@ the clear, every committed slot except the one of the crossing still to be
 read is about to go, so only that slot closes its BX to later frames.
 
 The guard cannot see a resync before its pulse, though. A frame whose CRC word
-comes at the period start or in the two cycles after it has already written up
-to three words by then, and these words may meet a committed frame of the same
+comes at the period start or in the two cycles after it has already sent up to
+three words into the buffer by then, and these words may meet a committed frame of the same
 BX that the clear is going to drop. The lane therefore keeps such words aside
 in a small holding register instead of dropping them, and marks the cut as
 mendable. When the clear comes before the frame's commit, the cut is lifted and
@@ -136,10 +136,10 @@ The buffer is built from one part per lane and one control part. A lane part
 positions, with one 16-bit word per slot, and keeps the BX, partial sum, zero
 flags and valid bit of every slot beside them. The control part
 (``sae_deskew_control``) runs the read schedule, the delayed clear, the
-drops of short periods and the closed slots. It checks the crossing's slot in all lanes at once,
-sends the crossing start with the lane errors and partial sums, and then
-gives the lanes their turns to read, one lane per cycle, selecting the read
-data of the lane in turn into the beat.
+drops of short periods and the closed slots. It checks the crossing's slot in
+all lanes at once, sends the crossing start with the lane errors and partial
+sums, and then gives the lanes their turns to read, one lane per cycle,
+selecting the read data of the lane in turn into the beat.
 
 Encoder array
 -------------
