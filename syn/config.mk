@@ -36,5 +36,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Layout defaults, overridden per unit by the layout flow
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# Hold is repaired to a 20 ps margin, because a repair to 0 ps before routing
+# ended up to 4.1 ps short at BC on the routed parasitics in several units
+export HOLD_SLACK_MARGIN = 20
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
