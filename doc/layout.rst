@@ -108,7 +108,11 @@ A unit passes when all of the following hold after the final report:
 * the clock period is 2500 ps (400 MHz).
 
 The final timing uses the parasitics that OpenRCX extracts from the routed
-layout.
+layout. The flow repairs hold before routing, on estimated wires, and we ask
+it for 20 ps of margin (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). With the
+zero minimum input delay, a repair to 0 ps left ``link_lane``, ``encoder_seq``
+and ``deskew_lane`` between 0.1 ps and 4.1 ps short at BC on the routed
+parasitics.
 
 ``scripts/pnr_report.py`` reads the flow's own reports and fails on a missing
 report, on a line it cannot parse and on any of the conditions above. It

@@ -158,8 +158,6 @@ also run again on the RTL that is laid out.
 ## Known issues
 
 - No unit has been laid out with the current budget table, and only `timing`, `link_align`, `deskew_lane` and `deskew_control` with the zero minimum input delay that laid-out units now get, because a layout run of all 40 units and parts takes longer than the time this state had, so the other layouts repaired hold against 50 ps that their driving units do not promise.
-- A good frame whose CRC word arrives in the first three cycles of the period at which a resync takes effect is not used, and its lane is flagged, when the same lane committed an earlier good frame of that crossing that the resync's clear then drops, because the deskew lane guards its slot before it learns of the resync.
-- A late frame of a crossing that got a short period can stay committed in its deskew slot and would block a frame of the same BX in that slot within eight periods, which no run has shown, because only full checks close a slot.
 - Each reset synchronizer's second stage takes the majority of the three first stages, so the first stages lose one gate delay of the period to settle, because the copies must release on one edge.
 - The block's reset release is timed in `make synth` on balanced buffer trees with an ideal clock and no wires, so the 129 ps left at the unit reset ports must also cover wires and skew that only a layout of the whole block shows.
 - `deskew_control` misses WC setup by 9.3 ps in the better of its two layout attempts, and by 12.5 ps in a third run on the current RTL, because its lane select runs straight from `lane_read_data` (due at 1,030 ps) to `energy_beat` (required 1,210 ps before the edge) and gets only 260 ps.
