@@ -32,7 +32,7 @@ module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
 the floorplan (``CORE_UTILIZATION``, ``PLACE_DENSITY``, and the pin spacing
 ``PLACE_PINS_ARGS`` where a unit has many ports). A unit whose ports need
 more edge than its cells give it (``weight_csr`` with 3,118 ports and
-``weight_maint_pick`` with 2,960 and ``deskew_control`` with 1,682) sets ``DIE_AREA`` and ``CORE_AREA``
+``weight_maint_pick`` with 2,960 and ``deskew_control`` with 1,691) sets ``DIE_AREA`` and ``CORE_AREA``
 instead of ``CORE_UTILIZATION``, so that its pins sit three to four tracks
 apart. Everything else, from the synthesis
 frontend to the corners, comes from the shared configuration.
@@ -110,9 +110,9 @@ A unit passes when all of the following hold after the final report:
 The final timing uses the parasitics that OpenRCX extracts from the routed
 layout. The flow repairs hold before routing, on estimated wires, and we ask
 it for 20 ps of margin (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). With the
-zero minimum input delay, a repair to 0 ps left ``link_lane``, ``encoder_seq``
-and ``deskew_lane`` between 0.1 ps and 4.1 ps short at BC on the routed
-parasitics.
+zero minimum input delay, a repair to 0 ps left ``link_lane``,
+``encoder_seq``, ``encoder_column`` and ``deskew_lane`` between 0.1 ps and
+4.1 ps short at BC on the routed parasitics.
 
 ``scripts/pnr_report.py`` reads the flow's own reports and fails on a missing
 report, on a line it cannot parse and on any of the conditions above. It
@@ -134,12 +134,12 @@ has no module part that carries its bulk, so it is laid out whole as the only
 job on the machine. The deskew buffer is laid out through nine parts. Each of
 its eight lanes (``sae_deskew_lane``) holds the lane's eight register files,
 the BX, partial sum and zero flags of each slot with the triplicated slot
-valid bits, and the read of its slot, with 19 ports of 225 bits and 5,685
+valid bits, the words held around a resync and the read of its slot, with 21 ports of 234 bits and 6,241
 cells in its layout. The control part (``sae_deskew_control``) holds the
 read schedule, the capture, gap, clear and drop lines, the lane masks and
-errors, the crossing start, the lane stream with its beat control and the
-eight-to-one lane select of the read data, with 26 ports of 1,682 bits and
-4,125 cells in its layout. Where a part is repeated we lay out one copy,
+errors, the closed slots, the crossing start, the lane stream with its beat
+control and the eight-to-one lane select of the read data, with 28 ports of
+1,691 bits and 4,253 cells in its layout. Where a part is repeated we lay out one copy,
 for example one of the 32 encoder columns, one of the eight deskew lanes, one
 of the sixteen requantization lanes or one of the three merge nodes of the
 bypass. The requantization lane sits below the unit's four stage gates and
@@ -294,48 +294,28 @@ its layout on 0f5298b keeps +181.4 ps at WC (table below).
 Results
 -------
 
-The table below gives the ``make pnr`` runs that hold for the current RTL
-and the budget table of 2b42a92. That table takes the budgets of the bank
-slices and the bank write decode from the netlist of bb33feb, those of the
-deskew lane and control parts, the maintenance read pick and the
-maintenance pipeline from the netlist of a0c0670, and keeps the entries of
-the table of d2e159c for every other unit (see "Unit port budgets" in the
-implementation document). The ``rtl/`` of a0c0670 differs from the current
-one only in the weight CSR and its queue, whose entries the table keeps. A
-run holds where its module files are those of the current RTL and its
-entries in the current table are the same as, or looser than, in the table
-it ran with. ``weight_maint_pick`` ran on f1f09f6 and ``weight_maintenance``
-and ``deskew_lane`` on 2524ca8, whose tables have the same entries for them,
-and ``weight_bank_slice`` and ``weight_bank_decode`` on 2b42a92. The module
-files of every other unit in the table are those of 953700b. Most of these
-runs used 3853afe with the table of 19fc361. ``encoder_period`` and
-``bypass_booking`` ran on 7683857 with the table of 913fc16, whose entries
-for them are the same. ``calib`` and ``zero_sup`` ran on 953700b, and
-``axil_decoder``, ``weight_init`` and ``weight_port_slice`` on 2d63691 with
-the table of that commit. ``link_rx`` and ``formatter`` ran with the table of
-2d63691 on aae28de and 5eec309, and ``weight_swap`` and ``weight_port_ctrl``
-on fecfef0 and d2e159c.
-
-Every run in these tables was made with a minimum input delay of 50 ps, while
-the SDC gives a laid-out unit 0 ps. Their hold figures therefore count
-on 50 ps in front of each input port that the driving unit does not promise,
-and they stand for the block only once each unit is laid out again with hold
-repaired from 0 ps.
-
-The module files of ``deskew_lane``, ``deskew_control``, ``link_align`` and
-``timing`` have changed since their runs (one frame per crossing in the
-deskew lanes, alignment participants that follow ``LANE_EN``, the bank-swap
-cutoff), and ``link_rx`` contains ``link_align``, so the runs of these five
-stand for an earlier RTL.
+The first table gives the ``make pnr`` runs with the current SDC, whose
+minimum input delay of a laid-out unit is 0 ps, and the current budget
+table. The module files of every unit are the same on 808f204, aa797b9,
+8f43009 and bc8e983, except those of the two deskew parts, which close their
+slots one by one from 8f43009 on. The budget table is that of d00f499 on
+every one of these commits, except for the entries of the two deskew parts,
+which bc8e983 derives again from the netlist of 8f43009. The settings differ
+in the hold margin alone. The runs on 808f204 repaired hold to 0 ps, and
+those on aa797b9 (``link_lane``), 8f43009 and bc8e983 to 20 ps. The first
+runs of ``link_lane``, ``encoder_seq``, ``encoder_column`` and
+``deskew_lane`` on 808f204 missed BC hold by 0.1 ps to 4.1 ps and are not in
+the table.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
-the run time in minutes. Most units ran on one or two threads, several at a
-time beside larger runs, so their run times are those of a loaded machine.
-Cells are the synthesized count, and utilization is the cell area over the
-core area after placement and timing repair. Every signal net of every unit
-in the table is routed.
+the run time in minutes. The units ran on two threads, and ``calib`` and
+``deskew_lane`` on four, up to four at a time and beside ``make synth`` and
+``make ci``, so their run times are those of a loaded machine. Cells are the
+synthesized count, and utilization is the cell area over the core area after
+placement and timing repair. Every signal net of every unit in the table is
+routed.
 
-.. list-table:: ``make pnr`` on the current RTL
+.. list-table:: ``make pnr`` with the current SDC and budget table
    :header-rows: 1
 
    * - Unit
@@ -353,82 +333,429 @@ in the table is routed.
      - Commit
    * - ``weight_init``
      - 67
-     - 14
-     - 60.4 %
-     - +194.9
-     - +373.4
-     - +34.5
-     - +41.0
+     - 15
+     - 63.2 %
+     - +213.4
+     - +392.9
+     - +52.6
+     - +24.7
      - 0
      - 0.9
-     - 4
+     - 2
      - pass
-     - ``2d63691``
+     - ``8f43009``
    * - ``encoder_period``
      - 166
      - 34
-     - 57.0 %
-     - +130.0
+     - 58.5 %
+     - +130.1
      - +216.4
-     - +47.7
-     - +48.4
+     - +41.3
+     - +20.3
      - 0
-     - 0.9
-     - 3
+     - 1.0
+     - 2
      - pass
-     - ``7683857``
+     - ``8f43009``
    * - ``weight_scrubber``
      - 167
-     - 32
-     - 56.0 %
+     - 33
+     - 56.7 %
      - 0.0 (1)
      - 0.0
-     - +41.9
-     - +46.1
+     - +35.9
+     - +18.1
      - 0
-     - 0.9
-     - 3
+     - 1.0
+     - 2
      - pass
-     - ``3853afe``
+     - ``8f43009``
    * - ``weight_swap``
      - 353
-     - 58
-     - 53.7 %
+     - 59
+     - 54.6 %
      - 0.0 (1)
      - 0.0
-     - +45.2
-     - +48.1
+     - +28.0
+     - +17.6
      - 0
-     - 0.9
+     - 1.1
      - 3
      - pass
-     - ``fecfef0``
+     - ``8f43009``
    * - ``weight_scrub_pacing``
      - 374
-     - 60
-     - 53.0 %
+     - 61
+     - 53.8 %
      - 0.0 (1)
      - 0.0
-     - +31.8
-     - +39.1
+     - +41.1
+     - +19.1
      - 0
-     - 0.9
-     - 3
+     - 1.1
+     - 2
      - pass
-     - ``3853afe``
+     - ``8f43009``
    * - ``bypass_input``
      - 459
-     - 105
-     - 61.5 %
-     - +286.5
-     - +358.9
-     - +22.9
-     - +35.1
+     - 108
+     - 63.2 %
+     - +282.8
+     - +357.5
+     - +36.1
+     - +18.1
      - 0
-     - 0.9
+     - 1.2
+     - 3
+     - pass
+     - ``8f43009``
+   * - ``secded_dec``
+     - 523
+     - 76
+     - 53.4 %
+     - +89.3
+     - +507.4
+     - +88.4
+     - +43.4
+     - 0
+     - 1.0
+     - 2
+     - pass
+     - ``8f43009``
+   * - ``weight_bank_decode``
+     - 684
+     - 116
+     - 10.8 %
+     - +120.1
+     - +248.0
+     - +83.1
+     - +40.8
+     - 0
+     - 1.1
+     - 2
+     - pass
+     - ``8f43009``
+   * - ``encoder_operands``
+     - 1,149
+     - 228
+     - 55.5 %
+     - +213.9
+     - +270.7
+     - +13.5
+     - +4.3
+     - 0
+     - 1.3
      - 6
      - pass
-     - ``3853afe``
+     - ``808f204``
+   * - ``weight_port_slice``
+     - 1,271
+     - 207
+     - 53.9 %
+     - 0.0 (1)
+     - +184.5
+     - +18.5
+     - +4.7
+     - 0
+     - 1.3
+     - 7
+     - pass
+     - ``808f204``
+   * - ``encoder_seq``
+     - 1,637
+     - 332
+     - 58.4 %
+     - 0.0 (1)
+     - 0.0
+     - +37.4
+     - +7.2
+     - 0
+     - 1.6
+     - 7
+     - pass
+     - ``8f43009``
+   * - ``weight_counters``
+     - 1,761
+     - 337
+     - 52.2 %
+     - 0.0 (1)
+     - 0.0
+     - +22.6
+     - +7.0
+     - 0
+     - 1.6
+     - 8
+     - pass
+     - ``808f204``
+   * - ``link_lane``
+     - 1,791
+     - 314
+     - 52.7 %
+     - +454.4
+     - +635.7
+     - +44.0
+     - +15.3
+     - 0
+     - 1.4
+     - 10
+     - pass
+     - ``aa797b9``
+   * - ``encoder_hidden``
+     - 1,820
+     - 330
+     - 52.2 %
+     - +226.5
+     - +270.6
+     - +29.6
+     - +15.2
+     - 0
+     - 1.6
+     - 8
+     - pass
+     - ``808f204``
+   * - ``weight_bank_slice``
+     - 2,328
+     - 493
+     - 49.1 %
+     - 0.0 (1)
+     - 0.0
+     - +42.3
+     - +18.9
+     - 0
+     - 2.7
+     - 21
+     - pass
+     - ``8f43009``
+   * - ``requant_lane``
+     - 3,937
+     - 487
+     - 46.1 %
+     - 0.0 (1)
+     - 0.0
+     - +16.9
+     - +5.2
+     - 0
+     - 1.8
+     - 10
+     - pass
+     - ``808f204``
+   * - ``link_align``
+     - 4,216
+     - 677
+     - 50.0 %
+     - 0.0 (1)
+     - +75.2
+     - +44.7
+     - +25.2
+     - 0
+     - 2.1
+     - 12
+     - pass
+     - ``8f43009``
+   * - ``deskew_control``
+     - 4,253
+     - 729
+     - 31.9 %
+     - +49.6
+     - +124.8
+     - +51.5
+     - +23.7
+     - 0
+     - 2.5
+     - 16
+     - pass
+     - ``bc8e983``
+   * - ``quant``
+     - 4,398
+     - 779
+     - 52.7 %
+     - +129.2
+     - +191.7
+     - +17.8
+     - +5.9
+     - 0
+     - 3.4
+     - 30
+     - pass
+     - ``808f204``
+   * - ``weight_port_ctrl``
+     - 4,945
+     - 880
+     - 51.5 %
+     - 0.0 (1)
+     - 0.0
+     - +1.5
+     - +3.3
+     - 0
+     - 2.4
+     - 14
+     - pass
+     - ``808f204``
+   * - ``encoder_column``
+     - 5,815
+     - 660
+     - 45.9 %
+     - +88.7
+     - +138.8
+     - +51.9
+     - +21.2
+     - 0
+     - 2.1
+     - 11
+     - pass
+     - ``8f43009``
+   * - ``weight_maint_pick``
+     - 6,131
+     - 780
+     - 4.0 %
+     - +117.8
+     - +465.7
+     - +170.1
+     - +79.8
+     - 0
+     - 4.8
+     - 14
+     - pass
+     - ``8f43009``
+   * - ``deskew_lane``
+     - 6,241
+     - 1,240
+     - 50.2 %
+     - 0.0 (1)
+     - 0.0
+     - +42.7
+     - +18.0
+     - 0
+     - 3.6
+     - 30
+     - pass
+     - ``bc8e983``
+   * - ``requant_readahead``
+     - 10,624
+     - 1,736
+     - 50.4 %
+     - +88.6
+     - +213.9
+     - +3.8
+     - +0.5
+     - 0
+     - 4.0
+     - 31
+     - pass
+     - ``808f204``
+   * - ``calib``
+     - 39,957
+     - 7,261
+     - 54.5 %
+     - 0.0 (1)
+     - 0.0
+     - +15.0
+     - +5.7
+     - 0
+     - 14.2
+     - 90
+     - pass
+     - ``808f204``
+
+(1) The worst setup path ends at the enable latch of a clock gate, which
+borrows time from the gating check behind it and so reports 0.0 ps. The
+corner report gives only the worst path, so we read the other checks out of
+the final database of each of these runs with ``scripts/borrow_slack.tcl``,
+with propagated clocks and the extracted parasitics, in a step outside
+``make pnr`` (the script gives the command). The flops include their
+recovery checks. Every one keeps positive slack:
+
+.. list-table:: Worst setup slack behind the borrowing latches, WC / BC (ps)
+   :header-rows: 1
+
+   * - Unit
+     - To flops
+     - Gating checks
+     - To outputs
+   * - ``weight_scrubber``
+     - +524.8 / +641.7
+     - +473.2 / +615.8
+     - +57.2 / +123.1
+   * - ``weight_swap``
+     - +425.5 / +685.7
+     - +285.7 / +626.7
+     - +9.8 / +149.9
+   * - ``weight_scrub_pacing``
+     - +622.8 / +685.6
+     - +794.7 / +1128.9
+     - +403.7 / +527.5
+   * - ``weight_port_slice``
+     - +764.5 / +1287.5
+     - +845.6 / +1121.6
+     - +207.4 / +637.6
+   * - ``encoder_seq``
+     - +859.4 / +949.7
+     - +854.5 / +1119.3
+     - +312.3 / +435.1
+   * - ``weight_counters``
+     - +319.8 / +613.3
+     - +376.5 / +591.6
+     - +608.9 / +954.6
+   * - ``weight_bank_slice``
+     - +26.0 / +375.9
+     - +226.7 / +443.6
+     - +338.1 / +419.9
+   * - ``requant_lane``
+     - +152.9 / +767.1
+     - +236.2 / +787.2
+     - +871.0 / +903.7
+   * - ``link_align``
+     - +529.8 / +1049.0
+     - +854.3 / +1128.0
+     - +356.9 / +482.3
+   * - ``weight_port_ctrl``
+     - +18.7 / +393.5
+     - +3.4 / +396.9
+     - +72.7 / +169.8
+   * - ``deskew_lane``
+     - +346.7 / +817.7
+     - +428.1 / +758.7
+     - +331.6 / +653.4
+   * - ``calib``
+     - +94.7 / +791.5
+     - +258.1 / +1049.2
+     - +74.6 / +197.7
+
+Units without a layout on the current RTL and constraints
+---------------------------------------------------------
+
+The units below were not laid out again in the time this state had. Their
+last runs are given for reference. They ran on the commits named, with
+earlier budget tables and with a minimum input delay of 50 ps, so their hold
+figures count on 50 ps in front of each input port that the driving unit does
+not promise, and they stand for the block only once each is laid out again.
+``link_rx`` contains ``link_align``, whose module files have changed since.
+Three of them did start on the current constraints and did not finish.
+``timing`` on 8f43009 stopped in global routing when OpenROAD crashed in its
+latch search (signal 6 in ``sta::Latches::latchRequired``), a crash that the
+script does not repeat. ``csr_slave`` on 8f43009 stopped in clock tree
+synthesis, where the hold repair to the 20 ps margin reached the flow's
+buffer limit (``RSZ-0060``). ``formatter`` on 8f43009 was stopped in detailed
+routing from outside the flow, when the machine ran short of memory. These
+are first attempts. ``weight_csr`` is a miss after two attempts on its
+current RTL (below).
+
+.. list-table:: Last ``make pnr`` of the units not laid out again
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Util.
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - DRC
+     - Peak memory
+     - Minutes
+     - Result
+     - Commit
    * - ``csr_slave``
      - 485
      - 91
@@ -442,97 +769,6 @@ in the table is routed.
      - 5
      - pass
      - ``3853afe``
-   * - ``secded_dec``
-     - 523
-     - 76
-     - 53.3 %
-     - +96.2
-     - +496.3
-     - +138.5
-     - +93.4
-     - 0
-     - 0.9
-     - 3
-     - pass
-     - ``3853afe``
-   * - ``encoder_operands``
-     - 1,149
-     - 228
-     - 55.5 %
-     - +203.7
-     - +259.8
-     - +67.3
-     - +51.5
-     - 0
-     - 1.1
-     - 13
-     - pass
-     - ``3853afe``
-   * - ``weight_port_slice``
-     - 1,271
-     - 205
-     - 53.6 %
-     - 0.0 (1)
-     - +104.8
-     - +49.0
-     - +44.1
-     - 0
-     - 1.1
-     - 13
-     - pass
-     - ``2d63691``
-   * - ``encoder_seq``
-     - 1,637
-     - 328
-     - 57.7 %
-     - 0.0 (1)
-     - 0.0
-     - +62.4
-     - +46.5
-     - 0
-     - 1.1
-     - 11
-     - pass
-     - ``3853afe``
-   * - ``weight_counters``
-     - 1,761
-     - 336
-     - 52.1 %
-     - 0.0 (1)
-     - 0.0
-     - +48.0
-     - +44.6
-     - 0
-     - 1.1
-     - 15
-     - pass
-     - ``3853afe``
-   * - ``link_lane``
-     - 1,791
-     - 308
-     - 51.7 %
-     - +474.4
-     - +654.6
-     - +33.2
-     - +36.9
-     - 0
-     - 1.1
-     - 13
-     - pass
-     - ``3853afe``
-   * - ``encoder_hidden``
-     - 1,820
-     - 329
-     - 52.0 %
-     - +213.4
-     - +258.9
-     - +80.5
-     - +37.3
-     - 0
-     - 1.1
-     - 12
-     - pass
-     - ``3853afe``
    * - ``regfile``
      - 3,186
      - 699
@@ -544,19 +780,6 @@ in the table is routed.
      - 0
      - 3.1
      - 29
-     - pass
-     - ``3853afe``
-   * - ``requant_lane``
-     - 3,937
-     - 487
-     - 46.1 %
-     - 0.0 (1)
-     - 0.0
-     - +37.4
-     - +14.1
-     - 0
-     - 1.5
-     - 15
      - pass
      - ``3853afe``
    * - ``timing``
@@ -585,110 +808,6 @@ in the table is routed.
      - 30
      - pass
      - ``7683857``
-   * - ``quant``
-     - 4,398
-     - 786
-     - 53.2 %
-     - 0.0 (1)
-     - 0.0
-     - +43.3
-     - +29.3
-     - 0
-     - 2.2
-     - 18
-     - pass
-     - ``3853afe``
-   * - ``weight_port_ctrl``
-     - 4,945
-     - 881
-     - 51.5 %
-     - 0.0 (1)
-     - 0.0
-     - +31.7
-     - +46.6
-     - 0
-     - 3.0
-     - 44
-     - pass
-     - ``d2e159c``
-   * - ``axil_decoder``
-     - 5,377
-     - 1,084
-     - 53.7 %
-     - 0.0 (1)
-     - 0.0
-     - +43.3
-     - +42.4
-     - 0
-     - 3.2
-     - 51
-     - pass
-     - ``2d63691``
-   * - ``weight_bank_slice``
-     - 2,328
-     - 493
-     - 49.0 %
-     - 0.0 (1)
-     - 0.0
-     - +90.9
-     - +59.4
-     - 0
-     - 3.4
-     - 12
-     - pass
-     - ``2b42a92``
-   * - ``weight_bank_decode``
-     - 684
-     - 118
-     - 11.0 %
-     - +5.2
-     - +129.3
-     - +133.2
-     - +90.8
-     - 0
-     - 0.9
-     - 2
-     - pass
-     - ``2b42a92``
-   * - ``weight_maint_pick``
-     - 6,131
-     - 780
-     - 4.0 %
-     - +117.8
-     - +465.7
-     - +220.1
-     - +129.8
-     - 0
-     - 4.8
-     - 11
-     - pass
-     - ``f1f09f6``
-   * - ``weight_maintenance``
-     - 6,269
-     - 995
-     - 51.1 %
-     - 0.0 (1)
-     - 0.0
-     - +42.4
-     - +46.7
-     - 0
-     - 3.6
-     - 19
-     - pass
-     - ``2524ca8``
-   * - ``deskew_lane``
-     - 5,685
-     - 1,123
-     - 51.2 %
-     - 0.0 (1)
-     - 0.0
-     - +43.6
-     - +38.2
-     - 0
-     - 2.8
-     - 41
-     - pass
-     - ``2524ca8``
    * - ``zero_sup``
      - 5,240
      - 802
@@ -702,19 +821,19 @@ in the table is routed.
      - 56
      - pass
      - ``953700b``
-   * - ``encoder_column``
-     - 5,815
-     - 660
-     - 45.9 %
-     - +79.4
-     - +136.9
-     - +56.9
-     - +48.9
+   * - ``axil_decoder``
+     - 5,377
+     - 1,084
+     - 53.7 %
+     - 0.0 (1)
+     - 0.0
+     - +43.3
+     - +42.4
      - 0
-     - 2.1
-     - 8
+     - 3.2
+     - 51
      - pass
-     - ``3853afe``
+     - ``2d63691``
    * - ``encoder_out``
      - 5,896
      - 956
@@ -728,6 +847,19 @@ in the table is routed.
      - 34
      - pass
      - ``3853afe``
+   * - ``weight_maintenance``
+     - 6,269
+     - 995
+     - 51.1 %
+     - 0.0 (1)
+     - 0.0
+     - +42.4
+     - +46.7
+     - 0
+     - 3.6
+     - 19
+     - pass
+     - ``2524ca8``
    * - ``sort8``
      - 6,917
      - 1,073
@@ -767,19 +899,6 @@ in the table is routed.
      - 22
      - pass
      - ``3853afe``
-   * - ``requant_readahead``
-     - 10,624
-     - 1,732
-     - 50.3 %
-     - +82.4
-     - +204.6
-     - +35.0
-     - +38.9
-     - 0
-     - 3.6
-     - 62
-     - pass
-     - ``3853afe``
    * - ``top_merge``
      - 13,628
      - 1,954
@@ -793,19 +912,6 @@ in the table is routed.
      - 36
      - pass
      - ``3853afe``
-   * - ``calib``
-     - 39,957
-     - 7,145
-     - 53.6 %
-     - 0.0 (1)
-     - 0.0
-     - +8.2
-     - +1.5
-     - 0
-     - 13.9
-     - 116
-     - pass
-     - ``953700b``
    * - ``link_rx``
      - 26,444
      - 4,976
@@ -833,257 +939,7 @@ in the table is routed.
      - pass
      - ``5eec309``
 
-(1) The worst setup path ends at the enable latch of a clock gate, which
-borrows time from the gating check behind it and so reports 0.0 ps. The
-corner report gives only the worst path, so we read the other checks out of
-the final database of each of these runs with OpenROAD, with propagated
-clocks and the extracted parasitics, in a step outside ``make pnr``. Every
-one keeps positive slack:
-
-.. list-table:: Worst setup slack behind the borrowing latches, WC / BC (ps)
-   :header-rows: 1
-
-   * - Unit
-     - To flops
-     - Gating checks
-     - To outputs
-   * - ``weight_scrubber``
-     - +503.8 / +621.3
-     - +453.5 / +595.9
-     - +60.2 / +145.4
-   * - ``weight_swap``
-     - +634.8 / +896.6
-     - +486.5 / +832.4
-     - +18.1 / +119.3
-   * - ``weight_scrub_pacing``
-     - +602.7 / +665.5
-     - +794.2 / +1128.8
-     - +413.9 / +537.5
-   * - ``csr_slave``
-     - +661.0 / +710.8
-     - +918.1 / +1105.3
-     - +314.8 / +383.3
-   * - ``weight_port_slice``
-     - +792.5 / +1291.3
-     - +859.1 / +1121.2
-     - +195.8 / +632.8
-   * - ``encoder_seq``
-     - +860.3 / +949.9
-     - +854.0 / +1117.0
-     - +323.1 / +445.7
-   * - ``weight_counters``
-     - +368.6 / +593.9
-     - +359.2 / +573.2
-     - +605.8 / +897.8
-   * - ``regfile``
-     - +12.8 / +370.4
-     - +443.9 / +638.2
-     - +281.2 / +361.8
-   * - ``requant_lane``
-     - +155.5 / +768.5
-     - +237.2 / +788.2
-     - +870.8 / +903.6
-   * - ``timing``
-     - +321.4 / +926.2
-     - +285.1 / +965.5
-     - +241.5 / +433.5
-   * - ``bypass_booking``
-     - +82.2 / +575.1
-     - +111.5 / +585.7
-     - +793.6 / +936.3
-   * - ``quant``
-     - +728.9 / +986.4
-     - +606.5 / +914.8
-     - +316.0 / +602.6
-   * - ``weight_port_ctrl``
-     - +67.2 / +507.1
-     - +92.3 / +516.9
-     - +144.0 / +240.5
-   * - ``axil_decoder``
-     - +276.0 / +537.5
-     - +222.5 / +506.2
-     - +335.7 / +532.1
-   * - ``weight_bank_slice``
-     - +128.8 / +401.8
-     - +228.2 / +438.5
-     - +286.1 / +364.2
-   * - ``weight_maintenance``
-     - +407.6 / +641.9
-     - +449.2 / +768.7
-     - +54.5 / +162.2
-   * - ``deskew_lane``
-     - +491.8 / +929.4
-     - +664.9 / +1041.0
-     - +280.9 / +535.3
-   * - ``clock_ctrl``
-     - +435.4 / +759.9
-     - +244.6 / +660.1
-     - +307.4 / +452.5
-   * - ``trigger``
-     - +524.4 / +946.1
-     - +632.2 / +975.9
-     - +405.9 / +467.9
-   * - ``calib``
-     - +273.1 / +892.7
-     - +281.7 / +1062.9
-     - +141.0 / +232.8
-   * - ``link_rx``
-     - +431.5 / +937.7
-     - +654.3 / +989.4
-     - +350.0 / +452.9
-   * - ``formatter``
-     - +6.9 / +834.7
-     - +271.9 / +985.5
-     - +699.9 / +1116.3
-
-The closest are the flops of ``regfile`` and ``formatter``, with +12.8 ps
-and +6.9 ps at WC behind their borrowing latches.
-
-``quant``, ``trigger``, ``calib``, ``requant_lane`` and ``requant_readahead``
-run every stage without CRPR
-(``no_crpr.tcl``), with the clock latency balancer kept, because OpenROAD's
-timing engine stops in its CRPR search (``sta::CheckCrpr::findCrpr``) under
-the borrowing of a clock-gate latch. The analysis is then more pessimistic,
-never less. On ``quant`` this happened in several runs of earlier commits, and
-a run on 4c897c4 that also left out the balancer stopped in hold repair after
-clock tree synthesis (worst -181 ps at the gated bypass register, whose tree
-was then about 200 ps deeper than the ungated reference flop). The first run
-of ``trigger`` on 0f5298b and the first of ``requant`` on cdfb5c3 stopped in
-clock tree synthesis in the same search, on two threads and again on one,
-and the second run of ``trigger``, without CRPR, passed.
-``clock_ctrl`` stopped there too, and in the final report, and passed when
-the script repeated each stage on one thread.
-
-Layouts with the zero minimum input delay
------------------------------------------
-
-The units below ran on d00f499 with the current SDC, whose minimum input
-delay of a laid-out unit is 0 ps, and with the budget table of 2b42a92. The
-table derived from the netlist of d00f499 came later, so these runs must be
-made again with it. The worst setup slack of 0.0 ps again ends at a borrowing
-enable latch, and the checks behind the latches were not read out of these
-runs.
-
-.. list-table:: ``make pnr`` on d00f499 with the table of 2b42a92
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area
-     - Util.
-     - WC setup
-     - BC setup
-     - WC hold
-     - BC hold
-     - DRC
-     - Peak memory
-     - Minutes
-     - Result
-   * - ``timing``
-     - 4,086
-     - 686
-     - 50.1 %
-     - 0.0
-     - 0.0
-     - +15.4
-     - +4.2
-     - 0
-     - 2.1
-     - 16
-     - pass
-   * - ``link_align``
-     - 4,216
-     - 677
-     - 50.0 %
-     - 0.0
-     - +49.7
-     - +2.6
-     - +3.1
-     - 0
-     - 2.1
-     - 13
-     - pass
-   * - ``deskew_control``
-     - 4,292
-     - 742
-     - 32.5 %
-     - -12.5
-     - +130.9
-     - +8.2
-     - +2.6
-     - 0
-     - 2.6
-     - 16
-     - fail
-   * - ``deskew_lane``
-     - 5,988
-     - 1,156
-     - 50.6 %
-     - 0.0
-     - 0.0
-     - +14.1
-     - +4.5
-     - 0
-     - 2.8
-     - 49
-     - pass
-
-The ``deskew_control`` run is a third attempt on a new RTL after the two
-misses below, and it misses on the same path from ``lane_read_data`` through
-the lane select to ``energy_beat``.
-
-Layouts with an earlier budget table
-------------------------------------
-
-The unit below last ran with the budget table derived from the netlist of
-6262199, on the commit named, whose module files are the same as in the
-current RTL. The current table keeps every entry of ``link_align`` the same
-or looser, so its layout holds.
-
-.. list-table:: ``make pnr`` with the table of 6262199
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area
-     - Util.
-     - WC setup
-     - BC setup
-     - WC hold
-     - BC hold
-     - DRC
-     - Peak memory
-     - Minutes
-     - Result
-     - Commit
-   * - ``link_align``
-     - 4,041
-     - 661
-     - 50.2 %
-     - 0.0 (1)
-     - +48.4
-     - +43.7
-     - +50.9
-     - 0
-     - 3.5
-     - 15
-     - pass
-     - ``0f5298b``
-
-
-.. list-table:: Worst setup slack behind the borrowing latches, table of 6262199, WC / BC (ps)
-   :header-rows: 1
-
-   * - Unit
-     - To flops
-     - Gating checks
-     - To outputs
-   * - ``link_align``
-     - +451.1 / +1040.7
-     - +776.1 / +1109.7
-     - +327.5 / +448.8
-
-The units below have no layout on the current RTL.
+The unit below is a miss after two attempts on its current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1091,18 +947,6 @@ The units below have no layout on the current RTL.
    * - Unit
      - Cells
      - State
-   * - ``deskew_control``
-     - 4,125 and 1,682 ports
-     - a miss after two attempts, both with the table of 2524ca8, routed with
-       no DRC violation and positive hold slack at both corners. The first,
-       on 2524ca8 on a 64 um die, missed WC setup by 9.3 ps (+53.4 ps BC
-       hold, 2.9 GB, 28 minutes) and the second, on 9a9e8ff on a 50 um die,
-       by 13.5 ps. Both worst paths run straight through the part, from
-       ``lane_read_data`` (due at 1,030 ps) through the lane select to
-       ``energy_beat`` (required 1,210 ps before the edge), which leaves the
-       select 260 ps. A run of the first settings, at 45 % utilization,
-       stopped at pin placement because its die had too little edge for the
-       pins, and is not counted
    * - ``weight_csr``
      - 25,898 and 3,118 ports
      - a miss after two attempts on the RTL that registers the captured
