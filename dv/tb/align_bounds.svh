@@ -79,14 +79,6 @@
     wait_crossings(10);
   endtask
 
-  // Lanes close together again before the counters are read. A lane left out of the window
-  // counts ALIGN_ERR every ten cycles, and an untimed counter read is only exact on a
-  // counter that stands still.
-  task automatic bounds_quiet();
-    restart_lanes();
-    wait_crossings(5);
-  endtask
-
   function automatic void bounds_delays(output int delays[8], input int last_gap);
     for (int l = 0; l < 8; l++) delays[l] = 4 + $urandom_range(40, 1);
     delays[0] = 4;
@@ -180,7 +172,7 @@
   task automatic test_align_restart_edge();
     bring_up(20);
     for (int round = 0; round < 6; round++) restart_round(100 + round % 3, round < 3);
-    bounds_quiet();
+    quiet_lanes();
     read_counters();
   endtask
 
@@ -218,7 +210,7 @@
   task automatic test_align_window_edge();
     bring_up(20);
     for (int round = 0; round < 6; round++) window_round(50 + round % 2);
-    bounds_quiet();
+    quiet_lanes();
     read_counters();
   endtask
 

@@ -171,10 +171,6 @@
       for (int spoil = 1; spoil >= 0; spoil--) short_slot_round(distances[i], spoil != 0);
     $display("short slot: %0d rounds, %0d frames of bx 7 with the short period's energies", short_slot_rounds,
              short_slot_stale);
-
-    // A lane out of the window counts ALIGN_ERR in every period, which an untimed read
-    // cannot match, so the lanes come back together before the counters are read
-    restart_lanes();
-    wait_crossings(5);
+    quiet_lanes();
     read_counters();
   endtask

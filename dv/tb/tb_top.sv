@@ -1062,6 +1062,14 @@ module tb_top
     helpers::read_counters();
   endtask
 
+  // Lanes close together again before the counters are read. A lane left out of the window
+  // counts ALIGN_ERR every ten cycles, and an untimed counter read is only exact on a
+  // counter that stands still.
+  task automatic quiet_lanes();
+    restart_lanes();
+    wait_crossings(5);
+  endtask
+
   task automatic mixed_traffic(int crossings);
     helpers::mixed_traffic(crossings);
   endtask

@@ -106,8 +106,9 @@ outside CI.
 
 ## Measured results
 
-The `rtl/` and `dv/` of 36a26c1 are those of the current state, and its
-`make ci` ran on a clean clone of it. 8f43009 has the same `rtl/`, with the
+The `rtl/` of 36a26c1 is that of the current state, and its `make ci` ran
+on a clean clone of it. Its `dv/` differs from the current one only in a
+testbench task that two runs now share, and those runs pass with it. 8f43009 has the same `rtl/`, with the
 budget table before its deskew entries were derived again. `make synth` on
 8f43009 failed its budget check on two outputs of the deskew control part
 (by 63.5 ps and 24.2 ps on their far side), and with the table of bc8e983,
