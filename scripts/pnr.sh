@@ -61,12 +61,12 @@ for unit in "${units[@]}"; do
   flow_status=$?
 
   # OpenROAD now and then crashes in its multi-threaded timing search (signal 6
-  # or 11 with sta::DispatchQueue in the stack). The flow is make-based, so we run the stage that crashed again on
+  # or 11 with sta::DispatchQueue or sta::Latches in the stack). The flow is make-based, so we run the stage that crashed again on
   # one thread and then go on with the rest on all cores. The log of every
   # crash is kept as flow-crash-N.log, and a unit gets at most three repeats.
   for repeat in 1 2 3; do
     log=$work/$unit/flow.log
-    if [ $flow_status -eq 0 ] || ! grep -q "sta::DispatchQueue::dispatch_thread_handler" "$log" ||
+    if [ $flow_status -eq 0 ] || ! grep -q -E "sta::(DispatchQueue::dispatch_thread_handler|Latches::)" "$log" ||
       ! grep -q -E "Signal (6|11) received" "$log"; then
       break
     fi
