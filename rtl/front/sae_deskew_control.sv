@@ -272,17 +272,19 @@ module sae_deskew_control
 
   // Closed slots. A slot closes at the check or drop of its crossing and takes
   // no frame until the next crossing that maps to it can send one. Frames of
-  // crossing b have their header in the periods of b-4 to b, so we free slot
-  // s+5 at the end of the period with slot s. A late frame of the old crossing
+  // crossing b have their header in the periods of b-WINDOW to b, so we free
+  // slot s+WINDOW+1 at the end of the period with slot s. A late frame of the old crossing
   // has a beat while its slot is closed and stays cut to its commit, and this
   // also holds after short periods, which have no check of their own.
+  localparam int unsigned FREE_AHEAD = WINDOW + 1;
+
   slot_mask_t closed_d;
   logic       closed_upset;
   logic       period_end;
   slot_t      free_slot;
 
   assign period_end = sched.last || sched.short_end;
-  assign free_slot  = sched.slot + slot_t'(5);
+  assign free_slot  = sched.slot + slot_t'(FREE_AHEAD);
 
   always_comb begin
     closed_d = closed;

@@ -137,9 +137,11 @@ module sae_deskew_lane
 
   assign frame_cut = cut.cut;
 
-  // Held words
+  // Held words. Unlike the slot storage they take a reset, because they reach
+  // the write data of the register files in every commit, held or not.
   logic                                hold_clk;
   logic [HOLD_WORDS-1:0][ENERGY_W-1:0] hold_energy;
+  logic [HOLD_WORDS-1:0]               held_zero;
 
   sae_clock_gate u_hold_gate (
       .clk (unit_gclk),
@@ -147,8 +149,13 @@ module sae_deskew_lane
       .gclk(hold_clk)
   );
 
-  always_ff @(posedge hold_clk) begin
-    hold_energy[hold_index] <= beat.energy;
+  always_ff @(posedge hold_clk or negedge rst_n) begin
+    if (!rst_n) hold_energy <= '0;
+    else hold_energy[hold_index] <= beat.energy;
+  end
+
+  for (genvar word = 0; word < HOLD_WORDS; word++) begin : g_held_zero
+    assign held_zero[word] = hold_energy[word] == '0;
   end
 
   assign store_en    = write_en && !taken;
@@ -207,17 +214,17 @@ module sae_deskew_lane
 
   // Energies, one register file per word position
   for (genvar word = 0; word < LANE_CHANNELS; word++) begin : g_word
+    logic                direct_write;
     logic                wr_en;
     logic [ENERGY_W-1:0] wr_data;
 
-    if (word < HOLD_WORDS) begin : g_held
-      logic held_write;
+    assign direct_write = store_en && (beat.word == 3'(word)) && !word_zero;
 
-      assign held_write = commit_keep && cut.held[word] && (hold_energy[word] != '0);
-      assign wr_en = (store_en && (beat.word == 3'(word)) && (beat.energy != '0)) || held_write;
+    if (word < HOLD_WORDS) begin : g_held
+      assign wr_en   = direct_write || (commit_keep && cut.held[word] && !held_zero[word]);
       assign wr_data = commit_en ? hold_energy[word] : beat.energy;
     end else begin : g_direct
-      assign wr_en   = store_en && (beat.word == 3'(word)) && (beat.energy != '0);
+      assign wr_en   = direct_write;
       assign wr_data = beat.energy;
     end
 
@@ -254,12 +261,12 @@ module sae_deskew_lane
     );
 
     always_ff @(posedge slot_clk) begin
-      if (slot_write) zero_q[beat.word] <= (beat.energy == '0);
+      if (slot_write) zero_q[beat.word] <= word_zero;
       if (slot_commit) begin
         bx_q   <= beat.bx;
         psum_q <= sum_final;
         for (int word = 0; word < HOLD_WORDS; word++) begin
-          if (cut.held[word]) zero_q[word] <= (hold_energy[word] == '0);
+          if (cut.held[word]) zero_q[word] <= held_zero[word];
         end
       end
     end
