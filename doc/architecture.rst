@@ -124,7 +124,9 @@ BX that the clear is going to drop. The lane therefore keeps such words aside
 in a small holding register instead of dropping them, and marks the cut as
 mendable. When the clear comes before the frame's commit, the cut is lifted and
 the held words are written into the slot along with the commit. Without a
-clear the frame stays cut, as any repeat does.
+clear the frame stays cut, as any repeat does. Unlike the slot storage, the
+holding register is reset, because it feeds the write data of the register
+files in every commit, whether or not a word was held.
 
 Each lane also sums its eight calibrated energies while writing, and the sum is
 kept beside the slot. The read therefore needs only the partial sums to form
