@@ -25,7 +25,7 @@ folder is ``build/pnr/<unit>`` unless ``PNR_WORK`` names another one. Each
 unit starts from an empty work folder. ``FLOW_HOME`` must point at the
 ``flow`` folder of OpenROAD-flow-scripts. Units of under about 10,000 cells can run three at
 a time in separate work folders, but a unit of 26,000 cells (``link_rx``)
-already peaks at 10.1 GB, so the large ones run alone.
+already peaks at 11.0 GB, so the large ones run alone.
 
 A unit settings file includes ``syn/config.mk`` and then sets only the top
 module (``DESIGN_NAME``), the short name of the run (``DESIGN_NICKNAME``) and
@@ -40,12 +40,22 @@ frontend to the corners, comes from the shared configuration.
 example), to try a floorplan. Such a run prints no summary and never counts
 as a layout.
 OpenROAD at times crashes in its multi-threaded timing search (signal 6 or
-11 with ``sta::DispatchQueue`` in the stack). The flow is make-based, so the script
+11 with ``sta::DispatchQueue`` or ``sta::Latches`` in the stack). The flow is make-based, so the script
 then runs the stage that crashed again on one thread and goes on with the
 rest on all cores. It keeps each crash log as ``flow-crash-N.log`` and gives a
 unit at most three such repeats. Any other failure fails the unit.
 ``quant`` crashed this way at the end of clock tree synthesis in two runs on
 one RTL (signal 6, then 11).
+
+A few units need a setting of the timing engine or the resizer, which their
+settings file loads as the platform's Tcl hook. On ``quant``, ``calib``,
+``trigger``, ``timing`` and the two requantization parts, OpenROAD's timing
+engine stopped in its CRPR or latch search under the borrowing of a
+clock-gate latch, so these run without CRPR (``syn/pnr/no_crpr.tcl``), which
+only makes their slacks more pessimistic. On ``csr_slave``, whose inputs
+reach its flops straight from the ports, hold repair to the 20 ps margin
+needs more buffers than the flow's default of a fifth of the instance count,
+so ``syn/pnr/hold_buffers.tcl`` allows half.
 The script writes the commit of the sources into ``commit.txt`` in the work
 folder before it starts, with a ``+`` when ``rtl/``, ``syn/`` or the script
 differ from that commit, and the summary shows it next to the figures.
@@ -297,23 +307,25 @@ Results
 The first table gives the ``make pnr`` runs with the current SDC, whose
 minimum input delay of a laid-out unit is 0 ps, and the current budget
 table. The module files of every unit are the same on 808f204, aa797b9,
-8f43009 and bc8e983, except those of the two deskew parts, which close their
-slots one by one from 8f43009 on. The budget table is that of d00f499 on
-every one of these commits, except for the entries of the two deskew parts,
-which bc8e983 derives again from the netlist of 8f43009. The settings differ
-in the hold margin alone. The runs on 808f204 repaired hold to 0 ps, and
-those on aa797b9 (``link_lane``), 8f43009 and bc8e983 to 20 ps. The first
-runs of ``link_lane``, ``encoder_seq``, ``encoder_column`` and
-``deskew_lane`` on 808f204 missed BC hold by 0.1 ps to 4.1 ps and are not in
-the table.
+8f43009, 9b2776b, d423c6e and 61984ef, except those of the two deskew parts,
+which are laid out on 61984ef, where the lane's held words take a reset. The
+budget table is that of d00f499 up to 8f43009. From bc8e983 on, the entries
+of the two deskew parts are derived again from the netlist of 8f43009, and
+every other entry is unchanged, so each unit ran with the entries that
+``make synth`` on 61984ef checks. The runs on 808f204 repaired hold to 0 ps,
+and the later ones to 20 ps. From d423c6e on, ``timing`` runs without CRPR
+and ``csr_slave`` may add hold buffers up to half its instance count (see
+`Running the flow`_). The first runs of ``link_lane``, ``encoder_seq``,
+``encoder_column`` and ``deskew_lane`` on 808f204 missed BC hold by 0.1 ps to
+4.1 ps, and are not in the table.
 
 Slack is in picoseconds, area in square micrometres, peak memory in GB and
-the run time in minutes. The units ran on two threads, and ``calib`` and
-``deskew_lane`` on four, up to four at a time and beside ``make synth`` and
-``make ci``, so their run times are those of a loaded machine. Cells are the
-synthesized count, and utilization is the cell area over the core area after
-placement and timing repair. Every signal net of every unit in the table is
-routed.
+the run time in minutes. The units ran on two threads, ``calib`` and
+``formatter`` on four and ``link_rx`` on six, up to four at a time and beside ``make synth``,
+``make ci``, ``make gate`` and ``make power``, so their run times are those
+of a loaded machine. Cells are the synthesized count, and utilization is the
+cell area over the core area after placement and timing repair. Every signal
+net of every unit in the table is routed.
 
 .. list-table:: ``make pnr`` with the current SDC and budget table
    :header-rows: 1
@@ -409,6 +421,19 @@ routed.
      - 3
      - pass
      - ``8f43009``
+   * - ``csr_slave``
+     - 485
+     - 106
+     - 60.5 %
+     - 0.0 (1)
+     - 0.0
+     - +43.1
+     - +19.3
+     - 0
+     - 1.1
+     - 4
+     - pass
+     - ``d423c6e``
    * - ``secded_dec``
      - 523
      - 76
@@ -526,6 +551,19 @@ routed.
      - 21
      - pass
      - ``8f43009``
+   * - ``regfile``
+     - 3,186
+     - 705
+     - 49.0 %
+     - 0.0 (1)
+     - 0.0
+     - +23.0
+     - +8.3
+     - 0
+     - 2.1
+     - 37
+     - pass
+     - ``9b2776b``
    * - ``requant_lane``
      - 3,937
      - 487
@@ -539,6 +577,32 @@ routed.
      - 10
      - pass
      - ``808f204``
+   * - ``timing``
+     - 4,086
+     - 687
+     - 50.1 %
+     - 0.0 (1)
+     - 0.0
+     - +37.4
+     - +18.8
+     - 0
+     - 2.0
+     - 19
+     - pass
+     - ``d423c6e``
+   * - ``bypass_booking``
+     - 4,210
+     - 793
+     - 23.7 %
+     - 0.0 (1)
+     - 0.0
+     - +66.4
+     - +34.2
+     - 0
+     - 2.9
+     - 12
+     - pass
+     - ``d423c6e``
    * - ``link_align``
      - 4,216
      - 677
@@ -562,9 +626,9 @@ routed.
      - +23.7
      - 0
      - 2.5
-     - 16
+     - 19
      - pass
-     - ``bc8e983``
+     - ``61984ef``
    * - ``quant``
      - 4,398
      - 779
@@ -591,6 +655,32 @@ routed.
      - 14
      - pass
      - ``808f204``
+   * - ``zero_sup``
+     - 5,240
+     - 803
+     - 48.9 %
+     - +812.7
+     - +1198.0
+     - +42.1
+     - +19.2
+     - 0
+     - 2.3
+     - 15
+     - pass
+     - ``d423c6e``
+   * - ``axil_decoder``
+     - 5,377
+     - 1,086
+     - 53.8 %
+     - 0.0 (1)
+     - 0.0
+     - +47.3
+     - +18.6
+     - 0
+     - 2.6
+     - 18
+     - pass
+     - ``d423c6e``
    * - ``encoder_column``
      - 5,815
      - 660
@@ -604,6 +694,32 @@ routed.
      - 11
      - pass
      - ``8f43009``
+   * - ``encoder_out``
+     - 5,896
+     - 957
+     - 51.7 %
+     - +200.5
+     - +268.8
+     - +53.7
+     - +24.3
+     - 0
+     - 2.5
+     - 14
+     - pass
+     - ``d423c6e``
+   * - ``deskew_lane``
+     - 6,119
+     - 1,237
+     - 50.5 %
+     - 0.0 (1)
+     - 0.0
+     - +31.9
+     - +18.2
+     - 0
+     - 3.4
+     - 59
+     - pass
+     - ``61984ef``
    * - ``weight_maint_pick``
      - 6,131
      - 780
@@ -617,19 +733,58 @@ routed.
      - 14
      - pass
      - ``8f43009``
-   * - ``deskew_lane``
-     - 6,241
-     - 1,240
-     - 50.2 %
+   * - ``weight_maintenance``
+     - 6,269
+     - 998
+     - 51.2 %
      - 0.0 (1)
      - 0.0
-     - +42.7
-     - +18.0
+     - +38.8
+     - +21.5
      - 0
-     - 3.6
+     - 2.6
+     - 22
+     - pass
+     - ``d423c6e``
+   * - ``sort8``
+     - 6,917
+     - 1,098
+     - 49.6 %
+     - +83.4
+     - +186.8
+     - +61.9
+     - +25.4
+     - 0
+     - 2.8
      - 30
      - pass
-     - ``bc8e983``
+     - ``d423c6e``
+   * - ``clock_ctrl``
+     - 7,133
+     - 1,349
+     - 51.2 %
+     - 0.0 (1)
+     - 0.0
+     - +44.5
+     - +26.1
+     - 0
+     - 3.2
+     - 27
+     - pass
+     - ``d423c6e``
+   * - ``trigger``
+     - 10,300
+     - 1,552
+     - 49.0 %
+     - 0.0 (1)
+     - 0.0
+     - +51.4
+     - +25.8
+     - 0
+     - 3.9
+     - 29
+     - pass
+     - ``d423c6e``
    * - ``requant_readahead``
      - 10,624
      - 1,736
@@ -643,6 +798,45 @@ routed.
      - 31
      - pass
      - ``808f204``
+   * - ``top_merge``
+     - 13,628
+     - 1,975
+     - 47.4 %
+     - +48.3
+     - +139.9
+     - +61.3
+     - +25.0
+     - 0
+     - 4.6
+     - 41
+     - pass
+     - ``d423c6e``
+   * - ``link_rx``
+     - 26,704
+     - 5,040
+     - 51.5 %
+     - 0.0 (1)
+     - 0.0
+     - +27.7
+     - +20.5
+     - 0
+     - 11.0
+     - 32
+     - pass
+     - ``d423c6e``
+   * - ``formatter``
+     - 28,496
+     - 6,100
+     - 51.7 %
+     - 0.0 (1)
+     - 0.0
+     - +60.5
+     - +27.7
+     - 0
+     - 12.1
+     - 85
+     - pass
+     - ``d423c6e``
    * - ``calib``
      - 39,957
      - 7,261
@@ -684,6 +878,10 @@ recovery checks. Every one keeps positive slack:
      - +622.8 / +685.6
      - +794.7 / +1128.9
      - +403.7 / +527.5
+   * - ``csr_slave``
+     - +637.3 / +706.7
+     - +938.1 / +1125.6
+     - +257.0 / +313.5
    * - ``weight_port_slice``
      - +764.5 / +1287.5
      - +845.6 / +1121.6
@@ -700,10 +898,22 @@ recovery checks. Every one keeps positive slack:
      - +26.0 / +375.9
      - +226.7 / +443.6
      - +338.1 / +419.9
+   * - ``regfile``
+     - +54.6 / +422.0
+     - +433.0 / +632.5
+     - +339.4 / +421.3
    * - ``requant_lane``
      - +152.9 / +767.1
      - +236.2 / +787.2
      - +871.0 / +903.7
+   * - ``timing``
+     - +133.0 / +1025.0
+     - +94.8 / +1033.1
+     - +296.2 / +352.9
+   * - ``bypass_booking``
+     - +114.7 / +583.3
+     - +158.7 / +623.9
+     - +779.9 / +924.1
    * - ``link_align``
      - +529.8 / +1049.0
      - +854.3 / +1128.0
@@ -712,232 +922,47 @@ recovery checks. Every one keeps positive slack:
      - +18.7 / +393.5
      - +3.4 / +396.9
      - +72.7 / +169.8
+   * - ``axil_decoder``
+     - +163.4 / +419.4
+     - +102.4 / +386.6
+     - +301.9 / +550.6
    * - ``deskew_lane``
-     - +346.7 / +817.7
-     - +428.1 / +758.7
-     - +331.6 / +653.4
+     - +417.5 / +831.4
+     - +456.6 / +776.2
+     - +352.4 / +659.1
+   * - ``weight_maintenance``
+     - +385.9 / +644.0
+     - +418.7 / +770.0
+     - +3.8 / +114.6
+   * - ``clock_ctrl``
+     - +433.0 / +754.8
+     - +244.9 / +654.7
+     - +273.5 / +331.7
+   * - ``trigger``
+     - +559.5 / +972.5
+     - +634.5 / +983.2
+     - +308.0 / +368.9
+   * - ``link_rx``
+     - +336.1 / +827.3
+     - +571.9 / +952.7
+     - +240.7 / +311.3
+   * - ``formatter``
+     - +36.2 / +868.4
+     - +309.3 / +1021.2
+     - +714.2 / +1128.5
    * - ``calib``
      - +94.7 / +791.5
      - +258.1 / +1049.2
      - +74.6 / +197.7
 
-Units without a layout on the current RTL and constraints
----------------------------------------------------------
+Layout miss
+-----------
 
-The units below were not laid out again in the time this state had. Their
-last runs are given for reference. They ran on the commits named, with
-earlier budget tables and with a minimum input delay of 50 ps, so their hold
-figures count on 50 ps in front of each input port that the driving unit does
-not promise, and they stand for the block only once each is laid out again.
-``link_rx`` contains ``link_align``, whose module files have changed since.
-Three of them did start on the current constraints and did not finish.
-``timing`` on 8f43009 stopped in global routing when OpenROAD crashed in its
-latch search (signal 6 in ``sta::Latches::latchRequired``), a crash that the
-script does not repeat. ``csr_slave`` on 8f43009 stopped in clock tree
-synthesis, where the hold repair to the 20 ps margin reached the flow's
-buffer limit (``RSZ-0060``). ``formatter`` on 8f43009 was stopped in detailed
-routing from outside the flow, when the machine ran short of memory. These
-are first attempts. ``weight_csr`` is a miss after two attempts on its
-current RTL (below).
-
-.. list-table:: Last ``make pnr`` of the units not laid out again
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area
-     - Util.
-     - WC setup
-     - BC setup
-     - WC hold
-     - BC hold
-     - DRC
-     - Peak memory
-     - Minutes
-     - Result
-     - Commit
-   * - ``csr_slave``
-     - 485
-     - 91
-     - 51.9 %
-     - 0.0 (1)
-     - 0.0
-     - +34.3
-     - +43.2
-     - 0
-     - 0.9
-     - 5
-     - pass
-     - ``3853afe``
-   * - ``regfile``
-     - 3,186
-     - 699
-     - 48.6 %
-     - 0.0 (1)
-     - 0.0
-     - +47.2
-     - +47.9
-     - 0
-     - 3.1
-     - 29
-     - pass
-     - ``3853afe``
-   * - ``timing``
-     - 4,160
-     - 690
-     - 50.1 %
-     - 0.0 (1)
-     - 0.0
-     - +39.9
-     - +41.8
-     - 0
-     - 3.2
-     - 36
-     - pass
-     - ``3853afe``
-   * - ``bypass_booking``
-     - 4,210
-     - 783
-     - 23.4 %
-     - 0.0 (1)
-     - 0.0
-     - +58.5
-     - +41.3
-     - 0
-     - 2.7
-     - 30
-     - pass
-     - ``7683857``
-   * - ``zero_sup``
-     - 5,240
-     - 802
-     - 48.8 %
-     - +793.7
-     - +1178.8
-     - +36.0
-     - +40.5
-     - 0
-     - 3.2
-     - 56
-     - pass
-     - ``953700b``
-   * - ``axil_decoder``
-     - 5,377
-     - 1,084
-     - 53.7 %
-     - 0.0 (1)
-     - 0.0
-     - +43.3
-     - +42.4
-     - 0
-     - 3.2
-     - 51
-     - pass
-     - ``2d63691``
-   * - ``encoder_out``
-     - 5,896
-     - 956
-     - 51.7 %
-     - +181.1
-     - +251.7
-     - +35.6
-     - +40.3
-     - 0
-     - 4.9
-     - 34
-     - pass
-     - ``3853afe``
-   * - ``weight_maintenance``
-     - 6,269
-     - 995
-     - 51.1 %
-     - 0.0 (1)
-     - 0.0
-     - +42.4
-     - +46.7
-     - 0
-     - 3.6
-     - 19
-     - pass
-     - ``2524ca8``
-   * - ``sort8``
-     - 6,917
-     - 1,073
-     - 48.5 %
-     - +114.1
-     - +206.6
-     - +43.4
-     - +33.7
-     - 0
-     - 3.1
-     - 16
-     - pass
-     - ``3853afe``
-   * - ``clock_ctrl``
-     - 7,133
-     - 1,349
-     - 51.2 %
-     - 0.0 (1)
-     - 0.0
-     - +41.7
-     - +43.2
-     - 0
-     - 3.3
-     - 24
-     - pass
-     - ``3853afe``
-   * - ``trigger``
-     - 10,300
-     - 1,552
-     - 49.0 %
-     - 0.0 (1)
-     - 0.0
-     - +45.7
-     - +37.4
-     - 0
-     - 3.6
-     - 22
-     - pass
-     - ``3853afe``
-   * - ``top_merge``
-     - 13,628
-     - 1,954
-     - 46.9 %
-     - +92.1
-     - +142.5
-     - +43.9
-     - +41.9
-     - 0
-     - 4.7
-     - 36
-     - pass
-     - ``3853afe``
-   * - ``link_rx``
-     - 26,444
-     - 4,976
-     - 51.2 %
-     - 0.0 (1)
-     - 0.0
-     - +18.7
-     - +25.2
-     - 0
-     - 10.3
-     - 60
-     - pass
-     - ``aae28de``
-   * - ``formatter``
-     - 28,496
-     - 5,863
-     - 49.7 %
-     - 0.0 (1)
-     - 0.0
-     - +54.0
-     - +25.6
-     - 0
-     - 11.5
-     - 103
-     - pass
-     - ``5eec309``
+Two earlier runs of ``formatter`` on the current constraints, on 8f43009 and
+9b2776b, and the first runs of ``trigger`` and ``top_merge`` on d423c6e were
+stopped in routing from outside the flow when the machine ran short of
+memory, and are not in the tables above. ``link_rx`` (11.0 GB) and
+``formatter`` (12.1 GB) must run one after the other on our machines.
 
 The unit below is a miss after two attempts on its current RTL.
 

@@ -106,67 +106,60 @@ outside CI.
 
 ## Measured results
 
-The `rtl/` of 36a26c1 is that of the current state, and its `make ci` ran
-on a clean clone of it. Its `dv/` differs from the current one only in a
-testbench task that two runs now share, and those runs pass with it. 8f43009 has the same `rtl/`, with the
-budget table before its deskew entries were derived again. `make synth` on
-8f43009 failed its budget check on two outputs of the deskew control part
-(by 63.5 ps and 24.2 ps on their far side), and with the table of bc8e983,
-derived for the deskew parts from that netlist, its WC timing and its checks
-were run again on the same netlist and pass. Rows that name d00f499 or an
-earlier commit ran on RTL whose deskew buffer closed a slot by the BX of the
-last full check rather than slot by slot, so they stand for that RTL.
+The `rtl/` and `dv/` of 078ffcd are those of the current state, and its
+`make ci` ran on a clean clone of it. 61984ef has the same `rtl/`, and
+`make synth`, `make gate` and `make power` ran on it. The unit layouts ran on
+several commits with the same module files (see the layout document). Rows
+that name d00f499 or an earlier commit ran on RTL whose deskew buffer closed a
+slot by the BX of the last full check rather than slot by slot, so they stand
+for that RTL.
 
 | Result | Figure | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Top-level runs | 143 of 143 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` (in `.ci/run`) | 36a26c1 |
-| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` (in `.ci/run`) | 36a26c1 |
+| Top-level runs | 143 of 143 pass, in 64/16, 48/12, 32/8, 64/12 and 64/8 | all pass | `make test` (in `.ci/run`) | 078ffcd |
+| Unit testbench runs | 18 of 18 pass, with counters preloaded near `0xFFFFFFFF` in the control, link and weight-store testbenches | all pass | `make test` (in `.ci/run`) | 078ffcd |
 | Further-seed and long runs | 27 of 27 `full:` runs pass, with the 151 runs of `make test` | all pass | `make test-full` | d00f499 |
 | Bit-exact frames, 64/16 | 20,380 frames, 0 differences | 20,000 crossings | `make test-full` (`top.full_bitexact`) | d00f499 |
-| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` (in `.ci/run`) | 36a26c1 |
+| Bit-exact frames, other builds | 32/8, 48/12, 64/12 and 64/8, 1,000 crossings each, 0 differences | every build | `make test` (in `.ci/run`) | 078ffcd |
 | Latency | 62 cycles in all 362,791 latency checks of the top-level runs of `make test-full` | at most 80, constant | `make test-full` | d00f499 |
 | Configuration written in flight | 410 change windows of `PED`, `GAIN`, `QOFFSET`, `ZS_THR`, `THR_HI`, `THR_LO` and `PRESCALE` at every phase and with lanes far apart, 99 threshold windows around schedule moves and 36 `LOCK_GOOD` and `LOCK_BAD` writes at the lane verdicts, 9,613 frames after the writes compared with the model, 0 differing | every frame as the specification gives it | `make test` (`top.op_*_flight*`) | d2e159c |
 | Upset campaign, long | 200 flips over 100,579 crossings, 0 differing output cycles in 100,921 frames, counters reconciled at 202 checkpoints | no frame differs, every weight flip counted | `make test-full` (`top.upset_full`) | d00f499 |
-| Line coverage of `rtl/` | 99.7% (878 of 881) | 90% | `make coverage` (in `.ci/run`) | 36a26c1 |
-| Branch coverage of `rtl/` | 97.7% (868 of 888) | 90% | `make coverage` (in `.ci/run`) | 36a26c1 |
-| Cover points | 39 of 39 hit | every point | `make coverage` (in `.ci/run`) | 36a26c1 |
-| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` (in `.ci/run`) | 36a26c1 |
-| Verible formatting | 66 of 66 files of `rtl/` match | every file | `make format` | 36a26c1 |
-| Decoder proofs | order, DECERR placement and stability proved unbounded, mutants M02 and M41 proved equivalent | proved | `make formal` (in `.ci/run`) | 36a26c1 |
-| Mutants | 40 of 42 caught, M02 and M41 waived and proved equivalent (39 drawn rows and 3 written by hand, after one drawn row left with its line) | 30 faults, at most 2 waived | `make mutants` (in `.ci/run`) | 36a26c1 |
+| Line coverage of `rtl/` | 99.7% (879 of 882) | 90% | `make coverage` (in `.ci/run`) | 078ffcd |
+| Branch coverage of `rtl/` | 97.8% (870 of 890) | 90% | `make coverage` (in `.ci/run`) | 078ffcd |
+| Cover points | 39 of 39 hit | every point | `make coverage` (in `.ci/run`) | 078ffcd |
+| Lint and elaboration | 0 warnings, no latch outside the clock gate, no loop, three builds | clean | `make lint`, `make elab` (in `.ci/run`) | 078ffcd |
+| Verible formatting | 66 of 66 files of `rtl/` match | every file | `make format` | 078ffcd |
+| Decoder proofs | order, DECERR placement and stability proved unbounded, mutants M02 and M41 proved equivalent | proved | `make formal` (in `.ci/run`) | 078ffcd |
+| Mutants | 40 of 42 caught, M02 and M41 waived and proved equivalent (39 drawn rows and 3 written by hand, after one drawn row left with its line) | 30 faults, at most 2 waived | `make mutants` (in `.ci/run`) | 078ffcd |
 | Network against onnxruntime | 10,000 inputs, 0 differences | 10,000 inputs | `make onnx` | 808f204 |
-| Cells and area, 64/16 | 763,182 cells, 114,257 um2 | none | `make synth` | 8f43009 |
-| Worst setup slack at WC, ideal clock, no wires | +756.1 ps to flops, 0 ps to latches (time borrowing), +791.1 ps at the clock-gating checks | no negative slack | `make synth` | 8f43009 |
-| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 8f43009 |
-| Unit port budgets | 0 ports over budget and every path through a unit fits, 414 instances of 40 laid-out modules, with the table of bc8e983 (the table of d00f499 left two outputs of the deskew control part over) | none over | `make synth` | 8f43009, table of bc8e983 |
-| Reset release, ideal clock, no wires | recovery +2,055.3 ps at WC, removal +68.9 ps at BC over 29,007 reset pins, each reset at every unit's reset ports by 371.0 ps at WC against their 500 ps budget, on buffered reset trees | no negative slack, every unit's budget held | `make synth` | 8f43009 |
-| Unit layouts | 25 of 40 units and parts pass with the current SDC and budget table, with 0 DRC, every net routed and no negative slack at WC or BC (`deskew_lane` and `deskew_control` among them). `timing`, `csr_slave` and `formatter` did not finish their first run, 11 others were not laid out again, and `weight_csr` misses WC setup by 39.4 ps after two attempts | every unit, no negative slack at WC or BC | `make pnr` | 808f204 to bc8e983, see the layout document |
-| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, and the RTL replay from X passes, but the 1,000-cycle netlist replay from X shows X on `out_data` from cycle 69 (fail) | bit-exact, every output known after reset | `make gate` | 8f43009 |
-| Power at 5% occupancy | 44.4% of full occupancy (22.89 mW against 51.58 mW), ideal clock | at most 45% | `make power` | d2e159c |
-| Power in zero suppression | 20.2% of encoder mode (10.43 mW), ideal clock | at most 30% | `make power` | d2e159c |
-| CI duration | 2,593 s for `make ci` with four jobs, beside `make synth`, `make gate` and unit layouts, so not a figure of a quiet machine | half an hour | `.ci/run` | 36a26c1 |
+| Cells and area, 64/16 | 762,706 cells, 114,237 um2 | none | `make synth` | 61984ef |
+| Worst setup slack at WC, ideal clock, no wires | +756.1 ps to flops, 0 ps to latches (time borrowing), +791.1 ps at the clock-gating checks | no negative slack | `make synth` | 61984ef |
+| Worst hold slack at BC, before repair | +32.3 ps | no negative slack after layout | `make synth` | 61984ef |
+| Unit port budgets | 0 ports over budget and every path through a unit fits, 414 instances of 40 laid-out modules | none over | `make synth` | 61984ef |
+| Reset release, ideal clock, no wires | recovery +2,055.3 ps at WC, removal +68.9 ps at BC over 29,391 reset pins, each reset at every unit's reset ports by 371.0 ps at WC against their 500 ps budget, on buffered reset trees | no negative slack, every unit's budget held | `make synth` | 61984ef |
+| Unit layouts | 39 of 40 units and parts pass with the current SDC and budget table, with 0 DRC, every net routed and no negative slack at WC or BC. `weight_csr` misses WC setup by 39.4 ps after two attempts | every unit, no negative slack at WC or BC | `make pnr` | 808f204 to 61984ef, see the layout document |
+| Gate-level replay | bit-exact over 4,883 cycles from a seeded start, every output known in the 1,000-cycle replay from X, and the RTL replay from X bit-exact | bit-exact, every output known after reset | `make gate` | 61984ef |
+| Power at 5% occupancy | 44.4% of full occupancy (23.21 mW against 52.23 mW), ideal clock | at most 45% | `make power` | 61984ef |
+| Power in zero suppression | 20.0% of encoder mode (10.42 mW), ideal clock | at most 30% | `make power` | 61984ef |
+| CI duration | 3,086 s for `make ci` with three jobs, beside unit layouts and `make power`, so not a figure of a quiet machine | half an hour | `.ci/run` | 078ffcd |
 
 ## Release state
 
 This state is not named release 1.0. Its RTL has every feature of the
-requirements and no known data corruption or hang, but a release must also
-pass `make pnr` for every unit and part with the current constraints and
-budget table, which 25 of 40 do so far. The netlist replay from X of `make gate` also
-fails on this RTL, and `make power` must run again on the RTL that is laid
-out.
+requirements and no known data corruption or hang, and `make synth`,
+`make gate` and `make power` pass on its netlist. A release must also pass
+`make pnr` for every unit and part with the current constraints and budget
+table, which 39 of 40 do. `weight_csr` misses WC setup after two attempts.
 
 ## Known issues
 
-- `formatter`, `timing`, `csr_slave` and 11 other units and parts (`link_rx` among them) have no finished layout with the current SDC and budget table, because the layout of all 40 did not fit in the time of this state (`timing` stopped in an OpenROAD crash, `csr_slave` at the flow's hold buffer limit, and `formatter` was stopped for memory), so their figures are of earlier RTL or a 50 ps minimum input delay.
 - Each reset synchronizer's second stage takes the majority of the three first stages, so the first stages lose one gate delay of the period to settle, because the copies must release on one edge.
 - The block's reset release is timed in `make synth` on balanced buffer trees with an ideal clock and no wires, so the 129 ps left at the unit reset ports must also cover wires and skew that only a layout of the whole block shows.
-- In `make gate` on the netlist of 8f43009, the 1,000-cycle replay from X shows X on `out_data` in three cycles of every frame from cycle 69, while the replay from a seeded start is bit-exact and the RTL replay from X passes, because a netlist structure around the new deskew logic (most likely the three held words per lane, which have no reset) passes X on in simulation, which has not been traced.
 - `weight_csr` misses WC setup by 39.4 ps in the better of its two layout attempts on the current RTL, because `array_quiet` (due at 980 ps) runs straight through to `maint_read_valid` (required 1,330 ps before the edge).
-- `quant`, `trigger`, `calib` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
-- The power figures are those of d2e159c, because `make power` on the netlist of 8f43009 was stopped when it and the layouts beside it ran short of memory.
+- `quant`, `trigger`, `calib`, `timing` and the requantization parts are laid out without CRPR, because OpenROAD's timing engine stops in its CRPR or latch search under the borrowing of a clock-gate latch, so their slacks are pessimistic.
 - The power ratios of `make power` take an ideal clock with no clock tree or wires, so clock-tree power common to both windows can still move the 5% ratio over 45%.
 - The slacks of `make synth` take an ideal clock and no wires, so they hold only where the unit layouts confirm them.
-- The block is 763,182 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
+- The block is 762,706 cells, three times the early estimate of 200,000 to 250,000, because the weight store, the encoder and requantization hold most of the state and arithmetic.
 - The calibration unit reports a copy mismatch to its upset counter one cycle after it happens, because the mismatch tree of its configuration copies is too slow for the counter's port budget.
 - The decoder proofs read an ungated stand-in of `sae_clock_gate`, because the formal flows cannot take its latch and derived clock, so the decoder's gates are checked only in simulation.
 - The proof that mutant M02 is equivalent ties the decoder's three reset inputs together, because the proof with free resets takes about two minutes on a loaded machine.
